@@ -1,0 +1,155 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had only the requirements and
+the plan. Each finding below was worked through as a concrete case and the plan was fixed. The
+last column names the test or run that shows the fix. Where that test does not exist yet, the row
+says so.
+
+Review of the plan
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - Vout grid points moved to just before an own-edge window come closer than the ADC limit
+       (P = 1200, D = 0.29, six 89-clock gaps per period, any move at P = 1152, a commit that
+       lowers the grid position).
+     - high
+     - The grid stays uniform. Its position is chosen at master boundaries, and a move earlier
+       drops one conversion. A point inside a window converts on time and is tainted. The macro
+       limit is 96 clocks, so the grid follows dither.
+     - Request-spacing assertion in ``qd_sample`` and in the ADC models. Unit test of the Vin
+       sweep across one grid step with dither and a commit that lowers the position
+       (``make test``, sample unit bench).
+   * - 2
+     - A healthy loop reads one Vout code for thousands of samples, and Vin and temperature are
+       steady, so a repeated-code rule raises a false ADC fault.
+     - high
+     - Stuck means a rail code for a run, or Vout unchanged while the duty moved more than a span,
+       or a current peak equal to its valley while the on-time is above a minimum. Tainted
+       samples neither count nor reset.
+     - Sample unit bench: noiseless steady code for 2 ms of samples (no fault) and a stuck
+       mid-code while the duty moves (fault).
+   * - 3
+     - A run of four tainted full-scale spikes reaches the escape limit, the filter accepts 4095
+       and reseeds, and the loop sees 16 V for about 1.5 us.
+     - high
+     - Tainted samples never enter the median, never count toward the escape run and never
+       reseed. A long tainted run raises a warning.
+     - Sample unit bench with runs of 4 to 8 tainted spikes. Top-level spike test.
+   * - 4
+     - A one-step linear predictor is wrong by four times the ripple amplitude at six phases and
+       three times at four phases.
+     - high
+     - Periodic predictor ``2x[n-L] - x[n-2L]`` with ``L = 12/N`` where N divides 12, else 12.
+     - Sample unit bench, predictor against periodic ripple plus a ramp at 1 to 6 phases.
+   * - 5
+     - A handback preload that clears the error history makes the first output ``D + b0 e``,
+       about 48 fine steps away from the handback duty.
+     - medium-high
+     - The preload fills the error history with the present error and rewrites the output history
+       so that the next output equals the preload duty at that error.
+     - Comp unit bench, preload cases (first output equals the preload duty). The top-level
+       handback test comes with ``qd_transient``, which is not built yet.
+   * - 6
+     - A hiccup release at a clock that is not a period boundary starts a short pulse, then a full
+       pulse at a stale clamp duty into a discharged output.
+     - high
+     - A kill resets the channel to off with a zero next duty and cleared timers. The channel is
+       re-armed only at its own boundary after a new duty has arrived. The high side rises only
+       at a scheduled turn-on or a force-on (assertion).
+     - DPWM unit bench, kill released off a boundary with the duty at its clamp. The top-level
+       hiccup-and-restart test comes with ``qd_fault`` and ``qd_seq``, which are not built yet.
+   * - 7
+     - The 8-clock safe-state budget counted from the synchronized flag reaches 12 clocks from the
+       pin, and an unscheduled kill edge meets the fine-code setup rule.
+     - high
+     - The budget is counted from the pin or from ``vout_valid_i`` and includes the synchronizer,
+       the minimum deglitch and the frozen fine delay.
+     - DPWM unit bench measures kill to gate in fine steps. The pin-to-gate measurement for every
+       fault class comes with ``qd_fault``, which is not built yet.
+   * - 8
+     - Phases added for a load step wait for bank loads and two boundaries, about 4.8 us against a
+       0.4 us load ramp.
+     - high
+     - On the transient flag every allowed phase joins the force-on at once. Banks load in the
+       background and offsets are taken at handback.
+     - The 10 A to 50 A step from two active phases comes with ``qd_transient`` and ``qd_phase``,
+       which are not built yet.
+   * - 9
+     - A continuous configuration CRC raises a false fault on an ordinary commit.
+     - high
+     - The expected CRC is shadowed and committed with the set. A commit restarts the pass, and
+       the comparison is made only at the end of a full pass.
+     - Top-level register test: back-to-back commits with CRC checking on (no mismatch) and a
+       corrupted active word (mismatch).
+   * - 10
+     - A ripple estimate built from each phase's own peak minus valley moves away from the optimum
+       on a coupled array.
+     - high
+     - Every active current ADC converts at every edge instant, and the estimate is the
+       peak-to-peak of the measured total current.
+     - ``make ripple-check`` (Python, plant inductance matrix). The shed-to-four target comes
+       with ``qd_offset``, which is not built yet.
+   * - 11
+     - One saturation slope for all active sets trips falsely or misses, because the current rise
+       on a coupled array depends on the active set.
+     - medium-high
+     - A per-bank expected-slope coefficient for each phase, stored with the offsets, times
+       (Vin - Vout) times the on-time.
+     - Comes with ``qd_fault``, which is not built yet.
+
+Second review of the plan
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 12
+     - With five phases a grid slot can be blanked in every period. Its predictor sources are then
+       earlier predictions of the same slot, so it drifts by the last measured slope each period.
+     - high
+     - The predictor extrapolates only from two accepted measurements. Otherwise it holds the
+       newest accepted sample of any slot, and a prediction never becomes a predictor source.
+     - Sample unit bench, a slot blanked every period at five phases.
+   * - 13
+     - A shadow write after the commit bit is set, and before the master boundary, mixes two sets
+       into the active configuration.
+     - high
+     - A shadow write while a commit is pending waits with ``pready_o`` low until the copy.
+     - Top-level register test, write during a pending commit.
+   * - 14
+     - At four phases and 25 % duty every edge cluster is merged and sampled only before its first
+       edge, so the ripple estimate misses the extremes inside the clusters.
+     - high
+     - Each merged cluster is sampled again after its last edge, once blanking ends, and both
+       sums enter the estimate.
+     - ``make ripple-check`` compares both variants. The shed-to-four target comes with
+       ``qd_offset``, which is not built yet.
+   * - 15
+     - Handback on voltage alone leaves a large current excess, so the rail bounces between
+       force-on and force-off.
+     - high
+     - Force-on ends by charge balance, then the phases are held off until the inductor current
+       matches the load, and only then is the loop handed back. The same applies to overshoot.
+     - Comes with ``qd_transient``, which is not built yet.
+   * - 16
+     - The automatic grid choice can only move later, so the grid stays on switching edges although
+       a clear gap exists earlier.
+     - medium
+     - The automatic choice may also move earlier, dropping one conversion, with hysteresis.
+     - Sample unit bench, grid choice across a Vin sweep at six phases.

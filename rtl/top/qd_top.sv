@@ -1,0 +1,326 @@
+// Quilty-DPC top level
+
+`include "qd_assert.svh"
+
+module qd_top
+  import qd_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4 slave
+    input  logic [11:0] paddr_i,
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [31:0] pwdata_i,
+    input  logic [ 3:0] pstrb_i,
+    input  logic [ 2:0] pprot_i,
+    output logic [31:0] prdata_o,
+    output logic        pready_o,
+    output logic        pslverr_o,
+
+    // System
+    input  logic en_i,
+    output logic pgood_o,
+    output logic fault_o,
+    output logic irq_o,
+
+    // Tracking
+    input logic [VoutCodeW-1:0] track_code_i,
+    input logic                 track_valid_i,
+
+    // Vout ADC
+    output logic                 vout_req_o,
+    input  logic [VoutCodeW-1:0] vout_data_i,
+    input  logic                 vout_valid_i,
+
+    // Current ADCs
+    output phase_mask_t                               iph_req_o,
+    input  logic        [NumPhases-1:0][IphCodeW-1:0] iph_data_i,
+    input  phase_mask_t                               iph_valid_i,
+
+    // Auxiliary ADC
+    output logic                     aux_req_o,
+    output aux_chan_e                aux_chan_o,
+    input  logic      [AuxCodeW-1:0] aux_data_i,
+    input  logic                     aux_valid_i,
+
+    // Comparators
+    input  phase_mask_t                 ocp_cmp_i,
+    input  phase_mask_t                 zcd_cmp_i,
+    input  logic                        ovp_cmp_i,
+    output logic        [          7:0] ocp_thr_o,
+    output logic        [VoutCodeW-1:0] ovp_thr_o,
+
+    // Inverter
+    input logic inv_strobe_i,
+
+    // Gates
+    output phase_mask_t                            hs_o,
+    output phase_mask_t                            ls_o,
+    output logic        [NumPhases-1:0][FineW-1:0] hs_fine_o,
+    output logic        [NumPhases-1:0][FineW-1:0] ls_fine_o,
+    output phase_mask_t                            drv_en_o
+);
+
+  // Evenly spaced offsets, used until the offset optimizer is built
+  localparam offset_t [NumPhases-1:0] EvenOffsets = {
+    16'd54613, 16'd43691, 16'd32768, 16'd21845, 16'd10923, 16'd0
+  };
+
+  logic                           rst_sync_n;
+  qd_cfg_t                        cfg;
+  logic                           cfg_commit;
+  logic                           sw_enable;
+  logic                           fault_clear;
+  logic                           crc_error;
+  timebase_t                      timebase;
+  phase_timing_t  [NumPhases-1:0] timing;
+  vout_sample_t                   vout_clean;
+  vout_sample_t                   vout_raw;
+  phase_current_t [NumPhases-1:0] phase_current;
+  cluster_sum_t                   cluster_sum;
+  aux_sample_t                    aux_sample;
+  adc_fault_t                     adc_fault;
+  sample_event_t                  sample_event;
+  due_tag_t                       due_tag;
+  duty_word_t                     common_duty;
+  logic                           comp_preload_out;
+  logic                           comp_bank;
+  preload_t                       preload;
+  gate_ctrl_t                     gate_ctrl;
+  trim_t          [NumPhases-1:0] trim;
+  phase_mask_t                    active_mask;
+  duty_t          [NumPhases-1:0] next_duty;
+  tag_t           [NumPhases-1:0] next_tag;
+  phase_mask_t                    next_write;
+  duty_t          [NumPhases-1:0] duty_in_use;
+  phase_mask_t                    missed;
+  phase_mask_t                    armed;
+  telem_t                         telem;
+  telem_clear_t                   telem_clear;
+  store_rsp_t                     matrix_load_rsp;
+  store_rsp_t                     offset_load_rsp;
+  logic                           en_sync;
+  phase_mask_t                    ocp_sync;
+  phase_mask_t                    zcd_sync;
+  logic                           run_d;
+  logic                           run_q;
+  logic                           rearm_d;
+  logic                           rearm_q;
+
+  // Reset release
+  qd_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_sync_n)
+  );
+
+  // Asynchronous inputs
+  qd_sync2 #(
+      .Width(1)
+  ) u_sync_en (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_n),
+      .d_i   (en_i),
+      .q_o   (en_sync)
+  );
+
+  qd_sync2 #(
+      .Width(NumPhases)
+  ) u_sync_ocp (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_n),
+      .d_i   (ocp_cmp_i),
+      .q_o   (ocp_sync)
+  );
+
+  qd_sync2 #(
+      .Width(NumPhases)
+  ) u_sync_zcd (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_n),
+      .d_i   (zcd_cmp_i),
+      .q_o   (zcd_sync)
+  );
+
+  // Run control until the sequencer is built
+  assign run_d   = en_sync | sw_enable;
+  assign rearm_d = run_d & ~run_q;
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      run_q   <= 1'b0;
+      rearm_q <= 1'b0;
+    end else begin
+      run_q   <= run_d;
+      rearm_q <= rearm_d;
+    end
+  end
+
+  // Gate overrides until fault, transient and phase units are built
+  assign gate_ctrl.kill            = {NumPhases{~run_q}};
+  assign gate_ctrl.cbc_limit       = ocp_sync;
+  assign gate_ctrl.force_on        = '0;
+  assign gate_ctrl.force_off       = '0;
+  assign gate_ctrl.diode_emulation = '0;
+  assign gate_ctrl.zero_cross      = zcd_sync;
+  assign gate_ctrl.rearm           = rearm_q;
+
+  assign preload                   = '0;
+  assign trim                      = '0;
+  assign active_mask               = cfg.dpwm.phase_en;
+
+  // Registers
+  qd_regs u_regs (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .paddr_i       (paddr_i),
+      .psel_i        (psel_i),
+      .penable_i     (penable_i),
+      .pwrite_i      (pwrite_i),
+      .pwdata_i      (pwdata_i),
+      .pstrb_i       (pstrb_i),
+      .pprot_i       (pprot_i),
+      .prdata_o      (prdata_o),
+      .pready_o      (pready_o),
+      .pslverr_o     (pslverr_o),
+      .timebase_i    (timebase),
+      .cfg_o         (cfg),
+      .cfg_commit_o  (cfg_commit),
+      .sw_enable_o   (sw_enable),
+      .fault_clear_o (fault_clear),
+      .crc_error_o   (crc_error),
+      .irq_o         (irq_o),
+      .pgood_i       (1'b0),
+      .fault_i       (1'b0),
+      .seq_state_i   (run_q ? SeqRegulate : SeqOff),
+      .transient_i   (1'b0),
+      .active_mask_i (active_mask),
+      .allowed_mask_i(cfg.dpwm.phase_en),
+      .diode_emu_i   (1'b0),
+      .comp_bank_i   (comp_bank),
+      .missed_i      (missed),
+      .adc_fault_i   (adc_fault),
+      .fault_event_i ('0),
+      .telem_i       (telem),
+      .telem_clear_o (telem_clear),
+      .matrix_load_i ('0),
+      .matrix_load_o (matrix_load_rsp),
+      .offset_load_i ('0),
+      .offset_load_o (offset_load_rsp)
+  );
+
+  // Sampling
+  qd_sample u_sample (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .cfg_sample_i   (cfg.sample),
+      .cfg_dpwm_i     (cfg.dpwm),
+      .timebase_i     (timebase),
+      .timing_i       (timing),
+      .active_i       (active_mask),
+      .duty_i         (common_duty),
+      .vout_req_o     (vout_req_o),
+      .vout_data_i    (vout_data_i),
+      .vout_valid_i   (vout_valid_i),
+      .iph_req_o      (iph_req_o),
+      .iph_data_i     (iph_data_i),
+      .iph_valid_i    (iph_valid_i),
+      .aux_req_o      (aux_req_o),
+      .aux_chan_o     (aux_chan_o),
+      .aux_data_i     (aux_data_i),
+      .aux_valid_i    (aux_valid_i),
+      .inv_strobe_i   (inv_strobe_i),
+      .vout_sample_o  (vout_clean),
+      .vout_raw_o     (vout_raw),
+      .phase_current_o(phase_current),
+      .cluster_sum_o  (cluster_sum),
+      .aux_sample_o   (aux_sample),
+      .adc_fault_o    (adc_fault),
+      .event_o        (sample_event),
+      .due_tag_o      (due_tag)
+  );
+
+  // Compensator
+  qd_comp u_comp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .cfg_i         (cfg.comp),
+      .vref_i        (cfg.comp.vref),
+      .duty_min_i    (cfg.dpwm.duty_min),
+      .duty_max_i    (cfg.dpwm.duty_max),
+      .sample_i      (vout_clean),
+      .preload_i     (preload),
+      .hold_swap_i   (1'b0),
+      .freeze_i      (~run_q),
+      .duty_o        (common_duty),
+      .duty_preload_o(comp_preload_out),
+      .bank_o        (comp_bank)
+  );
+
+  // Modulator
+  qd_dpwm u_dpwm (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_sync_n),
+      .cfg_i       (cfg.dpwm),
+      .duty_i      (common_duty),
+      .trim_i      (trim),
+      .offset_i    (EvenOffsets),
+      .active_i    (active_mask),
+      .due_i       (due_tag),
+      .gate_i      (gate_ctrl),
+      .timebase_o  (timebase),
+      .timing_o    (timing),
+      .hs_o        (hs_o),
+      .ls_o        (ls_o),
+      .hs_fine_o   (hs_fine_o),
+      .ls_fine_o   (ls_fine_o),
+      .drv_en_o    (drv_en_o),
+      .next_duty_o (next_duty),
+      .next_tag_o  (next_tag),
+      .next_write_o(next_write),
+      .duty_o      (duty_in_use),
+      .missed_o    (missed),
+      .armed_o     (armed)
+  );
+
+  // Telemetry
+  qd_telem u_telem (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .cfg_i         (cfg.telem),
+      .timebase_i    (timebase),
+      .vout_i        (vout_clean),
+      .aux_i         (aux_sample),
+      .iph_i         (phase_current),
+      .active_mask_i (active_mask),
+      .sample_event_i(sample_event),
+      .missed_i      (missed),
+      .transient_i   (1'b0),
+      .clear_i       (telem_clear),
+      .telem_o       (telem)
+  );
+
+  // Outputs owned by units not built yet
+  assign pgood_o   = 1'b0;
+  assign fault_o   = 1'b0;
+  assign ocp_thr_o = cfg.fault.ocp_code;
+  assign ovp_thr_o = cfg.fault.ovp_code;
+
+  // Consumers of these signals are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_top;
+  assign unused_top = ^{track_code_i, track_valid_i, ovp_cmp_i, cfg_commit, fault_clear,
+                        crc_error, vout_raw, cluster_sum, comp_preload_out, next_duty,
+                        next_tag, next_write, duty_in_use, armed, matrix_load_rsp,
+                        offset_load_rsp, cfg};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  `QD_ASSERT_KNOWN(gates_known_a, {hs_o, ls_o}, clk_i, rst_sync_n)
+  `QD_ASSERT(gates_exclusive_a, (hs_o & ls_o) == '0, clk_i, rst_sync_n)
+  `QD_ASSERT_IMPL(killed_gates_low_a, !run_q && $past(!run_q), (hs_o | ls_o) == '0, clk_i,
+                  rst_sync_n)
+
+endmodule
