@@ -1,0 +1,277 @@
+Compensator
+===========
+
+``qd_comp`` is the voltage compensator of the main control path. It is a direct-form 3-pole,
+3-zero filter that turns each clean Vout sample into a common duty word, clamped to the duty
+limits. Two coefficient banks are held in the configuration, and a swap between them is
+bumpless. A preload port lets the transient handler, the sequencer and the fault restart set the
+next duty.
+
+One two-stage 24 x 18 multiplier is shared by every product of the unit. Only the product of b0
+and the new error lies on the latency path. The six history products are summed into a 40-bit
+partial sum after each sample, well before the next one arrives, so the duty word leaves exactly
+7 clocks after its sample.
+
+This document gives every rule that a bit-exact, clock-exact model of the unit needs. Clock c is
+the cycle that ends with a rising edge of ``clk_i``. An input "sampled in clock c" is captured by
+that edge, and a register "in clock c" holds its value during the cycle.
+
+Ports
+-----
+
+===================  ===  ==================  =====================================================
+Port                 Dir  Type or width       Description
+===================  ===  ==================  =====================================================
+``clk_i``            in   1                   Clock, 480 MHz
+``rst_ni``           in   1                   Asynchronous active-low reset
+``cfg_i``            in   ``cfg_comp_t``      Active compensator configuration (``bank_sel``,
+                                              ``bank0`` and ``bank1``, but not ``vref``)
+``vref_i``           in   ``ref_t``           Reference, Vout codes with 8 fraction bits
+``duty_min_i``       in   ``duty_t``          Lower duty clamp (``cfg.dpwm.duty_min``)
+``duty_max_i``       in   ``duty_t``          Upper duty clamp (``cfg.dpwm.duty_max``)
+``sample_i``         in   ``vout_sample_t``   Clean Vout stream (``valid``, ``code``, ``tag``)
+``preload_i``        in   ``preload_t``       Preload request, one clock per request
+``hold_swap_i``      in   1                   Holds a pending bank swap
+``freeze_i``         in   1                   Gates are in the safe state, state does not advance
+``duty_o``           out  ``duty_word_t``     Common duty word and its sample's tag
+``duty_preload_o``   out  1                   ``duty_o`` is the first word computed after a preload
+``bank_o``           out  1                   Active coefficient bank
+===================  ===  ==================  =====================================================
+
+``qd_top`` connects ``vref_i`` to ``cfg.comp.vref`` until the sequencer drives the reference.
+Every output is driven from a register and is 0 in reset. ``duty_o.duty`` and ``duty_o.tag``
+hold their last values between valid clocks. ``duty_preload_o`` is high only together with
+``duty_o.valid``. The flags ``substituted`` and ``missing`` of ``sample_i`` are not used.
+
+Arithmetic
+----------
+
+All values are two's complement integers. ``floor(x / 2^k)`` is an arithmetic right shift by
+``k``. ``sat_n(x)`` limits ``x`` to ``[-2^(n-1), 2^(n-1) - 1]``. Every sum below is exact (no
+wrap) unless it is saturated explicitly.
+
+=================  ==========  ================================================================
+Quantity           Format      Meaning
+=================  ==========  ================================================================
+``vref``           20 bits     Unsigned, Vout LSBs with 8 fraction bits
+``code``           12 bits     Unsigned clean Vout code
+``e``              18 bits     Signed error, Vout LSBs with 8 fraction bits
+``b0`` .. ``a3``   24 bits     Signed Q4.20 coefficients of the active bank
+``u``              18 bits     Signed integer duty in the output history
+``H``              40 bits     Signed precomputed history sum, 20 fraction bits
+``acc``            40 bits     Signed accumulator, 20 fraction bits
+``y``              integer     Rounded filter output before the clamp
+``D``              16 bits     Unsigned duty, fraction of the period in 1/65536
+=================  ==========  ================================================================
+
+The unit holds this state: the error history ``E1``, ``E2``, ``E3`` (18-bit signed), the output
+history ``U1``, ``U2``, ``U3`` (18-bit signed), the precomputed sum ``H`` and the active bank
+``bank``. ``E1`` and ``U1`` are the newest.
+
+For each accepted sample the output is computed as follows::
+
+    e   = sat_18(vref - 256 * code)
+    acc = sat_40(floor(b0 * e / 2^8) + H)
+    y   = floor((acc + 2^19) / 2^20)
+    u   = duty_max  if y > duty_max
+          duty_min  else if y < duty_min
+          y         otherwise
+
+``duty_o.duty`` is ``u``. The comparison against ``duty_max`` is made first, so with
+``duty_min > duty_max`` an output above ``duty_max`` gives ``duty_max`` and every other output
+gives ``duty_min``. The clamped ``u`` is what enters the output history, which is the
+anti-windup.
+
+The precomputed sum for the next sample is formed from the state as follows::
+
+    S = floor(b1 * E1 / 2^8) + floor(b2 * E2 / 2^8) + floor(b3 * E3 / 2^8)
+        - a1 * U1 - a2 * U2 - a3 * U3
+    H = sat_40(S)
+
+``S`` is the exact sum of the six terms, so the order of accumulation does not matter, and ``H``
+is saturated once. Each b product carries 28 fraction bits and is shifted right by 8 with floor
+rounding. Each a product already carries 20 fraction bits, because ``U`` is an integer, and is
+not shifted. The output is therefore ``round(sum b_i e[n-i] - sum a_i u[n-i])`` with half rounded
+up, with two saturation points, on ``H`` and on ``acc``.
+
+Timing of a sample
+------------------
+
+A sample with ``sample_i.valid`` high in clock c is accepted if no sample was accepted in clocks
+c - 31 to c - 1 (``MinSampleSpacing`` is 32). A sample that is not accepted is dropped. It gives
+no output and changes nothing, and an assertion flags it. The grid of ``qd_sample`` never comes
+closer than 55 clocks, so no sample is dropped in operation.
+
+``vref_i``, ``sample_i.code`` and b0 of the active bank are sampled in clock c. ``duty_min_i``
+and ``duty_max_i`` are sampled in clock c + 5. ``duty_o.valid`` is high in clock c + 7
+(``CompLatency``) and carries the tag of the sample.
+
+=======  ========================================================================
+Clock    Step
+=======  ========================================================================
+c        Sample accepted, error formed and loaded into the multiplier operands
+c + 1    First multiplier stage
+c + 2    Second multiplier stage
+c + 3    Low 20 bits of the sum with ``H`` and the rounding constant
+c + 4    High 20 bits of the sum, ``y`` registered
+c + 5    Clamp
+c + 6    Output register loaded
+c + 7    ``duty_o.valid`` high, commit
+=======  ========================================================================
+
+``H`` is read in clocks c + 3 and c + 4, and nothing writes it while a sample is in flight.
+
+Commit
+------
+
+The state advances once per accepted sample, at its commit in clock c + 7. ``freeze_i``,
+``hold_swap_i``, ``cfg_i.bank_sel`` and ``preload_i`` are sampled in that clock. A preload is
+pending at the commit if its ``preload_i.valid`` was sampled in any clock from c to c + 7, or if
+the sample abandoned its run (see Preload). When several are pending, the last one counts.
+
+First, a swap is due when ``cfg_i.bank_sel`` differs from ``bank`` while ``hold_swap_i`` and
+``freeze_i`` are both low, and ``bank`` then takes the new value. The state is then updated by
+the first of these rules that applies.
+
+1. With a preload pending, the unit rewrites the state with the preload's duty and error, using
+   the new bank if a swap was just made.
+2. With a swap due, the unit rewrites the state with ``D = u`` and ``e_h = e`` of this sample,
+   so the filter continues from its last output.
+3. With ``freeze_i`` low, the histories shift (``E3 = E2``, ``E2 = E1``, ``E1 = e``, and
+   likewise ``U`` with ``u``) and ``H`` is recomputed.
+4. With ``freeze_i`` high, nothing changes.
+
+A held swap stays due and is applied at the first commit at which ``hold_swap_i`` and
+``freeze_i`` are low and the configuration still selects the other bank. After reset ``bank`` is
+0, so a configuration that selects bank 1 swaps at the first commit.
+
+Bumpless rewrite
+----------------
+
+A rewrite with duty ``D`` and error ``e_h`` uses the coefficients of the active bank::
+
+    B  = floor(b0 * e_h / 2^8) + floor(b1 * e_h / 2^8)
+         + floor(b2 * e_h / 2^8) + floor(b3 * e_h / 2^8)
+    R  = floor((B + 2^19) / 2^20)
+    Ur = D - R
+    E1 = E2 = E3 = e_h
+    U1 = U2 = U3 = Ur
+
+``H`` is then recomputed from the new state with the formula above. ``|R|`` is at most
+``2^14``, so ``Ur`` always fits in 18 bits and is never saturated.
+
+Every bank must have an integrator pole at exactly z = 1, that is ``a1 + a2 + a3 = -2^20`` in
+coefficient LSBs. Then ``H = B - floor(b0 * e_h / 2^8) + 2^20 * Ur``, no saturation can occur,
+and the next sample at error ``e_h`` gives ``y = Ur + R = D`` exactly, before the clamp. A bank
+that violates the condition is still rewritten by the same formulas, but that output then differs
+from ``D``. The coefficient script must produce banks that meet it.
+
+Freeze
+------
+
+While ``freeze_i`` is high at a commit, the state does not advance and no swap is applied. The
+samples are still accepted and still produce a valid, tagged duty word, computed with the frozen
+``H`` from the new error and clamped as usual. A preload is applied while frozen, because the
+restart after a fault preloads the compensator before the gates are released. The outputs after
+such a preload follow the preloaded state.
+
+Preload
+-------
+
+The state is replaced by runs of a small sequencer that shares the multiplier with the sample
+path. The results of a run are written together at its end.
+
+===========  =====================================================  ======  =======================
+Run          Started by                                             Clocks  Result visible from
+===========  =====================================================  ======  =======================
+Shift        Commit under rule 3                                    11      s + 11 (histories at s)
+Rewrite      Commit under rule 1 or 2, or a preload                 20      s + 20
+===========  =====================================================  ======  =======================
+
+A run occupies clocks s to s + L - 1. A run started by a commit in clock c + 7 has s = c + 8. It
+always completes before the next sample is accepted. A shift run shifts the histories in clock s
+and writes ``H`` at its end. A rewrite run writes the histories and ``H`` at its end.
+
+A preload whose ``preload_i.valid`` is sampled in clock t while no sample is in flight (no sample
+accepted in clocks t - 7 to t) starts a rewrite run of its own.
+
+* It starts in clock s = t + 1. If a run started by a commit is still running in clock t + 1,
+  the preload waits and starts in the clock after that run's last clock.
+* A sample accepted in clock s + 20 or later is computed from the preloaded state.
+* A new preload sampled in clock t' while the rewrite run of a preload occupies clock t'
+  abandons that run and starts its own in clock t' + 1. A waiting preload is replaced in the same
+  way.
+* A sample accepted while the rewrite run of a preload occupies its clock abandons the run. The
+  sample is computed from the state before the preload, and the preload is applied at that
+  sample's commit, so the sample after it sees the preloaded state.
+
+A preload sampled while a sample is in flight (clocks c to c + 7) is applied at that sample's
+commit, as above. Note that the in-flight sample's own duty word does not reflect the preload.
+
+With the grid spacing of at least 55 clocks, a preload sampled no later than clock c + 27 after
+a sample accepted in clock c is always visible to the next sample, because its run ends by clock
+c + 47.
+
+``duty_preload_o`` is high with the first duty word whose sample was accepted after a run that
+applied a preload. You can hand the gates back to the compensator on that word. For a preload
+sampled during the flight of the handback sample, it is the word of the next sample.
+
+A swap and a preload at the same commit are applied in that order, so the bank changes and the
+preload's rewrite uses the new bank. The swap's own rewrite is then not made. A preload started
+outside a commit uses ``bank`` as it is and never applies a swap.
+
+Coefficient reads
+-----------------
+
+The coefficients come from ``cfg_i.bank0`` or ``cfg_i.bank1`` as selected by ``bank`` and are read
+when their product enters the multiplier. A configuration commit that changes the active bank
+therefore takes effect at once and is not bumpless. To change coefficients without a bump, write
+the inactive bank and swap. A model that needs the exact clocks can use these.
+
+=====================================  =====================================================
+Product                                Clock in which the coefficient and operand are read
+=====================================  =====================================================
+b0 of a sample                         c
+Rewrite, b0 to b3 with ``e_h``         s to s + 3
+Precompute in a rewrite run            s + 9 to s + 14 (b1, b2, b3, a1, a2, a3)
+Precompute in a shift run              s to s + 5 (b1, b2, b3, a1, a2, a3)
+=====================================  =====================================================
+
+Reset
+-----
+
+Reset clears the histories, ``H``, ``bank``, any pending preload and the sample spacing, so the
+first sample after reset is accepted and its output is ``floor(b0 * e / 2^8)`` rounded and
+clamped.
+
+Implementation notes
+--------------------
+
+The 24 x 18 multiplier (``qd_mul_2s``) splits the 18-bit operand into two 9-bit halves in its
+first stage and adds the partial products in its second, so no stage holds a carry chain longer
+than 33 bits. The 40-bit sum with ``H`` is split at bit 20 over clocks c + 3 and c + 4. The low
+half adds the rounding constant 2^19 and passes a carry of 0 to 2 to the high half, which forms
+``y`` directly. The unsaturated sum is used there, which gives the same ``u`` as the saturated
+``acc`` because both clamp limits lie inside ``[0, 2^16)``. The run sequencer accumulates its
+products in 44 bits with the carry registered between two 22-bit halves, one product per clock,
+and saturates once at the end.
+
+Assertions
+----------
+
+The unit checks these properties in simulation.
+
+==========================  ===================================================================
+Assertion                   Property
+==========================  ===================================================================
+``CompLatency_A``           ``duty_o.valid`` follows each accepted sample by exactly 7 clocks
+``CompValidSource_A``       Every ``duty_o.valid`` has an accepted sample 7 clocks earlier
+``CompSpacing_A``           No input sample is dropped
+``CompClamp_A``             The clamped duty lies within ``[duty_min, duty_max]`` when
+                            ``duty_min <= duty_max``
+``CompMulShare_A``          The sample path and the run sequencer never load the multiplier in
+                            the same clock
+``CompRunQuiet_A``          No run is active while a sample is in flight
+``CompSumStable_A``         ``H`` is never written while a sample reads it
+``CompKnown_A``             ``duty_o`` is never unknown
+==========================  ===================================================================

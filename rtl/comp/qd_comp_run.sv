@@ -1,0 +1,331 @@
+// Compensator state and run sequencer
+
+`include "qd_assert.svh"
+
+module qd_comp_run
+  import qd_pkg::*;
+#(
+    parameter int unsigned ProductW = CoefW + ErrorW
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  cfg_comp_t                  cfg_i,
+    input  preload_t                   preload_i,
+    input  logic                       hold_swap_i,
+    input  logic                       freeze_i,
+    input  logic                       accept_i,
+    input  logic                       in_flight_i,
+    input  logic                       commit_i,
+    input  duty_t                      commit_duty_i,
+    input  error_t                     commit_error_i,
+    input  logic signed [ProductW-1:0] product_i,
+    output coef_t                      b0_o,
+    output logic                       issue_o,
+    output coef_t                      issue_coef_o,
+    output error_t                     issue_data_o,
+    output acc_t                       sum_o,
+    output logic                       sum_write_o,
+    output logic                       bank_o,
+    output logic                       preloaded_o,
+    output logic                       busy_o
+);
+
+  // Run schedule, a shift run enters at StepSumClear
+  localparam int unsigned StepW = 5;
+  localparam logic [StepW-1:0] StepRewriteClear = 5'd0;
+  localparam logic [StepW-1:0] StepRewriteB1 = 5'd1;
+  localparam logic [StepW-1:0] StepRewriteB2 = 5'd2;
+  localparam logic [StepW-1:0] StepRewriteB3 = 5'd3;
+  localparam logic [StepW-1:0] StepRewriteIssueLast = 5'd3;
+  localparam logic [StepW-1:0] StepRewriteAddFirst = 5'd3;
+  localparam logic [StepW-1:0] StepRewriteAddLast = 5'd6;
+  localparam logic [StepW-1:0] StepRound = 5'd8;
+  localparam logic [StepW-1:0] StepSumClear = 5'd9;
+  localparam logic [StepW-1:0] StepSumB1 = 5'd9;
+  localparam logic [StepW-1:0] StepSumB2 = 5'd10;
+  localparam logic [StepW-1:0] StepSumB3 = 5'd11;
+  localparam logic [StepW-1:0] StepSumA1 = 5'd12;
+  localparam logic [StepW-1:0] StepSumA2 = 5'd13;
+  localparam logic [StepW-1:0] StepSumA3 = 5'd14;
+  localparam logic [StepW-1:0] StepSumIssueLast = 5'd14;
+  localparam logic [StepW-1:0] StepSumAddFirst = 5'd12;
+  localparam logic [StepW-1:0] StepPoleAddFirst = 5'd15;
+  localparam logic [StepW-1:0] StepSumAddLast = 5'd17;
+  localparam logic [StepW-1:0] StepLast = 5'd19;
+
+  // Accumulator holds the exact history sum
+  localparam int unsigned SumW = 44;
+  localparam int unsigned ProductShift = RefFracW;
+  localparam int unsigned RoundW = SumW - CoefFracW;
+  localparam logic [SumW-1:0] RoundHalf = SumW'(1) << (CoefFracW - 1);
+  localparam logic signed [RoundW-1:0] HistMax = RoundW'((1 << (ErrorW - 1)) - 1);
+  localparam logic signed [RoundW-1:0] HistMin = -RoundW'(1 << (ErrorW - 1));
+
+  localparam int unsigned HistoryDepth = 3;
+
+  typedef logic signed [ErrorW-1:0] history_t;
+
+  // State
+  error_t                   error_history_q     [HistoryDepth];
+  history_t                 output_history_q    [HistoryDepth];
+  acc_t                     sum_q;
+  logic                     bank_q;
+  logic                     preloaded_q;
+
+  // Pending preload
+  logic                     pending_q;
+  duty_t                    pending_duty_q;
+  error_t                   pending_error_q;
+
+  // Run
+  logic                     run_q;
+  logic        [ StepW-1:0] step_q;
+  logic                     rewrite_q;
+  logic                     by_commit_q;
+  logic                     use_preload_q;
+  duty_t                    rewrite_duty_q;
+  error_t                   rewrite_error_q;
+  history_t                 rewrite_output_q;
+
+  comp_bank_t               bank_coef;
+  logic                     swap_due;
+  logic                     want_preload;
+  logic                     commit_rewrite;
+  logic                     commit_shift;
+  logic                     engine_free;
+  logic                     preload_start;
+  logic                     abandon;
+  logic                     run_end;
+  duty_t                    preload_duty;
+  error_t                   preload_error;
+
+  logic                     issue_step;
+  logic                     add_step;
+  logic                     pole_step;
+  logic                     clear_step;
+  logic signed [  SumW-1:0] term;
+  logic signed [  SumW-1:0] acc_sum;
+  logic                     acc_settled;
+  logic signed [RoundW-1:0] round_sum;
+  logic signed [RoundW-1:0] rewrite_output_wide;
+  acc_t                     sum_sat;
+
+  // Select the active bank
+  assign bank_coef      = bank_q ? cfg_i.bank1 : cfg_i.bank0;
+  assign b0_o           = bank_coef.b0;
+
+  // Decide the commit action
+  assign swap_due       = (cfg_i.bank_sel != bank_q) && !hold_swap_i && !freeze_i;
+  assign want_preload   = preload_i.valid || pending_q;
+  assign commit_rewrite = commit_i && (want_preload || swap_due);
+  assign commit_shift   = commit_i && !want_preload && !swap_due && !freeze_i;
+
+  // Start a preload outside a sample, after any commit run
+  assign engine_free    = !run_q || !by_commit_q || (step_q == StepLast);
+  assign preload_start  = want_preload && !in_flight_i && engine_free;
+  assign abandon        = run_q && !by_commit_q && (accept_i || preload_start);
+  assign run_end        = run_q && (step_q == StepLast) && !abandon;
+
+  assign preload_duty   = preload_i.valid ? preload_i.duty : pending_duty_q;
+  assign preload_error  = preload_i.valid ? preload_i.error : pending_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q           <= 1'b0;
+      step_q          <= '0;
+      rewrite_q       <= 1'b0;
+      by_commit_q     <= 1'b0;
+      use_preload_q   <= 1'b0;
+      rewrite_duty_q  <= '0;
+      rewrite_error_q <= '0;
+    end else if (commit_rewrite || commit_shift) begin
+      run_q           <= 1'b1;
+      step_q          <= commit_rewrite ? StepRewriteClear : StepSumClear;
+      rewrite_q       <= commit_rewrite;
+      by_commit_q     <= 1'b1;
+      use_preload_q   <= want_preload;
+      rewrite_duty_q  <= want_preload ? preload_duty : commit_duty_i;
+      rewrite_error_q <= want_preload ? preload_error : commit_error_i;
+    end else if (preload_start) begin
+      run_q           <= 1'b1;
+      step_q          <= StepRewriteClear;
+      rewrite_q       <= 1'b1;
+      by_commit_q     <= 1'b0;
+      use_preload_q   <= 1'b1;
+      rewrite_duty_q  <= preload_duty;
+      rewrite_error_q <= preload_error;
+    end else if (abandon || run_end) begin
+      run_q <= 1'b0;
+    end else if (run_q) begin
+      step_q <= step_q + 1'b1;
+    end
+  end
+
+  // Hold the newest preload until a run takes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q       <= 1'b0;
+      pending_duty_q  <= '0;
+      pending_error_q <= '0;
+    end else begin
+      if (preload_i.valid) begin
+        pending_duty_q  <= preload_i.duty;
+        pending_error_q <= preload_i.error;
+      end
+      if (preload_start || (commit_rewrite && want_preload)) begin
+        pending_q <= 1'b0;
+      end else if (preload_i.valid || abandon) begin
+        pending_q <= 1'b1;
+      end
+    end
+  end
+
+  // Pick the product for this step
+  assign issue_step = run_q && ((rewrite_q && (step_q <= StepRewriteIssueLast)) ||
+                                ((step_q >= StepSumClear) && (step_q <= StepSumIssueLast)));
+  assign issue_o = issue_step && !abandon;
+
+  always_comb begin
+    issue_coef_o = bank_coef.b0;
+    issue_data_o = rewrite_error_q;
+    unique case (step_q)
+      StepRewriteB1: issue_coef_o = bank_coef.b1;
+      StepRewriteB2: issue_coef_o = bank_coef.b2;
+      StepRewriteB3: issue_coef_o = bank_coef.b3;
+      StepSumB1: begin
+        issue_coef_o = bank_coef.b1;
+        issue_data_o = rewrite_q ? rewrite_error_q : error_history_q[0];
+      end
+      StepSumB2: begin
+        issue_coef_o = bank_coef.b2;
+        issue_data_o = rewrite_q ? rewrite_error_q : error_history_q[1];
+      end
+      StepSumB3: begin
+        issue_coef_o = bank_coef.b3;
+        issue_data_o = rewrite_q ? rewrite_error_q : error_history_q[2];
+      end
+      StepSumA1: begin
+        issue_coef_o = bank_coef.a1;
+        issue_data_o = rewrite_q ? rewrite_output_q : output_history_q[0];
+      end
+      StepSumA2: begin
+        issue_coef_o = bank_coef.a2;
+        issue_data_o = rewrite_q ? rewrite_output_q : output_history_q[1];
+      end
+      StepSumA3: begin
+        issue_coef_o = bank_coef.a3;
+        issue_data_o = rewrite_q ? rewrite_output_q : output_history_q[2];
+      end
+      default: ;
+    endcase
+  end
+
+  // Form the term, b products scaled and a products negated
+  assign clear_step = run_q && ((step_q == StepRewriteClear) || (step_q == StepSumClear));
+  assign add_step = run_q && (((step_q >= StepRewriteAddFirst) && (step_q <= StepRewriteAddLast)) ||
+                              ((step_q >= StepSumAddFirst) && (step_q <= StepSumAddLast)));
+  assign pole_step = step_q >= StepPoleAddFirst;
+  assign term = pole_step ? ~SumW'(product_i) : SumW'(product_i >>> ProductShift);
+
+  qd_comp_acc #(
+      .Width(SumW)
+  ) u_acc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_step),
+      .clear_value_i((step_q == StepRewriteClear) ? RoundHalf : '0),
+      .add_i        (add_step),
+      .term_i       (term),
+      .carry_i      (pole_step),
+      .sum_o        (acc_sum),
+      .settled_o    (acc_settled)
+  );
+
+  // Subtract the rounded sum from the rewrite duty
+  assign round_sum = acc_sum[SumW-1:CoefFracW];
+  assign rewrite_output_wide = $signed({{(RoundW - DutyW) {1'b0}}, rewrite_duty_q}) - round_sum;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rewrite_output_q <= '0;
+    end else if (run_q && (step_q == StepRound)) begin
+      rewrite_output_q <= rewrite_output_wide[ErrorW-1:0];
+    end
+  end
+
+  // Saturate the history sum to 40 bits
+  always_comb begin
+    if (acc_sum[SumW-1:AccW-1] == '0 || acc_sum[SumW-1:AccW-1] == '1) begin
+      sum_sat = acc_sum[AccW-1:0];
+    end else if (acc_sum[SumW-1]) begin
+      sum_sat = {1'b1, {(AccW - 1) {1'b0}}};
+    end else begin
+      sum_sat = {1'b0, {(AccW - 1) {1'b1}}};
+    end
+  end
+
+  // Update the state at a commit and at the end of a run
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < HistoryDepth; i++) begin
+        error_history_q[i]  <= '0;
+        output_history_q[i] <= '0;
+      end
+      sum_q       <= '0;
+      bank_q      <= 1'b0;
+      preloaded_q <= 1'b0;
+    end else begin
+      if (commit_i && swap_due) begin
+        bank_q <= cfg_i.bank_sel;
+      end
+      if (commit_shift) begin
+        error_history_q[0]  <= commit_error_i;
+        error_history_q[1]  <= error_history_q[0];
+        error_history_q[2]  <= error_history_q[1];
+        output_history_q[0] <= history_t'({1'b0, commit_duty_i});
+        output_history_q[1] <= output_history_q[0];
+        output_history_q[2] <= output_history_q[1];
+      end
+      if (run_end) begin
+        sum_q <= sum_sat;
+        if (rewrite_q) begin
+          for (int i = 0; i < HistoryDepth; i++) begin
+            error_history_q[i]  <= rewrite_error_q;
+            output_history_q[i] <= rewrite_output_q;
+          end
+        end
+      end
+      if (run_end && use_preload_q) begin
+        preloaded_q <= 1'b1;
+      end else if (accept_i) begin
+        preloaded_q <= 1'b0;
+      end
+    end
+  end
+
+  // The reference comes in on its own port
+  logic unused_cfg_vref;
+  assign unused_cfg_vref = ^cfg_i.vref;
+
+  assign sum_o           = sum_q;
+  assign sum_write_o     = run_end;
+  assign bank_o          = bank_q;
+  assign preloaded_o     = preloaded_q;
+  assign busy_o          = run_q;
+
+  // Run checks
+  `QD_ASSERT(CompRunIdleAtCommit_A, !(commit_i && run_q))
+  `QD_ASSERT(CompCommitRunSpacing_A, !(accept_i && run_q && by_commit_q))
+  `QD_ASSERT_IMPL(CompAccSettled_A, run_q && ((step_q == StepRound) || (step_q == StepLast)),
+                  acc_settled)
+  `QD_ASSERT_IMPL(CompRoundRange_A, run_q && rewrite_q && (step_q == StepRound),
+                  (rewrite_output_wide >= HistMin) && (rewrite_output_wide <= HistMax))
+  `QD_COVER(CompSwap_C, commit_i && swap_due)
+  `QD_COVER(CompSwapHeld_C, commit_i && (cfg_i.bank_sel != bank_q) && hold_swap_i && !freeze_i)
+  `QD_COVER(CompPreloadAbandon_C, abandon && accept_i)
+  `QD_COVER(CompPreloadRestart_C, abandon && preload_start)
+  `QD_COVER(CompPreloadWait_C, preload_i.valid && run_q && by_commit_q && (step_q != StepLast))
+  `QD_COVER(CompPreloadAtCommit_C, commit_i && want_preload && swap_due)
+  `QD_COVER(CompFreezeCommit_C, commit_i && freeze_i && !want_preload)
+
+endmodule

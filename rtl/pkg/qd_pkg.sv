@@ -1,0 +1,468 @@
+// Quilty-DPC shared types
+
+package qd_pkg;
+
+  // Each unit build uses only part of the shared constants.
+  // verilator lint_off UNUSEDPARAM
+
+  // Block sizes
+  localparam int unsigned NumPhases = 6;
+  localparam int unsigned PhaseIdxW = 3;
+  localparam int unsigned FineW = 4;
+  localparam int unsigned FineSteps = 16;
+  localparam int unsigned PeriodW = 11;
+  localparam int unsigned PeriodNominal = 1200;
+  localparam int unsigned DitherMax = 48;
+  localparam int unsigned TimeW = 16;
+  localparam int unsigned FineTimeW = TimeW + FineW;
+  localparam int unsigned GridPoints = 12;
+  localparam int unsigned TagW = 8;
+
+  // Converter words
+  localparam int unsigned VoutCodeW = 12;
+  localparam int unsigned IphCodeW = 10;
+  localparam int unsigned AuxCodeW = 12;
+  localparam int unsigned CurrentSumW = 13;
+  localparam int unsigned RefFracW = 8;
+  localparam int unsigned RefW = VoutCodeW + RefFracW;
+  localparam int unsigned ErrorW = 18;
+  localparam int unsigned CoefW = 24;
+  localparam int unsigned CoefFracW = 20;
+  localparam int unsigned AccW = 40;
+  localparam int unsigned DutyW = 16;
+  localparam int unsigned TrimW = 16;
+  localparam int unsigned OffsetW = 16;
+  localparam int unsigned OnTimeW = PeriodW + FineW + 1;
+  localparam int unsigned DeadW = 8;
+  localparam int unsigned MinTimeW = 12;
+  localparam int unsigned MatrixCoefW = 16;
+
+  // ADC macro limits
+  localparam int unsigned VoutReqSpacing = 96;
+  localparam int unsigned IphReqSpacing = 16;
+  localparam int unsigned AuxReqSpacing = 48;
+  localparam int unsigned AdcLatencyMax = 40;
+
+  // Main path latency in clocks
+  localparam int unsigned SampleLatency = 6;
+  localparam int unsigned CompLatency = 7;
+  localparam int unsigned DutyPathLatency = 2;
+  localparam int unsigned MainPathLatency = SampleLatency + CompLatency + DutyPathLatency;
+
+  // Bank stores
+  localparam int unsigned NumBanks = 64;
+  localparam int unsigned MatrixWords = 1152;
+  localparam int unsigned MatrixWordsPerBank = 18;
+  localparam int unsigned OffsetWords = 384;
+  localparam int unsigned StoreAddrW = 11;
+
+  // Fault log
+  localparam int unsigned LogDepth = 16;
+
+  typedef logic [NumPhases-1:0] phase_mask_t;
+  typedef logic [TimeW-1:0] qd_time_t;
+  typedef logic [FineTimeW-1:0] qd_fine_time_t;
+  typedef logic [PeriodW-1:0] period_t;
+  typedef logic [FineW-1:0] fine_t;
+  typedef logic [TagW-1:0] tag_t;
+  typedef logic [VoutCodeW-1:0] vout_code_t;
+  typedef logic [IphCodeW-1:0] iph_code_t;
+  typedef logic [AuxCodeW-1:0] aux_code_t;
+  typedef logic [RefW-1:0] ref_t;
+  typedef logic signed [ErrorW-1:0] error_t;
+  typedef logic signed [CoefW-1:0] coef_t;
+  typedef logic signed [AccW-1:0] acc_t;
+  typedef logic [DutyW-1:0] duty_t;
+  typedef logic signed [TrimW-1:0] trim_t;
+  typedef logic [OffsetW-1:0] offset_t;
+  typedef logic [OnTimeW-1:0] on_time_t;
+  typedef logic [DeadW-1:0] dead_t;
+  typedef logic [MinTimeW-1:0] min_time_t;
+  typedef logic signed [MatrixCoefW-1:0] matrix_coef_t;
+
+  // Modulation
+  typedef enum logic [1:0] {
+    ModeTrailing = 2'd0,
+    ModeLeading  = 2'd1,
+    ModeDual     = 2'd2
+  } pwm_mode_e;
+
+  // Auxiliary channel
+  typedef enum logic {
+    AuxVin  = 1'b0,
+    AuxTemp = 1'b1
+  } aux_chan_e;
+
+  // Fault responses
+  typedef enum logic [2:0] {
+    RespIgnore   = 3'd0,
+    RespWarn     = 3'd1,
+    RespPhaseOff = 3'd2,
+    RespHiccup   = 3'd3,
+    RespLatch    = 3'd4
+  } fault_resp_e;
+
+  // Fault codes
+  typedef enum logic [3:0] {
+    FaultOcp      = 4'd0,
+    FaultOvpFast  = 4'd1,
+    FaultOv       = 4'd2,
+    FaultUv       = 4'd3,
+    FaultVinUv    = 4'd4,
+    FaultOt       = 4'd5,
+    FaultOtWarn   = 4'd6,
+    FaultSat      = 4'd7,
+    FaultAdcVout  = 4'd8,
+    FaultAdcIph   = 4'd9,
+    FaultAdcAux   = 4'd10,
+    FaultCrc      = 4'd11,
+    FaultTaintRun = 4'd12
+  } fault_code_e;
+  localparam int unsigned NumFaultCodes = 13;
+
+  // Sequencer states
+  typedef enum logic [2:0] {
+    SeqOff        = 3'd0,
+    SeqPrebias    = 3'd1,
+    SeqSoftStart  = 3'd2,
+    SeqRegulate   = 3'd3,
+    SeqSoftStop   = 3'd4,
+    SeqHiccupWait = 3'd5,
+    SeqLatched    = 3'd6
+  } seq_state_e;
+
+  // DPWM channel arming
+  typedef enum logic [1:0] {
+    ArmArmed   = 2'd0,
+    ArmKilled  = 2'd1,
+    ArmRearmed = 2'd2
+  } dpwm_arm_e;
+
+  // DPWM scheduled gate edge
+  typedef struct packed {
+    qd_fine_time_t at;
+    logic          level;
+  } dpwm_edge_t;
+
+  // ---------------------------------------------------------------------------
+  // Configuration, one struct per unit, committed together
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    period_t          period;
+    logic [5:0]       dither_amp;
+    logic [5:0]       dither_step;
+    logic             dither_en;
+    pwm_mode_e        mode;
+    phase_mask_t      phase_en;
+    dead_t            dead_rise;
+    dead_t            dead_fall;
+    min_time_t        min_on;
+    min_time_t        min_off;
+    duty_t            duty_min;
+    duty_t            duty_max;
+    logic [7:0]       update_lead;
+    min_time_t        leb;
+    logic [TrimW-2:0] trim_limit;
+  } cfg_dpwm_t;
+
+  typedef struct packed {
+    logic [7:0]           iph_lead;
+    logic [7:0]           own_before;
+    logic [7:0]           own_after;
+    logic [7:0]           inv_after;
+    logic [7:0]           inv_late;
+    logic [6:0]           grid_pos;
+    logic [6:0]           grid_min;
+    logic [6:0]           grid_max;
+    logic                 grid_auto;
+    logic [VoutCodeW-1:0] slew_limit;
+    logic [3:0]           escape_run;
+    logic [3:0]           taint_warn_run;
+    logic [7:0]           rail_run;
+    logic [7:0]           iph_stuck_run;
+    logic [11:0]          vout_stuck_span;
+    min_time_t            iph_stuck_on;
+    logic [3:0]           temp_every;
+  } cfg_sample_t;
+
+  typedef struct packed {
+    coef_t b0;
+    coef_t b1;
+    coef_t b2;
+    coef_t b3;
+    coef_t a1;
+    coef_t a2;
+    coef_t a3;
+  } comp_bank_t;
+
+  typedef struct packed {
+    ref_t       vref;
+    logic       bank_sel;
+    comp_bank_t bank0;
+    comp_bank_t bank1;
+  } cfg_comp_t;
+
+  typedef struct packed {
+    logic        enable;
+    logic [3:0]  gain_shift;
+    logic [15:0] gain;
+  } cfg_matrix_t;
+
+  typedef struct packed {
+    logic       enable;
+    logic       writeback;
+    logic [5:0] settle_periods;
+    logic [5:0] measure_periods;
+    logic [9:0] delta_init;
+    logic [9:0] delta_floor;
+    offset_t    bound;
+    logic [7:0] window_guard;
+  } cfg_offset_t;
+
+  typedef struct packed {
+    logic      enable;
+    error_t    enter_thr;
+    error_t    exit_thr;
+    min_time_t max_on;
+    duty_t     handback_duty;
+  } cfg_transient_t;
+
+  typedef struct packed {
+    logic                   enable;
+    logic [CurrentSumW-1:0] add_thr_1;
+    logic [CurrentSumW-1:0] add_thr_2;
+    logic [CurrentSumW-1:0] add_thr_3;
+    logic [CurrentSumW-1:0] add_thr_4;
+    logic [CurrentSumW-1:0] add_thr_5;
+    logic [CurrentSumW-1:0] shed_hyst;
+    logic [7:0]             dwell_periods;
+    logic [17:0]            priority_order;
+    logic                   de_enable;
+    logic [CurrentSumW-1:0] de_thr;
+    logic [CurrentSumW-1:0] de_hyst;
+  } cfg_phase_t;
+
+  typedef struct packed {
+    logic [7:0]                 ocp_code;
+    logic [3:0]                 ocp_run;
+    vout_code_t                 ovp_code;
+    logic [3:0]                 ovp_deglitch;
+    logic [3:0]                 ovp_strobe_limit;
+    vout_code_t                 ov_thr;
+    vout_code_t                 uv_thr;
+    logic [3:0]                 ov_run;
+    logic [3:0]                 uv_run;
+    aux_code_t                  vin_uv_thr;
+    aux_code_t                  vin_uv_hyst;
+    aux_code_t                  ot_thr;
+    aux_code_t                  ot_warn_thr;
+    aux_code_t                  ot_hyst;
+    logic [7:0]                 sat_factor;
+    logic [3*NumFaultCodes-1:0] response;
+    logic [15:0]                hiccup_time;
+    logic [3:0]                 retry_limit;
+  } cfg_fault_t;
+
+  typedef struct packed {
+    logic [15:0]        ss_step;
+    logic [15:0]        stop_step;
+    logic [11:0]        pgood_window;
+    logic [15:0]        pgood_delay;
+    logic signed [11:0] margin;
+    logic               track_en;
+  } cfg_seq_t;
+
+  typedef struct packed {logic [3:0] filter_shift;} cfg_telem_t;
+
+  typedef struct packed {
+    cfg_dpwm_t           dpwm;
+    cfg_sample_t sample;
+    cfg_comp_t           comp;
+    cfg_matrix_t         matrix;
+    cfg_offset_t         offset;
+    cfg_transient_t      transient;
+    cfg_phase_t          phase;
+    cfg_fault_t          fault;
+    cfg_seq_t            seq;
+    cfg_telem_t          telem;
+  } qd_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Interfaces between units
+  // ---------------------------------------------------------------------------
+
+  // Timebase and per-phase timing from qd_dpwm
+  typedef struct packed {
+    qd_time_t   now;
+    logic       master_start;
+    period_t    period;
+    logic [3:0] master_index;
+  } timebase_t;
+
+  typedef struct packed {
+    logic          run;
+    logic          period_start;
+    logic          update;
+    logic          next_rise_valid;
+    qd_fine_time_t next_rise;
+    logic          next_fall_valid;
+    qd_fine_time_t next_fall;
+    on_time_t      on_time;
+  } phase_timing_t;
+
+  // Sample streams from qd_sample
+  typedef struct packed {
+    logic       valid;
+    vout_code_t code;
+    tag_t       tag;
+    logic       substituted;
+    logic       missing;
+  } vout_sample_t;
+
+  typedef struct packed {
+    logic      valid;
+    iph_code_t valley;
+    iph_code_t peak;
+    logic      valley_tainted;
+    logic      peak_tainted;
+  } phase_current_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [CurrentSumW-1:0] sum;
+    phase_mask_t            mask;
+    logic                   after_edge;
+    logic                   tainted;
+  } cluster_sum_t;
+
+  typedef struct packed {
+    logic      valid;
+    aux_chan_e chan;
+    aux_code_t code;
+    logic      tainted;
+  } aux_sample_t;
+
+  typedef struct packed {
+    logic        vout_stuck;
+    logic        vout_missing;
+    phase_mask_t iph_stuck;
+    phase_mask_t iph_missing;
+    logic        aux_stuck;
+    logic        aux_missing;
+    logic        taint_run;
+  } adc_fault_t;
+
+  typedef struct packed {
+    logic vout_reject;
+    logic vout_taint;
+    logic vout_missing;
+    logic iph_reject;
+    logic aux_reject;
+  } sample_event_t;
+
+  // Due tag for the update points
+  typedef struct packed {
+    logic valid;
+    tag_t tag;
+  } due_tag_t;
+
+  // Common duty from qd_comp
+  typedef struct packed {
+    logic  valid;
+    duty_t duty;
+    tag_t  tag;
+  } duty_word_t;
+
+  typedef struct packed {
+    logic   valid;
+    duty_t  duty;
+    error_t error;
+  } preload_t;
+
+  // Gate overrides into qd_dpwm
+  typedef struct packed {
+    phase_mask_t kill;
+    phase_mask_t cbc_limit;
+    phase_mask_t force_on;
+    phase_mask_t force_off;
+    phase_mask_t diode_emulation;
+    phase_mask_t zero_cross;
+    logic        rearm;
+  } gate_ctrl_t;
+
+  // Fault events into the log
+  typedef struct packed {
+    logic                 valid;
+    fault_code_e          code;
+    logic [PhaseIdxW-1:0] phase;
+    fault_resp_e          response;
+  } fault_event_t;
+
+  // Bank store load ports
+  localparam int unsigned StoreWordW = 32;
+  localparam int unsigned StoreLoadLatency = 2;
+  localparam int unsigned StoreBurstMax = 18;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  write;
+    logic [StoreAddrW-1:0] addr;
+    logic [StoreWordW-1:0] wdata;
+  } store_req_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [StoreWordW-1:0] data;
+  } store_rsp_t;
+
+  // Telemetry values and min/max read strobes
+  localparam int unsigned TelemFracW = 16;
+  localparam int unsigned TelemIphW = IphCodeW + 1;
+  localparam int unsigned TelemItotW = TelemIphW + 3;
+  localparam int unsigned TelemCountW = 32;
+  localparam int unsigned TelemEnergyW = 64;
+
+  typedef struct packed {
+    logic [VoutCodeW+TelemFracW-1:0]                vout;
+    logic [AuxCodeW+TelemFracW-1:0]                 vin;
+    logic [AuxCodeW+TelemFracW-1:0]                 temp;
+    logic [TelemItotW+TelemFracW-1:0]               itotal;
+    logic [NumPhases-1:0][TelemIphW+TelemFracW-1:0] iph;
+    vout_code_t                                     vout_min;
+    vout_code_t                                     vout_max;
+    logic [TelemItotW-1:0]                          itot_min;
+    logic [TelemItotW-1:0]                          itot_max;
+    logic [TelemEnergyW-1:0]                        energy;
+    logic [TelemCountW-1:0]                         cnt_reject;
+    logic [TelemCountW-1:0]                         cnt_missed;
+    logic [TelemCountW-1:0]                         cnt_transient;
+    logic [TelemCountW-1:0]                         cnt_phase_change;
+    logic [TelemCountW-1:0]                         cnt_taint;
+    logic [TelemCountW-1:0]                         cnt_missing;
+  } telem_t;
+
+  typedef struct packed {
+    logic vout_minmax;
+    logic itot_minmax;
+  } telem_clear_t;
+
+  // Register addresses (byte offsets)
+  localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrCtrl = 12'h004;
+  localparam logic [11:0] AddrStatus = 12'h008;
+  localparam logic [11:0] AddrIrqStatus = 12'h00C;
+  localparam logic [11:0] AddrIrqEnable = 12'h010;
+  localparam logic [11:0] AddrCrcExpect = 12'h014;
+  localparam logic [11:0] AddrCrcValue = 12'h018;
+  localparam logic [11:0] AddrStoreAddr = 12'h01C;
+  localparam logic [11:0] AddrStoreData = 12'h020;
+  localparam logic [11:0] AddrLogStatus = 12'h024;
+  localparam logic [11:0] AddrLogTime = 12'h028;
+  localparam logic [11:0] AddrLogEntry = 12'h02C;
+
+  localparam logic [31:0] IdValue = 32'h5144_0100;
+
+  // verilator lint_on UNUSEDPARAM
+
+endpackage
