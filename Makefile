@@ -30,7 +30,8 @@ regs_F := rtl/regs/qd_regs.f
 telem_TOP := qd_telem
 telem_F := rtl/telem/qd_telem.f
 
-.PHONY: lint lint-verilator lint-slang elab test ripple-check mutants synth pnr clean
+.PHONY: lint lint-verilator lint-slang elab test ripple-check mutants synth pnr clean \
+  $(addprefix build-,model comp sample) $(addprefix run-,$(TESTS))
 
 lint: lint-verilator lint-slang
 
@@ -51,8 +52,68 @@ elab:
 	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
+# Tests: each has a build-NAME and a run-NAME rule, and run-NAME leaves
+# $(LOGS)/NAME.log and fails when its log shows a failing case.
+TESTS := model comp_s1 comp_s2 sample_s1 sample_s3
+KNOWN := dv/known_issues.txt
+TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
+VBIN = $(VERILATOR) --binary -j 0 --timing --assert --x-assign unique --x-initial unique \
+  -CFLAGS -O2
+RAND = +verilator+rand+reset+2
+
+test:
+	@rm -rf $(LOGS) && mkdir -p $(LOGS)
+	-@$(MAKE) --no-print-directory -k $(addprefix run-,$(TESTS))
+	@$(TALLY) $(addsuffix .log,$(addprefix $(LOGS)/,$(TESTS)))
+
+# C reference model self-test
+build-model:
+	@mkdir -p $(BUILD)/model
+	gcc $(CFLAGS_MODEL) dv/model/model_test.c dv/model/model_sample.c dv/model/model_comp.c \
+	  dv/model/model_duty.c -o $(BUILD)/model/model_test
+
+run-model: build-model
+	@mkdir -p $(LOGS)
+	$(BUILD)/model/model_test > $(LOGS)/model.log 2>&1; $(TALLY) $(LOGS)/model.log
+
+# Compensator unit bench
+build-comp:
+	$(VBIN) --top-module qd_comp_tb -Mdir $(BUILD)/comp_tb -o qd_comp_tb -f rtl/comp/qd_comp.f \
+	  dv/unit/comp/qd_comp_tb.sv dv/model/model_comp.c > $(BUILD)/comp_tb.build.log 2>&1 || \
+	  { tail -30 $(BUILD)/comp_tb.build.log; exit 1; }
+
+run-comp_s%: build-comp
+	@mkdir -p $(LOGS)
+	$(BUILD)/comp_tb/qd_comp_tb +seed=$* +verilator+seed+$* $(RAND) > $(LOGS)/comp_s$*.log 2>&1; \
+	  $(TALLY) $(LOGS)/comp_s$*.log
+
+# Sampling unit bench
+build-sample:
+	$(VBIN) --top-module qd_sample_tb -Mdir $(BUILD)/sample_tb -o qd_sample_tb \
+	  -f rtl/sample/qd_sample.f dv/unit/sample/qd_sample_tb.sv dv/model/model_sample.c \
+	  > $(BUILD)/sample_tb.build.log 2>&1 || { tail -30 $(BUILD)/sample_tb.build.log; exit 1; }
+
+run-sample_s%: build-sample
+	@mkdir -p $(LOGS)
+	$(BUILD)/sample_tb/qd_sample_tb +seed=$* +verilator+seed+$* $(RAND) > $(LOGS)/sample_s$*.log 2>&1; \
+	  $(TALLY) $(LOGS)/sample_s$*.log
+
 ripple-check:
 	$(PYTHON) dv/scripts/ripple_check.py
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and timing of the full design in the OpenROAD flow
+FLOW_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(abspath $(BUILD)/flow) NUM_CORES=$$(nproc)
+
+synth:
+	@echo "synth: yosys through the OpenROAD flow, then floorplan timing"
+	$(FLOW_MAKE) synth
+	$(FLOW_MAKE) floorplan
+	@grep -h -A3 -i "tns\|wns" $(BUILD)/flow/reports/asap7/qd_top/base/2_floorplan*.rpt 2>/dev/null || \
+	  grep -h -i "slack\|tns\|wns" $(BUILD)/flow/logs/asap7/qd_top/base/2_1_floorplan.log
+
+pnr:
+	$(FLOW_MAKE)

@@ -4,7 +4,7 @@ import re
 import sys
 
 closing = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed")
-case_fail = re.compile(r"^FAIL\s+(\S+)")
+case_fail = re.compile(r"^\s*FAIL\s+([^\s:]+)")
 
 
 def known_cases(path):

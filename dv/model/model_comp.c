@@ -1,0 +1,330 @@
+/* Compensator model */
+
+#include <string.h>
+
+#include "qd_model.h"
+
+#define ERROR_BITS 18
+#define COEF_BITS 24
+#define SUM_BITS 40
+#define FRACTION 20
+#define PRODUCT_SHIFT 8
+
+static int64_t floor_shift(int64_t value, int shift) {
+  if (value >= 0) return value >> shift;
+  return -(((-value) + (1LL << shift) - 1) >> shift);
+}
+
+/* ------------------------------------------------------------------------ */
+/* Arithmetic                                                                */
+/* ------------------------------------------------------------------------ */
+
+int64_t qd_comp_error(int64_t vref, int64_t code) {
+  return qd_saturate_signed(vref - 256 * code, ERROR_BITS);
+}
+
+int64_t qd_comp_unclamped(const qd_comp_core_t *core, int64_t b0, int64_t error) {
+  int64_t acc = qd_saturate_signed(floor_shift(b0 * error, PRODUCT_SHIFT) + core->sum, SUM_BITS);
+  return floor_shift(acc + (1LL << (FRACTION - 1)), FRACTION);
+}
+
+int64_t qd_comp_clamp(int64_t y, int64_t duty_min, int64_t duty_max) {
+  if (y > duty_max) return duty_max;
+  if (y < duty_min) return duty_min;
+  return y;
+}
+
+int64_t qd_comp_precompute(const qd_comp_core_t *core, const int64_t coef[6]) {
+  int64_t sum = 0;
+  int i;
+
+  /* b terms carry 28 fraction bits, a terms 20 */
+  for (i = 0; i < 3; i++) sum += floor_shift(coef[i] * core->error[i], PRODUCT_SHIFT);
+  for (i = 0; i < 3; i++) sum -= coef[3 + i] * core->duty[i];
+  return qd_saturate_signed(sum, SUM_BITS);
+}
+
+void qd_comp_rewrite(qd_comp_core_t *core, const int64_t b[4], const int64_t coef[6],
+                     int64_t duty, int64_t error) {
+  int64_t total = 0;
+  int64_t rounded;
+  int i;
+
+  /* output at a constant error */
+  for (i = 0; i < 4; i++) total += floor_shift(b[i] * error, PRODUCT_SHIFT);
+  rounded = floor_shift(total + (1LL << (FRACTION - 1)), FRACTION);
+
+  /* fill both histories */
+  for (i = 0; i < 3; i++) {
+    core->error[i] = error;
+    core->duty[i] = duty - rounded;
+  }
+  core->sum = qd_comp_precompute(core, coef);
+}
+
+void qd_comp_shift(qd_comp_core_t *core, const int64_t coef[6], int64_t error, int64_t duty) {
+  core->error[2] = core->error[1];
+  core->error[1] = core->error[0];
+  core->error[0] = error;
+  core->duty[2] = core->duty[1];
+  core->duty[1] = core->duty[0];
+  core->duty[0] = duty;
+  core->sum = qd_comp_precompute(core, coef);
+}
+
+/* ------------------------------------------------------------------------ */
+/* Clock-level sequencing                                                    */
+/* ------------------------------------------------------------------------ */
+
+void qd_comp_reset(qd_comp_t *comp) {
+  qd_comp_bank_t banks[2];
+  long long clock = comp->clock;
+
+  /* coefficients are configuration, not state */
+  memcpy(banks, comp->banks, sizeof(banks));
+  memset(comp, 0, sizeof(*comp));
+  memcpy(comp->banks, banks, sizeof(banks));
+  comp->clock = clock;
+}
+
+void qd_comp_set_coef(qd_comp_t *comp, int bank, int index, int value) {
+  int64_t coef = qd_sign_extend(value, COEF_BITS);
+
+  if (index < 4) {
+    comp->banks[bank & 1].b[index] = coef;
+  } else {
+    comp->banks[bank & 1].a[index - 4] = coef;
+  }
+}
+
+static int64_t precompute_coef(const qd_comp_bank_t *bank, int index) {
+  return index < 3 ? bank->b[index + 1] : bank->a[index - 3];
+}
+
+static void start_run(qd_comp_t *comp, long long start, int from_commit, int rewrite,
+                      int applies_preload, int64_t duty, int64_t error) {
+  memset(&comp->run, 0, sizeof(comp->run));
+  comp->run.active = 1;
+  comp->run.from_commit = from_commit;
+  comp->run.rewrite = rewrite;
+  comp->run.applies_preload = applies_preload;
+  comp->run.start = start;
+  comp->run.length = rewrite ? QD_COMP_REWRITE_RUN : QD_COMP_SHIFT_RUN;
+  comp->run.duty = duty;
+  comp->run.error = error;
+}
+
+static int run_occupies(const qd_comp_t *comp, long long clock) {
+  return comp->run.active && clock >= comp->run.start &&
+         clock <= comp->run.start + comp->run.length - 1;
+}
+
+static void set_pending(qd_comp_t *comp, int64_t duty, int64_t error) {
+  comp->pending = 1;
+  comp->pending_duty = duty;
+  comp->pending_error = error;
+}
+
+static void step_run(qd_comp_t *comp, long long clock) {
+  qd_comp_run_t *run = &comp->run;
+  const qd_comp_bank_t *bank = &comp->banks[comp->core.bank];
+  long long step;
+
+  if (!run_occupies(comp, clock)) return;
+  step = clock - run->start;
+
+  /* read the coefficients in their own clocks */
+  if (run->rewrite) {
+    if (step < 4) run->b[step] = bank->b[step];
+    if (step >= 9 && step < 15) run->coef[step - 9] = precompute_coef(bank, (int)(step - 9));
+  } else if (step < 6) {
+    run->coef[step] = precompute_coef(bank, (int)step);
+  }
+
+  /* write the results together at the end */
+  if (step == run->length - 1) {
+    if (run->rewrite) {
+      qd_comp_rewrite(&comp->core, run->b, run->coef, run->duty, run->error);
+    } else {
+      comp->core.sum = qd_comp_precompute(&comp->core, run->coef);
+    }
+    if (run->applies_preload) comp->preload_applied = 1;
+    run->active = 0;
+
+    /* start a preload that waited for this run */
+    if (comp->waiting) {
+      comp->waiting = 0;
+      start_run(comp, clock + 1, 0, 1, 1, comp->waiting_duty, comp->waiting_error);
+    }
+  }
+}
+
+void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
+  long long clock = comp->clock;
+  int accept;
+
+  comp->out.valid = 0;
+  comp->out.preload = 0;
+
+  /* accept a sample */
+  accept = in->sample_valid &&
+           (!comp->have_accept || clock - comp->last_accept >= QD_COMP_SPACING);
+  if (in->sample_valid && !accept) comp->count_dropped++;
+  if (accept) {
+    int64_t b0 = comp->banks[comp->core.bank].b[0];
+
+    comp->have_accept = 1;
+    comp->last_accept = clock;
+    comp->count_accepted++;
+
+    /* abandon a preload run and apply it at this commit */
+    if (comp->run.active && !comp->run.from_commit) {
+      set_pending(comp, comp->run.duty, comp->run.error);
+      comp->run.active = 0;
+    }
+    if (comp->waiting) {
+      set_pending(comp, comp->waiting_duty, comp->waiting_error);
+      comp->waiting = 0;
+    }
+
+    comp->in_flight = 1;
+    comp->flight_clock = clock;
+    comp->flight_error = qd_comp_error(in->vref, in->code);
+    comp->flight_y = qd_comp_unclamped(&comp->core, b0, comp->flight_error);
+    comp->flight_tag = in->tag;
+    comp->flight_preload = comp->preload_applied;
+    comp->preload_applied = 0;
+  }
+
+  /* clamp with the limits of clock c + 5 */
+  if (comp->in_flight && clock == comp->flight_clock + 5) {
+    comp->flight_u = qd_comp_clamp(comp->flight_y, in->duty_min, in->duty_max);
+  }
+
+  /* load the output register in clock c + 6 */
+  if (comp->in_flight && clock == comp->flight_clock + 6) {
+    comp->out.valid = 1;
+    comp->out.duty = (int)comp->flight_u;
+    comp->out.tag = comp->flight_tag;
+    comp->out.preload = comp->flight_preload;
+  }
+
+  /* take a preload request */
+  if (in->preload_valid) {
+    int64_t duty = in->preload_duty & 0xFFFF;
+    int64_t error = qd_sign_extend(in->preload_error, ERROR_BITS);
+
+    if (comp->in_flight) {
+      set_pending(comp, duty, error);
+    } else if (comp->run.active && !comp->run.from_commit && run_occupies(comp, clock)) {
+      start_run(comp, clock + 1, 0, 1, 1, duty, error);
+    } else if (comp->run.active && !comp->run.from_commit) {
+      /* a preload run that has not started yet is replaced */
+      start_run(comp, clock + 1, 0, 1, 1, duty, error);
+    } else if (comp->run.active && comp->run.from_commit &&
+               comp->run.start + comp->run.length - 1 >= clock + 1) {
+      comp->waiting = 1;
+      comp->waiting_duty = duty;
+      comp->waiting_error = error;
+    } else {
+      comp->waiting = 0;
+      start_run(comp, clock + 1, 0, 1, 1, duty, error);
+    }
+  }
+
+  /* step a run that occupies this clock */
+  step_run(comp, clock);
+
+  /* commit in clock c + 7 */
+  if (comp->in_flight && clock == comp->flight_clock + QD_COMP_LATENCY) {
+    int swap = in->bank_sel != comp->core.bank && !in->hold_swap && !in->freeze;
+
+    if (swap) comp->core.bank = in->bank_sel & 1;
+    if (comp->pending) {
+      start_run(comp, clock + 1, 1, 1, 1, comp->pending_duty, comp->pending_error);
+      comp->pending = 0;
+    } else if (swap) {
+      start_run(comp, clock + 1, 1, 1, 0, comp->flight_u, comp->flight_error);
+    } else if (!in->freeze) {
+      start_run(comp, clock + 1, 1, 0, 0, 0, 0);
+      comp->core.error[2] = comp->core.error[1];
+      comp->core.error[1] = comp->core.error[0];
+      comp->core.error[0] = comp->flight_error;
+      comp->core.duty[2] = comp->core.duty[1];
+      comp->core.duty[1] = comp->core.duty[0];
+      comp->core.duty[0] = comp->flight_u;
+    }
+    comp->in_flight = 0;
+  }
+
+  comp->out.bank = comp->core.bank;
+  comp->clock = clock + 1;
+}
+
+/* ------------------------------------------------------------------------ */
+/* DPI-C                                                                     */
+/* ------------------------------------------------------------------------ */
+
+#define QD_COMP_INSTANCES 4
+
+static qd_comp_t comp_state[QD_COMP_INSTANCES];
+
+static qd_comp_t *comp_instance(int instance) {
+  return &comp_state[(instance >= 0 && instance < QD_COMP_INSTANCES) ? instance : 0];
+}
+
+void qd_dpi_comp_reset(int instance) {
+  qd_comp_reset(comp_instance(instance));
+}
+
+void qd_dpi_comp_coef(int instance, int bank, int index, int value) {
+  qd_comp_set_coef(comp_instance(instance), bank, index, value);
+}
+
+long long qd_dpi_comp_clock(int instance, int sample_valid, int code, int tag, int vref,
+                            int preload_valid, int preload_duty, int preload_error,
+                            int hold_swap, int freeze, int bank_sel, int duty_min,
+                            int duty_max) {
+  qd_comp_t *comp = comp_instance(instance);
+  qd_comp_in_t in;
+
+  in.sample_valid = sample_valid;
+  in.code = code & 0xFFF;
+  in.tag = tag & 0xFF;
+  in.vref = vref & 0xFFFFF;
+  in.preload_valid = preload_valid;
+  in.preload_duty = preload_duty;
+  in.preload_error = preload_error;
+  in.hold_swap = hold_swap;
+  in.freeze = freeze;
+  in.bank_sel = bank_sel & 1;
+  in.duty_min = duty_min & 0xFFFF;
+  in.duty_max = duty_max & 0xFFFF;
+  qd_comp_clock(comp, &in);
+
+  return (long long)comp->out.valid | ((long long)comp->out.preload << 1) |
+         ((long long)comp->out.bank << 2) | ((long long)comp->out.tag << 8) |
+         ((long long)comp->out.duty << 16);
+}
+
+long long qd_dpi_comp_rewrite_output(long long b0, long long b1, long long b2, long long b3,
+                                     long long a1, long long a2, long long a3, int duty,
+                                     int error) {
+  qd_comp_core_t core;
+  int64_t b[4];
+  int64_t coef[6];
+
+  memset(&core, 0, sizeof(core));
+  b[0] = b0;
+  b[1] = b1;
+  b[2] = b2;
+  b[3] = b3;
+  coef[0] = b1;
+  coef[1] = b2;
+  coef[2] = b3;
+  coef[3] = a1;
+  coef[4] = a2;
+  coef[5] = a3;
+  qd_comp_rewrite(&core, b, coef, duty, error);
+  return qd_comp_unclamped(&core, b0, error);
+}

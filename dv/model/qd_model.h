@@ -1,0 +1,294 @@
+/* Quilty-DPC reference model */
+
+#ifndef QD_MODEL_H
+#define QD_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Fixed-point helpers */
+static inline int64_t qd_sign_extend(int64_t value, int bits) {
+  uint64_t mask = (bits >= 64) ? ~0ULL : ((1ULL << bits) - 1ULL);
+  uint64_t sign = 1ULL << (bits - 1);
+  uint64_t raw = (uint64_t)value & mask;
+  return (int64_t)((raw ^ sign) - sign);
+}
+
+static inline int64_t qd_saturate(int64_t value, int64_t low, int64_t high) {
+  if (value < low) return low;
+  if (value > high) return high;
+  return value;
+}
+
+static inline int64_t qd_saturate_signed(int64_t value, int bits) {
+  int64_t high = (1LL << (bits - 1)) - 1;
+  return qd_saturate(value, -high - 1, high);
+}
+
+/* ------------------------------------------------------------------------ */
+/* qd_sample: Vout grid                                                      */
+/* ------------------------------------------------------------------------ */
+
+#define QD_GRID_POINTS 12
+#define QD_GRID_RECORD 96
+#define QD_POS_MIN 1
+#define QD_POS_MAX 95
+
+/* Grid point offsets G_j from the master start, by the segment walk */
+void qd_grid_offsets(int period, int offsets[QD_GRID_POINTS]);
+
+/* Position of the next master period */
+int qd_grid_choose(int current, const uint8_t record[QD_GRID_RECORD], int grid_auto,
+                   int grid_pos, int grid_min, int grid_max);
+
+/* Predictor period L for n active phases */
+int qd_sample_predictor_period(int active_count);
+
+/* ------------------------------------------------------------------------ */
+/* qd_sample: Vout filter chain                                              */
+/* ------------------------------------------------------------------------ */
+
+#define QD_VOUT_MAX 4095
+#define QD_HISTORY 24
+
+typedef struct {
+  int slew_limit;
+  int escape_run;
+  int taint_warn_run;
+  int rail_run;
+  int vout_stuck_span;
+} qd_sample_cfg_t;
+
+typedef enum {
+  QD_VOUT_MISSING = 0,
+  QD_VOUT_TAINTED = 1,
+  QD_VOUT_ACCEPTED = 2,
+  QD_VOUT_ESCAPED = 3,
+  QD_VOUT_REJECTED = 4
+} qd_vout_kind_e;
+
+typedef struct {
+  int kind;
+  int code;
+  int substituted;
+  int missing;
+  int prediction;
+  int periodic;
+  int event_reject;
+  int event_taint;
+  int event_missing;
+  int vout_stuck;
+  int taint_run;
+} qd_vout_result_t;
+
+typedef struct {
+  /* median window */
+  int window_newer;
+  int window_older;
+  int window_count;
+
+  /* slew reference and escape run */
+  int have_reference;
+  int reference;
+  int reject_run;
+
+  /* predictor history, slot 0 newest */
+  int slot_code[QD_HISTORY];
+  int slot_accepted[QD_HISTORY];
+
+  /* stuck tracking */
+  int rail_count;
+  int rail_flag;
+  int have_last_code;
+  int last_code;
+  int duty_seen;
+  int tracking_empty;
+  int duty_latest;
+  int duty_low;
+  int duty_high;
+  int span_flag;
+  int taint_count;
+
+  /* totals */
+  long long count_reject;
+  long long count_taint;
+  long long count_missing;
+} qd_sample_t;
+
+void qd_sample_reset(qd_sample_t *state);
+
+/* Common duty word sampled by the unit, in clock order with the samples */
+void qd_sample_duty(qd_sample_t *state, int duty);
+
+/* One Vout sample; received is 0 for a missing conversion */
+qd_vout_result_t qd_sample_vout(qd_sample_t *state, const qd_sample_cfg_t *cfg, int received,
+                                int code, int tainted, int active_count);
+
+/* Dropped grid point: a history slot without an accepted measurement */
+void qd_sample_vout_dropped(qd_sample_t *state);
+
+/* Flags as levels */
+int qd_sample_vout_stuck(const qd_sample_t *state);
+int qd_sample_taint_run(const qd_sample_t *state, const qd_sample_cfg_t *cfg);
+
+/* ------------------------------------------------------------------------ */
+/* qd_comp: compensator                                                      */
+/* ------------------------------------------------------------------------ */
+
+#define QD_COMP_LATENCY 7
+#define QD_COMP_SPACING 32
+#define QD_COMP_SHIFT_RUN 11
+#define QD_COMP_REWRITE_RUN 20
+
+/* Coefficients, sign-extended from 24 bits */
+typedef struct {
+  int64_t b[4];
+  int64_t a[3];
+} qd_comp_bank_t;
+
+/* Filter state: histories (newest first), precomputed sum and active bank */
+typedef struct {
+  int64_t error[3];
+  int64_t duty[3];
+  int64_t sum;
+  int bank;
+} qd_comp_core_t;
+
+/* Transaction-level arithmetic */
+int64_t qd_comp_error(int64_t vref, int64_t code);
+int64_t qd_comp_unclamped(const qd_comp_core_t *core, int64_t b0, int64_t error);
+int64_t qd_comp_clamp(int64_t y, int64_t duty_min, int64_t duty_max);
+int64_t qd_comp_precompute(const qd_comp_core_t *core, const int64_t coef[6]);
+void qd_comp_rewrite(qd_comp_core_t *core, const int64_t b[4], const int64_t coef[6],
+                     int64_t duty, int64_t error);
+void qd_comp_shift(qd_comp_core_t *core, const int64_t coef[6], int64_t error, int64_t duty);
+
+/* Inputs sampled in one clock */
+typedef struct {
+  int sample_valid;
+  int code;
+  int tag;
+  int vref;
+  int preload_valid;
+  int preload_duty;
+  int preload_error;
+  int hold_swap;
+  int freeze;
+  int bank_sel;
+  int duty_min;
+  int duty_max;
+} qd_comp_in_t;
+
+/* Registered outputs of one clock */
+typedef struct {
+  int valid;
+  int duty;
+  int tag;
+  int preload;
+  int bank;
+} qd_comp_out_t;
+
+typedef struct {
+  int active;
+  int from_commit;
+  int rewrite;
+  int applies_preload;
+  long long start;
+  int length;
+  int64_t duty;
+  int64_t error;
+  int64_t b[4];
+  int64_t coef[6];
+} qd_comp_run_t;
+
+/* Clock-level compensator: commit rules, runs and preload timing */
+typedef struct {
+  qd_comp_core_t core;
+  qd_comp_bank_t banks[2];
+  long long clock;
+
+  int have_accept;
+  long long last_accept;
+
+  int in_flight;
+  long long flight_clock;
+  int64_t flight_error;
+  int64_t flight_y;
+  int64_t flight_u;
+  int flight_tag;
+  int flight_preload;
+
+  int pending;
+  int64_t pending_duty;
+  int64_t pending_error;
+
+  int waiting;
+  int64_t waiting_duty;
+  int64_t waiting_error;
+
+  qd_comp_run_t run;
+  int preload_applied;
+
+  qd_comp_out_t out;
+
+  long long count_accepted;
+  long long count_dropped;
+} qd_comp_t;
+
+void qd_comp_reset(qd_comp_t *comp);
+void qd_comp_set_coef(qd_comp_t *comp, int bank, int index, int value);
+
+/* Advance one clock with the inputs sampled in it; out then holds the next clock */
+void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in);
+
+/* ------------------------------------------------------------------------ */
+/* Duty path: common duty plus trim, clamped                                 */
+/* ------------------------------------------------------------------------ */
+
+/* Next-duty value of one phase: the trim is limited to +-trim_limit, the sum is
+   limited to duty_max and then raised to duty_min */
+int qd_duty_phase(int common, int trim, int trim_limit, int duty_min, int duty_max);
+
+/* ------------------------------------------------------------------------ */
+/* DPI-C entry points (int and long long arguments only)                     */
+/* ------------------------------------------------------------------------ */
+
+/* Sample */
+void qd_dpi_sample_reset(int instance);
+void qd_dpi_sample_config(int instance, int slew_limit, int escape_run, int taint_warn_run,
+                          int rail_run, int vout_stuck_span);
+void qd_dpi_sample_duty(int instance, int duty);
+/* Returns code | substituted << 12 | missing << 13 | periodic << 14 | kind << 16 */
+int qd_dpi_sample_vout(int instance, int received, int code, int tainted, int active_count);
+void qd_dpi_sample_dropped(int instance);
+int qd_dpi_sample_vout_stuck(int instance);
+int qd_dpi_sample_taint_run(int instance);
+int qd_dpi_grid_offset(int period, int point);
+/* record_low holds bits 0..63, record_high bits 64..95 */
+int qd_dpi_grid_choose(int current, long long record_low, long long record_high, int grid_auto,
+                       int grid_pos, int grid_min, int grid_max);
+
+/* Compensator; coefficient index 0..3 b0..b3, 4..6 a1..a3 */
+void qd_dpi_comp_reset(int instance);
+void qd_dpi_comp_coef(int instance, int bank, int index, int value);
+/* Returns valid | preload << 1 | bank << 2 | tag << 8 | duty << 16 for the next clock */
+long long qd_dpi_comp_clock(int instance, int sample_valid, int code, int tag, int vref,
+                            int preload_valid, int preload_duty, int preload_error,
+                            int hold_swap, int freeze, int bank_sel, int duty_min,
+                            int duty_max);
+/* Rewrite check: output at error e_h right after a rewrite to duty, unclamped */
+long long qd_dpi_comp_rewrite_output(long long b0, long long b1, long long b2, long long b3,
+                                     long long a1, long long a2, long long a3, int duty,
+                                     int error);
+
+/* Duty path */
+int qd_dpi_duty_phase(int common, int trim, int trim_limit, int duty_min, int duty_max);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

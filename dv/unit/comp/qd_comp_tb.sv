@@ -1,0 +1,630 @@
+// Compensator unit testbench
+
+module qd_comp_tb;
+  import qd_pkg::*;
+
+  import "DPI-C" function void qd_dpi_comp_reset(input int model_id);
+  import "DPI-C" function void qd_dpi_comp_coef(
+    input int model_id,
+    input int bank,
+    input int index,
+    input int value
+  );
+  import "DPI-C" function longint qd_dpi_comp_clock(
+    input int model_id,
+    input int sample_valid,
+    input int code,
+    input int tag,
+    input int vref,
+    input int preload_valid,
+    input int preload_duty,
+    input int preload_error,
+    input int hold_swap,
+    input int freeze,
+    input int bank_sel,
+    input int duty_min,
+    input int duty_max
+  );
+  import "DPI-C" function longint qd_dpi_comp_rewrite_output(
+    input longint b0,
+    input longint b1,
+    input longint b2,
+    input longint b3,
+    input longint a1,
+    input longint a2,
+    input longint a3,
+    input int duty,
+    input int error
+  );
+
+  localparam int unsigned Spacing = 32;
+  localparam int unsigned DutyMaxDefault = 45875;
+
+  logic clk_i;
+  logic rst_ni;
+  cfg_comp_t cfg;
+  ref_t vref;
+  duty_t duty_min;
+  duty_t duty_max;
+  vout_sample_t sample;
+  preload_t preload;
+  logic hold_swap;
+  logic freeze;
+  duty_word_t duty;
+  logic duty_preload;
+  logic bank;
+
+  qd_comp dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg),
+      .vref_i        (vref),
+      .duty_min_i    (duty_min),
+      .duty_max_i    (duty_max),
+      .sample_i      (sample),
+      .preload_i     (preload),
+      .hold_swap_i   (hold_swap),
+      .freeze_i      (freeze),
+      .duty_o        (duty),
+      .duty_preload_o(duty_preload),
+      .bank_o        (bank)
+  );
+
+  // Clock
+  initial clk_i = 1'b0;
+  always #1 clk_i = ~clk_i;
+
+  // Test bookkeeping
+  longint cycle = 0;
+  logic reset_seen = 1'b0;
+  int checks = 0;
+  int errors = 0;
+  int tests_passed = 0;
+  int tests_failed = 0;
+  string test_name = "";
+
+  // Expected outputs of the current clock
+  logic exp_valid = 1'b0;
+  logic exp_preload = 1'b0;
+  logic exp_bank = 1'b0;
+  int exp_tag = 0;
+  int exp_duty = 0;
+
+  // Accepted sample clocks, for the latency check
+  longint accept_queue[$];
+  longint last_sent = -1000;
+
+  // Latest duty words seen, for the property checks
+  int word_count = 0;
+  int last_word = 0;
+  int last_word_tag = 0;
+  logic last_word_preload = 1'b0;
+  int word_history[$];
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 20) $display("  MISMATCH %s at clock %0d: %s", test_name, cycle, what);
+  endfunction
+
+  function automatic void check(bit condition, string what);
+    checks++;
+    if (!condition) fail(what);
+  endfunction
+
+  function automatic int coef_value(comp_bank_t values, int index);
+    case (index)
+      0: return int'(values.b0);
+      1: return int'(values.b1);
+      2: return int'(values.b2);
+      3: return int'(values.b3);
+      4: return int'(values.a1);
+      5: return int'(values.a2);
+      default: return int'(values.a3);
+    endcase
+  endfunction
+
+  // Compare with the model and step it every clock
+  always @(posedge clk_i) begin
+    longint result;
+
+    cycle <= cycle + 1;
+    if (!rst_ni) begin
+      qd_dpi_comp_reset(0);
+      if (reset_seen) begin
+        check(duty == '0 && duty_preload == 1'b0 && bank == 1'b0, "outputs not 0 in reset");
+      end
+      reset_seen <= 1'b1;
+      exp_valid <= 1'b0;
+      exp_preload <= 1'b0;
+      exp_bank <= 1'b0;
+      exp_tag <= 0;
+      exp_duty <= 0;
+      accept_queue.delete();
+    end else begin
+      // compare this clock
+      check(duty.valid == exp_valid, $sformatf("valid %0b expected %0b", duty.valid, exp_valid));
+      check(int'(duty.duty) == exp_duty, $sformatf("duty %0d expected %0d", duty.duty, exp_duty));
+      check(int'(duty.tag) == exp_tag, $sformatf("tag %0d expected %0d", duty.tag, exp_tag));
+      check(duty_preload == exp_preload, $sformatf(
+            "duty_preload %0b expected %0b", duty_preload, exp_preload));
+      check(bank == exp_bank, $sformatf("bank %0b expected %0b", bank, exp_bank));
+
+      // measure the latency of every sample independently
+      if (accept_queue.size() > 0 && accept_queue[0] == cycle - longint'(CompLatency)) begin
+        check(duty.valid, "no duty word 7 clocks after a sample");
+        void'(accept_queue.pop_front());
+      end else begin
+        check(!duty.valid, "duty word without a sample 7 clocks earlier");
+      end
+      if (sample.valid) accept_queue.push_back(cycle);
+
+      if (duty.valid) begin
+        word_count++;
+        last_word = int'(duty.duty);
+        last_word_tag = int'(duty.tag);
+        last_word_preload = duty_preload;
+        word_history.push_back(int'(duty.duty));
+      end
+
+      // step the model with the inputs of this clock
+      for (int index = 0; index < 7; index++) begin
+        qd_dpi_comp_coef(0, 0, index, coef_value(cfg.bank0, index));
+        qd_dpi_comp_coef(0, 1, index, coef_value(cfg.bank1, index));
+      end
+      result = qd_dpi_comp_clock(
+        0,
+        int'(sample.valid),
+        int'(sample.code),
+        int'(sample.tag),
+        int'(vref),
+        int'(preload.valid),
+        int'(preload.duty),
+        int'(preload.error),
+        int'(hold_swap),
+        int'(freeze),
+        int'(cfg.bank_sel),
+        int'(duty_min),
+        int'(duty_max)
+      );
+      exp_valid <= result[0];
+      exp_preload <= result[1];
+      exp_bank <= result[2];
+      exp_tag <= int'(result[15:8]);
+      exp_duty <= int'(result[31:16]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+
+  int unsigned seed = 1;
+  int tag_counter = 0;
+
+  function automatic int random_range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  // Integrator-pole banks
+  function automatic comp_bank_t bank_from_real(real b0, real b1, real b2, real b3, real a1,
+                                                real a2);
+    comp_bank_t values;
+    int a3;
+
+    values.b0 = coef_t'($rtoi(b0 * 1048576.0));
+    values.b1 = coef_t'($rtoi(b1 * 1048576.0));
+    values.b2 = coef_t'($rtoi(b2 * 1048576.0));
+    values.b3 = coef_t'($rtoi(b3 * 1048576.0));
+    values.a1 = coef_t'($rtoi(a1 * 1048576.0));
+    values.a2 = coef_t'($rtoi(a2 * 1048576.0));
+    a3 = -1048576 - int'(values.a1) - int'(values.a2);
+    values.a3 = coef_t'(a3);
+    return values;
+  endfunction
+
+  function automatic comp_bank_t random_bank(bit integrator);
+    comp_bank_t values;
+
+    values.b0 = coef_t'(random_range(-(1 << 23), (1 << 23) - 1));
+    values.b1 = coef_t'(random_range(-(1 << 23), (1 << 23) - 1));
+    values.b2 = coef_t'(random_range(-(1 << 23), (1 << 23) - 1));
+    values.b3 = coef_t'(random_range(-(1 << 23), (1 << 23) - 1));
+    values.a1 = coef_t'(random_range(-(1 << 21), (1 << 21) - 1));
+    values.a2 = coef_t'(random_range(-(1 << 21), (1 << 21) - 1));
+    if (integrator) values.a3 = coef_t'(-1048576 - int'(values.a1) - int'(values.a2));
+    else values.a3 = coef_t'(random_range(-(1 << 21), (1 << 21) - 1));
+    return values;
+  endfunction
+
+  task automatic idle_inputs();
+    sample  <= '0;
+    preload <= '0;
+  endtask
+
+  task automatic wait_clocks(int count);
+    repeat (count) @(posedge clk_i);
+  endtask
+
+  // Drive one sample now; the caller keeps the spacing
+  task automatic send_sample(int code);
+    sample.valid <= 1'b1;
+    sample.code <= vout_code_t'(code);
+    sample.tag <= tag_t'(tag_counter);
+    sample.substituted <= 1'b0;
+    sample.missing <= 1'b0;
+    tag_counter++;
+    @(posedge clk_i);
+    sample <= '0;
+  endtask
+
+  // Send a sample and wait out the rest of the spacing
+  task automatic sample_and_wait(int code, int spacing);
+    send_sample(code);
+    wait_clocks(spacing - 1);
+  endtask
+
+  task automatic send_preload(int duty_value, int error_value);
+    preload.valid <= 1'b1;
+    preload.duty  <= duty_t'(duty_value);
+    preload.error <= error_t'(error_value);
+    @(posedge clk_i);
+    preload <= '0;
+  endtask
+
+  task automatic apply_reset(int clocks);
+    rst_ni  <= 1'b0;
+    sample  <= '0;
+    preload <= '0;
+    wait_clocks(clocks);
+    rst_ni <= 1'b1;
+    @(posedge clk_i);
+  endtask
+
+  task automatic default_config();
+    cfg.vref <= ref_t'(3000 * 256);
+    vref <= ref_t'(3000 * 256);
+    cfg.bank_sel <= 1'b0;
+    cfg.bank0 <= bank_from_real(3.0, -4.5, 1.0, 0.6, -1.75, 0.875);
+    cfg.bank1 <= bank_from_real(2.0, -3.0, 1.2, -0.1, -1.5, 0.56);
+    duty_min <= '0;
+    duty_max <= duty_t'(DutyMaxDefault);
+    hold_swap <= 1'b0;
+    freeze <= 1'b0;
+    sample <= '0;
+    preload <= '0;
+  endtask
+
+  task automatic begin_test(string name);
+    test_name = name;
+    checks = 0;
+    errors = 0;
+    word_count = 0;
+    word_history.delete();
+    $display("test %s", name);
+    default_config();
+    apply_reset(3);
+  endtask
+
+  task automatic end_test();
+    wait_clocks(40);
+    if (errors == 0 && checks > 0) begin
+      tests_passed++;
+      $display("  PASS %s: %0d checks, %0d duty words", test_name, checks, word_count);
+    end else begin
+      tests_failed++;
+      $display("  FAIL %s: %0d checks, %0d mismatches, %0d duty words", test_name, checks, errors,
+               word_count);
+    end
+  endtask
+
+  // Code for a wanted error in Vout LSBs with the default reference
+  function automatic int code_for_error(int codes);
+    return 3000 - codes;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // First sample after reset and a directed error pattern on bank 0
+  task automatic test_directed();
+    int pattern[$] = '{0, 1, 1, -1, 3, 0, 0, 5, -4, 2, 0, 0, 0, 10, -10, 0};
+    begin_test("directed");
+    foreach (pattern[index]) sample_and_wait(code_for_error(pattern[index]), 40);
+    repeat (200) sample_and_wait(code_for_error(random_range(-3, 3)), 32);
+    check(word_count == pattern.size() + 200, "duty word count");
+    end_test();
+  endtask
+
+  // Random codes, spacing and limits on random banks
+  task automatic test_random();
+    begin_test("random");
+    cfg.bank0 <= random_bank(1'b1);
+    cfg.bank1 <= random_bank(1'b0);
+    for (int n = 0; n < 3000; n++) begin
+      if (n % 500 == 250) cfg.bank_sel <= ~cfg.bank_sel;
+      if (n % 97 == 0) begin
+        duty_min <= duty_t'(random_range(0, 20000));
+        duty_max <= duty_t'(random_range(10000, 65535));
+      end
+      if (n % 211 == 0) vref <= ref_t'(random_range(0, (1 << 20) - 1));
+      sample_and_wait(random_range(0, 4095), random_range(Spacing, 80));
+    end
+    end_test();
+  endtask
+
+  // Swaps, a swap held by hold_swap_i, and the bump at zero error
+  task automatic test_swap();
+    int word_before;
+    int word_after;
+    begin_test("swap");
+
+    // settle at zero error
+    repeat (40) sample_and_wait(code_for_error(0), 60);
+    repeat (20) sample_and_wait(code_for_error(2), 60);
+    repeat (10) sample_and_wait(code_for_error(0), 60);
+    word_before = last_word;
+
+    // swap at a steady state: the next word at the same error must not move
+    cfg.bank_sel <= 1'b1;
+    sample_and_wait(code_for_error(0), 60);
+    sample_and_wait(code_for_error(0), 60);
+    word_after = last_word;
+    check(bank == 1'b1, "bank 1 after the swap");
+    check(word_after - word_before <= 2 && word_before - word_after <= 2, $sformatf(
+          "swap bump %0d to %0d", word_before, word_after));
+
+    // a swap requested while hold_swap_i is high waits for the release
+    hold_swap <= 1'b1;
+    wait_clocks(5);
+    cfg.bank_sel <= 1'b0;
+    repeat (6) sample_and_wait(code_for_error(random_range(-2, 2)), 60);
+    check(bank == 1'b1, "held swap not applied");
+    hold_swap <= 1'b0;
+    repeat (3) sample_and_wait(code_for_error(random_range(-2, 2)), 60);
+    check(bank == 1'b0, "held swap applied after release");
+
+    // swap requested and withdrawn while held: no swap
+    hold_swap <= 1'b1;
+    cfg.bank_sel <= 1'b1;
+    repeat (2) sample_and_wait(code_for_error(1), 60);
+    cfg.bank_sel <= 1'b0;
+    hold_swap <= 1'b0;
+    repeat (2) sample_and_wait(code_for_error(1), 60);
+    check(bank == 1'b0, "withdrawn swap not applied");
+
+    // swap at the commit clock of a sample and one clock after it
+    for (int offset = 4; offset <= 9; offset++) begin
+      send_sample(code_for_error(random_range(-3, 3)));
+      wait_clocks(offset - 1);
+      cfg.bank_sel <= ~cfg.bank_sel;
+      wait_clocks(60 - offset);
+    end
+    repeat (20) sample_and_wait(code_for_error(random_range(-3, 3)), 33);
+    end_test();
+  endtask
+
+  // Preloads at every phase of the sample timing
+  task automatic test_preload();
+    begin_test("preload");
+    repeat (10) sample_and_wait(code_for_error(1), 60);
+
+    // preload between samples: the next word equals D at error e_h and is flagged
+    for (int n = 0; n < 40; n++) begin
+      int preload_duty = random_range(1000, 40000);
+      int error_codes = random_range(-6, 6);
+      send_preload(preload_duty, error_codes * 256);
+      wait_clocks(random_range(20, 40));
+      sample_and_wait(code_for_error(error_codes), 40);
+      wait_clocks(8);
+      check(last_word == preload_duty, $sformatf(
+            "first word after preload %0d expected %0d", last_word, preload_duty));
+      check(last_word_preload, "first word after preload not flagged");
+      sample_and_wait(code_for_error(random_range(-3, 3)), 40);
+    end
+
+    // preload at every clock relative to a sample, 0 to 40 clocks after it
+    for (int offset = -3; offset <= 40; offset++) begin
+      int preload_duty = random_range(1000, 40000);
+      int error_codes = random_range(-6, 6);
+      send_sample(code_for_error(random_range(-3, 3)));
+      if (offset >= 1) begin
+        wait_clocks(offset - 1);
+        send_preload(preload_duty, error_codes * 256);
+        wait_clocks(60 - offset - 1);
+      end else begin
+        wait_clocks(60 + offset - 1);
+        send_preload(preload_duty, error_codes * 256);
+        wait_clocks(-offset - 1);
+      end
+      repeat (2) sample_and_wait(code_for_error(error_codes), 60);
+    end
+
+    // back-to-back preloads abandon each other, and a sample abandons a preload run
+    for (int gap = 1; gap <= 24; gap++) begin
+      send_preload(random_range(1000, 40000), random_range(-2000, 2000));
+      wait_clocks(gap - 1);
+      send_preload(random_range(1000, 40000), random_range(-2000, 2000));
+      wait_clocks(random_range(0, 25));
+      repeat (2) sample_and_wait(code_for_error(random_range(-3, 3)), 40);
+    end
+
+    // preload together with a swap at one commit uses the new bank
+    send_sample(code_for_error(0));
+    wait_clocks(5);
+    cfg.bank_sel <= ~cfg.bank_sel;
+    send_preload(30000, 0);
+    wait_clocks(50);
+    sample_and_wait(code_for_error(0), 60);
+    check(last_word == 30000, "preload with swap");
+    check(last_word_preload, "preload with swap not flagged");
+    end_test();
+  endtask
+
+  // Clamps and anti-windup
+  task automatic test_clamp();
+    int recovered;
+    begin_test("clamp");
+    duty_max <= duty_t'(30000);
+    duty_min <= duty_t'(2000);
+
+    // drive into the upper clamp for a long time
+    repeat (400) sample_and_wait(code_for_error(500), 40);
+    check(last_word == 30000, "upper clamp reached");
+
+    // reverse the error: without windup the output leaves the clamp within a few samples
+    recovered = 0;
+    for (int n = 0; n < 6; n++) begin
+      sample_and_wait(code_for_error(-500), 40);
+      if (last_word < 30000 && recovered == 0) recovered = n + 1;
+    end
+    check(recovered != 0 && recovered <= 3, $sformatf("left the upper clamp after %0d", recovered));
+
+    // lower clamp and recovery
+    repeat (400) sample_and_wait(code_for_error(-500), 40);
+    check(last_word == 2000, "lower clamp reached");
+    recovered = 0;
+    for (int n = 0; n < 6; n++) begin
+      sample_and_wait(code_for_error(500), 40);
+      if (last_word > 2000 && recovered == 0) recovered = n + 1;
+    end
+    check(recovered != 0 && recovered <= 3, $sformatf("left the lower clamp after %0d", recovered));
+
+    // limits that cross, and limits changed around clock c + 5
+    duty_min <= duty_t'(40000);
+    duty_max <= duty_t'(30000);
+    repeat (20) sample_and_wait(code_for_error(random_range(-40, 40)), 40);
+    for (int offset = 2; offset <= 8; offset++) begin
+      duty_min <= duty_t'(10000 + offset);
+      duty_max <= duty_t'(10000 + offset);
+      wait_clocks(5);
+      send_sample(code_for_error(random_range(-40, 40)));
+      wait_clocks(offset - 1);
+      duty_min <= duty_t'(50000 + offset);
+      duty_max <= duty_t'(50000 + offset);
+      wait_clocks(40 - offset);
+      check(last_word == ((offset <= 5) ? 50000 : 10000) + offset, $sformatf(
+            "limits changed at c + %0d gave %0d", offset, last_word));
+    end
+    end_test();
+  endtask
+
+  // Freeze holds the state and still produces words
+  task automatic test_freeze();
+    int frozen_word;
+    begin_test("freeze");
+    repeat (20) sample_and_wait(code_for_error(random_range(-3, 3)), 40);
+    freeze <= 1'b1;
+    sample_and_wait(code_for_error(2), 40);
+    frozen_word = last_word;
+    repeat (10) begin
+      sample_and_wait(code_for_error(2), 40);
+      check(last_word == frozen_word, "frozen state advanced");
+    end
+
+    // no swap while frozen, then a preload applied while frozen
+    cfg.bank_sel <= ~cfg.bank_sel;
+    repeat (3) sample_and_wait(code_for_error(2), 40);
+    check(bank == 1'b0, "swap applied while frozen");
+    send_preload(25000, 512);
+    wait_clocks(30);
+    sample_and_wait(code_for_error(2), 40);
+    check(last_word == 25000, "preload while frozen");
+    freeze <= 1'b0;
+    repeat (5) sample_and_wait(code_for_error(random_range(-3, 3)), 40);
+    check(bank == 1'b1, "swap after freeze");
+
+    // freeze toggled at every clock around the commit
+    for (int offset = 4; offset <= 10; offset++) begin
+      send_sample(code_for_error(random_range(-3, 3)));
+      wait_clocks(offset - 1);
+      freeze <= 1'b1;
+      @(posedge clk_i);
+      freeze <= 1'b0;
+      wait_clocks(40 - offset - 1);
+    end
+    end_test();
+  endtask
+
+  // Reset asserted at every clock of a sample's flight and of the runs
+  task automatic test_reset();
+    begin_test("reset");
+    for (int offset = 0; offset <= 40; offset++) begin
+      repeat (3) sample_and_wait(code_for_error(random_range(-5, 5)), 40);
+      if (offset % 3 == 0) send_preload(random_range(1000, 40000), random_range(-1000, 1000));
+      send_sample(code_for_error(random_range(-5, 5)));
+      wait_clocks(offset);
+
+      // a sample in the first clock after reset, or one clock later
+      rst_ni  <= 1'b0;
+      sample  <= '0;
+      preload <= '0;
+      wait_clocks(random_range(1, 4));
+      rst_ni <= 1'b1;
+      if (offset % 2 == 1) begin
+        sample_and_wait(code_for_error(random_range(-5, 5)), 40);
+      end else begin
+        @(posedge clk_i);
+        sample_and_wait(code_for_error(random_range(-5, 5)), 40);
+      end
+    end
+    end_test();
+  endtask
+
+  // Everything at random
+  task automatic test_mixed();
+    begin_test("mixed");
+    cfg.bank0 <= random_bank(1'b1);
+    cfg.bank1 <= random_bank(1'b1);
+    for (int n = 0; n < 4000; n++) begin
+      int action = random_range(0, 99);
+      if (action < 4) cfg.bank_sel <= ~cfg.bank_sel;
+      else if (action < 8) hold_swap <= ~hold_swap;
+      else if (action < 11) freeze <= ~freeze;
+      else if (action < 13) begin
+        if (cfg.bank_sel) cfg.bank0 <= random_bank(1'b1);
+        else cfg.bank1 <= random_bank(1'b1);
+      end else if (action < 14) apply_reset(random_range(1, 3));
+      if (random_range(0, 9) == 0) begin
+        wait_clocks(random_range(0, 30));
+        send_preload(random_range(0, 65535), random_range(-(1 << 17), (1 << 17) - 1));
+      end
+      sample_and_wait(code_for_error(random_range(-12, 12)), random_range(Spacing, 70));
+    end
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    string only;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", only)) only = "all";
+    $display("qd_comp unit test, seed %0d, test %s", seed, only);
+
+    rst_ni = 1'b0;
+    default_config();
+    wait_clocks(2);
+
+    if (only == "all" || only == "directed") test_directed();
+    if (only == "all" || only == "random") test_random();
+    if (only == "all" || only == "swap") test_swap();
+    if (only == "all" || only == "preload") test_preload();
+    if (only == "all" || only == "clamp") test_clamp();
+    if (only == "all" || only == "freeze") test_freeze();
+    if (only == "all" || only == "reset") test_reset();
+    if (only == "all" || only == "mixed") test_mixed();
+
+    if (tests_passed + tests_failed == 0) begin
+      $display("no test named %s", only);
+      tests_failed = 1;
+    end
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    $finish;
+  end
+
+endmodule
