@@ -1,0 +1,156 @@
+// Vout stuck and taint-run checks
+
+`include "qd_assert.svh"
+
+module qd_sample_vcheck
+  import qd_pkg::*;
+(
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              valid_i,
+    input  vout_code_t        code_i,
+    input  logic              tainted_i,
+    input  logic              missing_i,
+    input  logic              duty_valid_i,
+    input  duty_t             duty_i,
+    input  logic       [ 7:0] rail_run_i,
+    input  logic       [11:0] stuck_span_i,
+    input  logic       [ 3:0] taint_warn_run_i,
+    output logic              stuck_o,
+    output logic              taint_run_o
+);
+
+  // The flags change in clock 2 of a sample and reach the output with the clean sample.
+  localparam int unsigned AlignDelay = SampleLatency - 2;
+  localparam int unsigned RailW = 8;
+  localparam int unsigned TaintW = 5;
+  localparam logic [VoutCodeW-1:0] CodeMax = '1;
+
+  logic                        clean;
+  logic                        tainted;
+  logic                        changed;
+  duty_t                       fold_min;
+  duty_t                       fold_max;
+  duty_t                       restart_min;
+  duty_t                       restart_max;
+
+  logic       [     RailW-1:0] rail_count_q;
+  logic                        rail_flag_q;
+  duty_t                       duty_last_q;
+  logic                        duty_seen_q;
+  logic                        track_q;
+  logic                        fold_valid;
+  logic                        restart_valid;
+  duty_t                       duty_min_q;
+  duty_t                       duty_max_q;
+  vout_code_t                  code_last_q;
+  logic                        code_seen_q;
+  logic                        span_flag_q;
+  logic       [    TaintW-1:0] taint_count_q;
+  logic                        taint_flag_q;
+  logic       [AlignDelay-1:0] stuck_delay_q;
+  logic       [AlignDelay-1:0] taint_delay_q;
+
+  assign clean   = valid_i && !missing_i && !tainted_i;
+  assign tainted = valid_i && !missing_i && tainted_i;
+  assign changed = !code_seen_q || (code_i != code_last_q);
+
+  // Fold the duty words of this clock
+  always_comb begin
+    fold_valid  = track_q;
+    fold_min    = duty_min_q;
+    fold_max    = duty_max_q;
+    restart_valid = duty_seen_q;
+    restart_min = duty_last_q;
+    restart_max = duty_last_q;
+    if (duty_valid_i) begin
+      fold_valid    = 1'b1;
+      fold_min      = (!track_q || (duty_i < duty_min_q)) ? duty_i : duty_min_q;
+      fold_max      = (!track_q || (duty_i > duty_max_q)) ? duty_i : duty_max_q;
+      restart_valid = 1'b1;
+      restart_min   = (!duty_seen_q || (duty_i < duty_last_q)) ? duty_i : duty_last_q;
+      restart_max   = (!duty_seen_q || (duty_i > duty_last_q)) ? duty_i : duty_last_q;
+    end
+  end
+
+  // Track the duty span since the code last changed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      duty_seen_q <= 1'b0;
+      duty_last_q <= '0;
+      track_q     <= 1'b0;
+      duty_min_q  <= '0;
+      duty_max_q  <= '0;
+      code_last_q <= '0;
+      code_seen_q <= 1'b0;
+      span_flag_q <= 1'b0;
+    end else begin
+      if (duty_valid_i) begin
+        duty_seen_q <= 1'b1;
+        duty_last_q <= duty_i;
+      end
+      if (clean && changed) begin
+        track_q     <= restart_valid;
+        duty_min_q  <= restart_min;
+        duty_max_q  <= restart_max;
+        code_last_q <= code_i;
+        code_seen_q <= 1'b1;
+        span_flag_q <= 1'b0;
+      end else begin
+        track_q    <= fold_valid;
+        duty_min_q <= fold_min;
+        duty_max_q <= fold_max;
+        if (clean) begin
+          span_flag_q <= track_q && (stuck_span_i != '0) &&
+              ((duty_max_q - duty_min_q) > {4'b0000, stuck_span_i});
+        end
+      end
+    end
+  end
+
+  // Count rail codes and tainted samples
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rail_count_q  <= '0;
+      rail_flag_q   <= 1'b0;
+      taint_count_q <= '0;
+      taint_flag_q  <= 1'b0;
+    end else begin
+      if (clean) begin
+        if ((code_i == '0) || (code_i == CodeMax)) begin
+          if (rail_count_q != '1) begin
+            rail_count_q <= rail_count_q + RailW'(1);
+          end
+          rail_flag_q <= (rail_run_i != '0) && ((rail_count_q + 9'd1) >= {1'b0, rail_run_i});
+        end else begin
+          rail_count_q <= '0;
+          rail_flag_q  <= 1'b0;
+        end
+        taint_count_q <= '0;
+        taint_flag_q  <= 1'b0;
+      end else if (tainted) begin
+        if (taint_count_q != TaintW'(16)) begin
+          taint_count_q <= taint_count_q + TaintW'(1);
+        end
+        taint_flag_q <= (taint_count_q + TaintW'(1)) > {1'b0, taint_warn_run_i};
+      end
+    end
+  end
+
+  // Align with the clean sample
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stuck_delay_q <= '0;
+      taint_delay_q <= '0;
+    end else begin
+      stuck_delay_q <= {stuck_delay_q[AlignDelay-2:0], rail_flag_q || span_flag_q};
+      taint_delay_q <= {taint_delay_q[AlignDelay-2:0], taint_flag_q};
+    end
+  end
+
+  assign stuck_o     = stuck_delay_q[AlignDelay-1];
+  assign taint_run_o = taint_delay_q[AlignDelay-1];
+
+  `QD_ASSERT_KNOWN(StuckKnown_A, stuck_o)
+
+endmodule
