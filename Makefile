@@ -109,11 +109,15 @@ FLOW_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(BUILD)/flow) NUM_CORES=$$(nproc)
 
 synth:
-	@echo "synth: yosys through the OpenROAD flow, then floorplan timing"
+	@echo "synth: yosys through the OpenROAD flow"
 	$(FLOW_MAKE) synth
-	$(FLOW_MAKE) floorplan
-	@grep -h -A3 -i "tns\|wns" $(BUILD)/flow/reports/asap7/qd_top/base/2_floorplan*.rpt 2>/dev/null || \
-	  grep -h -i "slack\|tns\|wns" $(BUILD)/flow/logs/asap7/qd_top/base/2_1_floorplan.log
+	@for corner in SS FF; do \
+	  echo "synth: OpenSTA at corner $$corner"; \
+	  QD_CORNER=$$corner QD_SDC=syn/constraint.sdc \
+	  QD_NETLIST=$(BUILD)/flow/results/asap7/qd_top/base/1_2_yosys.v \
+	  sta -exit syn/sta.tcl 2>&1 | grep -v "Warning 1212" | tee $(BUILD)/flow/sta_$$corner.log; \
+	done
+	@grep -h "Chip area\|cells$$" $(BUILD)/flow/reports/asap7/qd_top/base/synth_stat.txt
 
 pnr:
 	$(FLOW_MAKE)

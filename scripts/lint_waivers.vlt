@@ -4,4 +4,4 @@
 lint_off -rule SYNCASYNCNET
 // Package constants serve several units, the testbench and the register
 // header, so a build of one unit leaves some of them unread.
-lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/qd_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/qd_pkg.sv"

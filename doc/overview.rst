@@ -1,0 +1,52 @@
+Quilty-DPC overview
+===================
+
+Quilty-DPC regulates a six-phase coupled-inductor buck stage from 48 V to 12 V at up to 60 A. A
+Vout sample is converted twelve times per master period, filtered, and turned into a common duty
+by a 3-pole, 3-zero compensator. Each phase adds its own trim to the common duty and places its
+gate edges to 1/16 of a clock at its own offset within the master period. You configure the block
+through APB4 registers, which are shadowed and take effect together at a master period boundary.
+
+Units
+-----
+
+==============  ===============================================================  ===========
+Unit            Job                                                              State
+==============  ===============================================================  ===========
+``qd_sample``   Conversion scheduling, blanking, filters, predictor, ADC faults  built
+``qd_comp``     3-pole, 3-zero compensator with two banks                        built
+``qd_dpwm``     Timebase, six channels, dead times, clamps, dither, fine edges   built
+``qd_regs``     APB4 registers, commit, CRC, interrupts, bank stores             built
+``qd_telem``    Filtered values, minimum and maximum, energy, counters           built
+``qd_matrix``   Current balancing through the decoupling matrix                  not built
+``qd_offset``   Ripple-cancelling offset optimizer                               not built
+``qd_transient`` Load-step response and handback                                 not built
+``qd_phase``    Phase add and shed, bank selection, diode emulation              not built
+``qd_fault``    Fault detection, response table, safe state, fault log           not built
+``qd_seq``      Enable, soft start, soft stop, tracking, margining, power good   not built
+==============  ===============================================================  ===========
+
+Until the units marked not built exist, ``qd_top`` drives their outputs as follows. The
+converter runs while ``en_i`` or ``CTRL.EN`` is set, with the reference taken from ``CMP_VREF``
+at once (there is no soft start). While it does not run, every channel is killed, so both gates
+are low, and the compensator is frozen. Every channel uses the evenly spaced offset ``k/6`` of
+the period, the active mask is ``PWM_MODE.PHASE_EN``, the trims are zero, and ``pgood_o`` and
+``fault_o`` are low. The synchronized ``ocp_cmp_i`` drives cycle-by-cycle truncation in
+``qd_dpwm`` directly, and the synchronized ``zcd_cmp_i`` is routed to it for diode emulation,
+which stays off.
+
+Rules for the units not built yet
+---------------------------------
+
+The rules below are fixed now so that the interfaces do not change when the units are added.
+
+Transient handback
+~~~~~~~~~~~~~~~~~~
+
+After a load step, Vout starts to recover only once the inductor current exceeds the load, so at
+the voltage exit threshold the current is always too high. A handback on voltage alone would keep
+that excess and drive the rail into the opposite transient. ``qd_transient`` therefore ends the
+forced-on interval by charge balance, once about Vout/Vin of the dip has been recovered. It then
+holds the phases off until the measured total current matches the load estimate, and only then
+preloads ``qd_comp`` and hands the loop back. An overshoot is handled the same way with the roles
+of on and off exchanged.

@@ -1,0 +1,33 @@
+# OpenROAD flow configuration for qd_top on ASAP7
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = qd_top
+export DESIGN_NICKNAME    = qd_top
+
+QD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export VERILOG_FILES       = $(addprefix $(QD_ROOT)/,$(shell grep -v '^+' $(QD_ROOT)/rtl/qd_top.f))
+export VERILOG_INCLUDE_DIRS = $(QD_ROOT)/rtl/lib
+export VERILOG_DEFINES     = -D QD_ASAP7 -D QD_NO_ASSERT
+export SDC_FILE            = $(QD_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export ADDER_MAP_FILE      =
+
+# Bank store macros
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                             $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export GDS_ALLOW_EMPTY     = fake.*
+export MACRO_PLACE_HALO    = 2 2
+
+# Slow and fast corners
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION    = 40
+export PLACE_DENSITY       = 0.55
