@@ -4,7 +4,7 @@ SHELL := /bin/bash
 .DEFAULT_GOAL := test
 
 BUILD ?= build
-PYTHON ?= python3
+PYTHON ?= $(if $(wildcard build/venv/bin/python),build/venv/bin/python,python3)
 VERILATOR ?= verilator
 CFLAGS_MODEL ?= -O2 -std=c11 -Wall -Wextra
 export TMPDIR := /tmp
@@ -31,7 +31,7 @@ telem_TOP := qd_telem
 telem_F := rtl/telem/qd_telem.f
 
 .PHONY: lint lint-verilator lint-slang elab test ripple-check mutants synth pnr clean \
-  $(addprefix build-,model comp sample) $(addprefix run-,$(TESTS))
+  $(addprefix build-,model plant comp sample) $(addprefix run-,$(TESTS))
 
 lint: lint-verilator lint-slang
 
@@ -54,7 +54,7 @@ elab:
 
 # Tests: each has a build-NAME and a run-NAME rule, and run-NAME leaves
 # $(LOGS)/NAME.log and fails when its log shows a failing case.
-TESTS := model comp_s1 comp_s2 sample_s1 sample_s3
+TESTS := model plant loopcheck comp_s1 comp_s2 sample_s1 sample_s3
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
 VBIN = $(VERILATOR) --binary -j 0 --timing --assert --x-assign unique --x-initial unique \
@@ -75,6 +75,25 @@ build-model:
 run-model: build-model
 	@mkdir -p $(LOGS)
 	$(BUILD)/model/model_test > $(LOGS)/model.log 2>&1; $(TALLY) $(LOGS)/model.log
+
+# Plant self-test and the floating-point loop on the plant
+CFLAGS_PLANT ?= -O2 -std=c99 -Wall -Wextra
+
+build-plant:
+	@mkdir -p $(BUILD)/plant
+	gcc $(CFLAGS_PLANT) -o $(BUILD)/plant/plant_selftest dv/plant/plant_selftest.c dv/plant/qd_plant.c -lm
+	gcc $(CFLAGS_PLANT) -Idv/plant -Idv/scripts/gen -o $(BUILD)/plant/plant_loopcheck \
+	  dv/plant/plant_loopcheck.c dv/plant/qd_plant.c -lm
+
+run-plant: build-plant
+	@mkdir -p $(LOGS)
+	$(BUILD)/plant/plant_selftest > $(LOGS)/plant.log 2>&1; $(TALLY) $(LOGS)/plant.log
+
+run-loopcheck: build-plant
+	@mkdir -p $(LOGS)
+	duty=$$($(PYTHON) dv/scripts/comp_response.py --load 10 --dead-rise 1 --dead-fall 1 --no-balance \
+	  --print-duty) && $(BUILD)/plant/plant_loopcheck $$duty > $(LOGS)/loopcheck.log 2>&1; \
+	  $(TALLY) $(LOGS)/loopcheck.log
 
 # Compensator unit bench
 build-comp:

@@ -1,0 +1,345 @@
+#!/usr/bin/env python3
+# Voltage loop response model
+
+import argparse
+import json
+import os
+import sys
+
+# Keep BLAS on one thread, the matrices are tiny
+os.environ.setdefault('OPENBLAS_NUM_THREADS', '1')
+os.environ.setdefault('OMP_NUM_THREADS', '1')
+
+import numpy as np
+from scipy import signal
+from scipy.linalg import expm
+
+import plant_model as pm
+
+FS = pm.F_CLK / (pm.PERIOD_CLOCKS / pm.GRID_POINTS)
+TS = 1.0 / FS
+GRID_STEP = pm.PERIOD_CLOCKS // pm.GRID_POINTS
+PLANT_GAIN = (pm.ERR_FRAC / pm.VOUT_LSB) / pm.DUTY_ONE
+
+# Loop timing assumed by the model, in clocks
+TIMING = {
+    'adc_latency': 40,
+    'path': 15,
+    'grid_pos': 50,
+    'update_lead': 32,
+}
+
+# Duty clamp of the model, in duty LSB
+DUTY_LIMITS = (0, 58982)
+
+GEN_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'gen')
+
+
+def even_offsets(mask, period=pm.PERIOD_CLOCKS):
+    active = pm.phases(mask)
+    offsets = [0.0] * pm.NUM_PHASES
+    for rank, k in enumerate(active):
+        offsets[k] = rank * period / len(active)
+    return offsets
+
+
+def loop_delay(duty=0.25, timing=TIMING):
+    """Mean delay from a Vout sample to the modulated edge, in seconds, without the hold."""
+    ready = timing['grid_pos'] + timing['adc_latency'] + timing['path']
+    first_update = -timing['update_lead'] % GRID_STEP
+    wait = (first_update - ready) % (2 * GRID_STEP)
+    clocks = timing['adc_latency'] + timing['path'] + wait + timing['update_lead'] + duty * pm.PERIOD_CLOCKS
+    return clocks * pm.T_CLK
+
+
+def plant_response(freq, mask=0x3F, vin=pm.VIN_NOM, duty=0.25, timing=TIMING):
+    """Vout over common duty in error LSB per duty LSB, with hold, delay and per-phase loading."""
+    a, b, c, _ = pm.averaged_matrices(mask, vin, duty)
+    count = len(pm.phases(mask))
+    drive = b[:, :count].sum(axis=1)
+    s = 2j * np.pi * np.asarray(freq, dtype=float)
+    g = np.array([c[0] @ np.linalg.solve(x * np.eye(count + 1) - a, drive) for x in s])
+    hold = (1.0 - np.exp(-s * TS)) / (s * TS)
+    # Spread a duty change over one period, as each phase loads it at its own update point
+    spread = sum(np.exp(-s * TS * j) for j in range(pm.GRID_POINTS)) / pm.GRID_POINTS
+    return g * hold * spread * np.exp(-s * loop_delay(duty, timing)) * PLANT_GAIN
+
+
+def comp_response(b, a, freq):
+    zinv = np.exp(-2j * np.pi * np.asarray(freq, dtype=float) * TS)
+    return np.polyval(np.asarray(b)[::-1], zinv) / np.polyval(np.asarray(a)[::-1], zinv)
+
+
+MARGIN_FREQ = np.logspace(2, np.log10(0.4999 * FS), 6000)
+_plant_cache = {}
+
+
+def margins(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=0.25):
+    """Crossover (highest), phase margin (worst crossing) and gain margin in dB."""
+    key = (mask, vin, duty)
+    if key not in _plant_cache:
+        _plant_cache[key] = plant_response(MARGIN_FREQ, mask, vin, duty)
+    freq = MARGIN_FREQ
+    loop = _plant_cache[key] * comp_response(b, a, freq)
+    mag = np.abs(loop)
+    phase = np.angle(loop, deg=True)
+    cross = np.where(np.diff(np.sign(mag - 1.0)) != 0)[0]
+    if len(cross) == 0:
+        return None, None, None
+    pmargin = min(180.0 - abs(phase[k]) for k in cross)
+    turn = np.where(np.diff(np.sign(np.sin(np.radians(phase)))) != 0)[0]
+    gains = [-20 * np.log10(mag[k]) for k in turn if np.cos(np.radians(phase[k])) < 0]
+    return freq[cross[-1]], pmargin, (min(gains) if gains else 99.0)
+
+
+def closed_loop_radius(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=0.25, timing=TIMING):
+    """Largest closed-loop pole radius of the sampled loop, with the delay rounded to whole samples."""
+    am, bm, cm, _ = pm.averaged_matrices(mask, vin, duty)
+    count = len(pm.phases(mask))
+    drive = bm[:, :count].sum(axis=1, keepdims=True)
+    ad, bd, cd, _, _ = signal.cont2discrete((am, drive, cm, np.zeros((1, 1))), TS, 'zoh')
+    delay = int(round(loop_delay(duty, timing) / TS))
+    states = count + 1
+    depth = delay + pm.GRID_POINTS
+    size = states + depth + 3
+    err_row = -PLANT_GAIN * cd[0]
+    u_row = np.zeros(size)
+    u_row[:states] = b[0] * err_row
+    u_row[states + depth:] = b[1:4]
+    u_row[states:states + 3] -= a[1:4]
+    m = np.zeros((size, size))
+    m[:states, :states] = ad
+    for j in range(pm.GRID_POINTS):
+        lag = delay + j
+        if lag == 0:
+            m[:states] += bd @ u_row[None, :] / pm.GRID_POINTS
+        else:
+            m[:states, states + lag - 1] += bd[:, 0] / pm.GRID_POINTS
+    m[states] = u_row
+    for i in range(1, depth):
+        m[states + i, states + i - 1] = 1.0
+    m[states + depth, :states] = err_row
+    m[states + depth + 1, states + depth] = 1.0
+    m[states + depth + 2, states + depth + 1] = 1.0
+    return float(np.max(np.abs(np.linalg.eigvals(m))))
+
+
+def load_banks(path=None):
+    path = path or os.path.join(GEN_DIR, 'comp_coeffs.json')
+    with open(path) as handle:
+        data = json.load(handle)
+    banks = []
+    for bank in data['banks']:
+        banks.append({
+            'b': np.array(bank['b_code'], dtype=float) / pm.COEF_ONE,
+            'a': np.r_[1.0, np.array(bank['a_code'], dtype=float) / pm.COEF_ONE],
+            'duty_min': DUTY_LIMITS[0],
+            'duty_max': DUTY_LIMITS[1],
+        })
+    return banks
+
+
+def steady_state(vin=pm.VIN_NOM, iload=30.0, vref=pm.VOUT_NOM, mask=0x3F, offsets=None,
+                 dead_rise=0.0, dead_fall=0.0, temp=pm.T_AMBIENT, balance=True, lead=8.0,
+                 timing=TIMING):
+    """Per-phase duties at which the mean grid sample equals vref.
+
+    With balance, the duties also equalize the mean of each phase's valley and peak samples.
+    Dead times and the current sample lead are in clocks.
+    """
+    offsets = even_offsets(mask) if offsets is None else offsets
+    active = pm.phases(mask)
+    grid = timing['grid_pos'] + GRID_STEP * np.arange(pm.GRID_POINTS)
+
+    def run(duties):
+        full = np.zeros(pm.NUM_PHASES)
+        full[active] = duties
+        return pm.PeriodicState(mask, full, offsets, vin, iload, dead_rise, dead_fall, temp)
+
+    def sensed(state, duties):
+        mids = []
+        for rank, k in enumerate(active):
+            start = offsets[k]
+            valley = state.at(start - dead_rise - lead)[rank]
+            peak = state.at(start + duties[rank] * pm.PERIOD_CLOCKS - lead)[rank]
+            mids.append(0.5 * (valley + peak))
+        return np.array(mids)
+
+    def residual(duties):
+        state = run(duties)
+        vgrid = np.mean([state.vout(t) for t in grid])
+        out = [vgrid - vref]
+        if balance:
+            mids = sensed(state, duties)
+            out.extend(list(mids[1:] - mids[0]))
+        else:
+            out.extend(list(duties[1:] - duties[0]))
+        return np.array(out)
+
+    # Solve by Newton steps, the residual is close to linear in the duties
+    duties = np.full(len(active), (vref + iload * 3e-3 / len(active)) / vin)
+    for _ in range(8):
+        base = residual(duties)
+        if np.max(np.abs(base)) < 1e-9:
+            break
+        jac = np.empty((len(active), len(active)))
+        for j in range(len(active)):
+            probe = duties.copy()
+            probe[j] += 1e-6
+            jac[:, j] = (residual(probe) - base) / 1e-6
+        duties = duties - np.linalg.solve(jac, base)
+    state = run(duties)
+    vgrid = np.array([state.vout(t) for t in grid])
+    return {
+        'phases': active,
+        'duty': duties,
+        'duty_code': duties * pm.DUTY_ONE,
+        'mean_duty_code': float(np.mean(duties) * pm.DUTY_ONE),
+        'currents': state.mean_currents(),
+        'vout_mean': state.mean_vout(),
+        'vout_grid': vgrid,
+        'lsb_per_code': pm.VOUT_LSB / vin * pm.DUTY_ONE,
+    }
+
+
+class SwitchedLoop:
+    """Clock-by-clock switched simulation of the array under the floating-point loop."""
+
+    def __init__(self, bank, mask=0x3F, vin=pm.VIN_NOM, vref=pm.VOUT_NOM, offsets=None,
+                 quantize=True, timing=TIMING):
+        self.bank = bank
+        self.mask = mask
+        self.active = pm.phases(mask)
+        self.vin = vin
+        self.vref = vref
+        self.offsets = np.array(even_offsets(mask) if offsets is None else offsets)[self.active]
+        self.quantize = quantize
+        self.timing = timing
+        count = len(self.active)
+        a, b, _, _ = pm.averaged_matrices(mask, vin, 0.25)
+        aug = np.zeros((count + 1 + count + 1, count + 1 + count + 1))
+        aug[:count + 1, :count + 1] = a
+        aug[:count + 1, count + 1:] = b
+        step = expm(aug * pm.T_CLK)
+        self.ad = step[:count + 1, :count + 1]
+        self.bd = step[:count + 1, count + 1:]
+
+    def run(self, load, clocks, start_duty, start_state):
+        count = len(self.active)
+        period = pm.PERIOD_CLOCKS
+        x = start_state.copy()
+        b, a = self.bank['b'], self.bank['a']
+        u_hist = [start_duty * pm.DUTY_ONE] * 3
+        e_hist = [0.0] * 3
+        ready = []
+        newest = start_duty * pm.DUTY_ONE
+        duty = np.full(count, start_duty)
+        pending = duty.copy()
+        vout = np.zeros(clocks)
+        latency = self.timing['adc_latency'] + self.timing['path']
+        ref = self.vref / pm.VOUT_LSB
+        for n in range(clocks):
+            iload = load(n)
+            v = x[count] + pm.ESR * (x[:count].sum() - iload)
+            vout[n] = v
+
+            # Sample the grid
+            if (n - self.timing['grid_pos']) % GRID_STEP == 0:
+                code = np.clip(np.round(v / pm.VOUT_LSB), 0, 4095) if self.quantize else v / pm.VOUT_LSB
+                err = (ref - code) * pm.ERR_FRAC
+                u = b[0] * err + sum(b[j + 1] * e_hist[j] for j in range(3))
+                u -= sum(a[j + 1] * u_hist[j] for j in range(3))
+                u = min(max(u, self.bank['duty_min']), self.bank['duty_max'])
+                e_hist = [err] + e_hist[:2]
+                u_hist = [u] + u_hist[:2]
+                ready.append((n + latency, u))
+            while ready and ready[0][0] <= n:
+                newest = ready.pop(0)[1]
+
+            # Load duties at update points and apply gates
+            rel = (n - self.offsets) % period
+            for k in range(count):
+                if rel[k] == period - self.timing['update_lead']:
+                    pending[k] = (np.floor(newest + 0.5) if self.quantize else newest) / pm.DUTY_ONE
+                if rel[k] == 0:
+                    duty[k] = pending[k]
+            on = np.floor(duty * period * pm.FINE_STEPS) / pm.FINE_STEPS if self.quantize else duty * period
+            frac = np.clip(on - rel, 0.0, 1.0)
+            drive = np.r_[frac, iload]
+            x = self.ad @ x + self.bd @ drive
+        return vout
+
+
+def step_response(bank, i0=10.0, i1=50.0, slew=100.0, vin=pm.VIN_NOM, vref=pm.VOUT_NOM, mask=0x3F,
+                  before_us=20.0, after_us=60.0, quantize=True):
+    """Vout after a load step from i0 to i1 at slew A/us: deviation and time to stay within 1%."""
+    state = steady_state(vin, i0, vref, mask, balance=False)
+    loop = SwitchedLoop(bank, mask, vin, vref, quantize=quantize)
+    ps = pm.PeriodicState(mask, np.r_[[state['duty'][0]] * pm.NUM_PHASES], even_offsets(mask), vin, i0)
+    start = ps.at(0.0)
+    t_step = int(before_us * 1e-6 / pm.T_CLK)
+    ramp = abs(i1 - i0) / (slew * 1e6) / pm.T_CLK
+
+    def load(n):
+        if n < t_step:
+            return i0
+        return i0 + (i1 - i0) * min(1.0, (n - t_step) / ramp)
+
+    clocks = t_step + int(after_us * 1e-6 / pm.T_CLK)
+    vout = loop.run(load, clocks, state['duty'][0], start)
+    after = vout[t_step:]
+    deviation = np.max(np.abs(after - vref))
+    outside = np.where(np.abs(after - vref) > 0.01 * vref)[0]
+    settle = (outside[-1] + 1) * pm.T_CLK if len(outside) else 0.0
+    return {
+        'time': (np.arange(clocks) - t_step) * pm.T_CLK,
+        'vout': vout,
+        'deviation': deviation,
+        'settle': settle,
+        'final': np.mean(after[-pm.PERIOD_CLOCKS:]),
+    }
+
+
+def main():
+    parser = argparse.ArgumentParser(description='Floating-point response of the voltage loop')
+    parser.add_argument('--vin', type=float, default=pm.VIN_NOM)
+    parser.add_argument('--load', type=float, default=30.0)
+    parser.add_argument('--vref', type=float, default=pm.VOUT_NOM)
+    parser.add_argument('--mask', type=lambda text: int(text, 0), default=0x3F)
+    parser.add_argument('--dead-rise', type=float, default=0.0, help='clocks')
+    parser.add_argument('--dead-fall', type=float, default=0.0, help='clocks')
+    parser.add_argument('--temp', type=float, default=pm.T_AMBIENT)
+    parser.add_argument('--no-balance', action='store_true')
+    parser.add_argument('--step', nargs=2, type=float, metavar=('FROM', 'TO'))
+    parser.add_argument('--slew', type=float, default=100.0, help='A/us')
+    parser.add_argument('--bank', type=int, default=0)
+    parser.add_argument('--print-duty', action='store_true', help='print only the mean duty code')
+    args = parser.parse_args()
+
+    if args.step:
+        bank = load_banks()[args.bank]
+        print(f'step {args.step[0]:g} A to {args.step[1]:g} A at {args.slew:g} A/us, bank {args.bank}')
+        result = step_response(bank, args.step[0], args.step[1], args.slew, args.vin, args.vref, args.mask)
+        print(f'deviation {result["deviation"] * 1e3:.1f} mV')
+        print(f'within 1% after {result["settle"] * 1e6:.2f} us')
+        print(f'final mean {result["final"]:.4f} V')
+        return 0
+
+    result = steady_state(args.vin, args.load, args.vref, args.mask, None, args.dead_rise,
+                          args.dead_fall, args.temp, not args.no_balance)
+    if args.print_duty:
+        print(f'{result["mean_duty_code"]:.2f}')
+        return 0
+    print(f'operating point {args.vin:g} V, {args.load:g} A, {args.vref:g} V, mask 0x{args.mask:02X}')
+    for k, duty, code, amps in zip(result['phases'], result['duty'], result['duty_code'], result['currents']):
+        print(f'phase {k}: duty {duty:.6f} code {code:.2f} current {amps:.3f} A')
+    print(f'mean duty code {result["mean_duty_code"]:.2f}')
+    print(f'mean vout {result["vout_mean"]:.5f} V, mean of grid samples {np.mean(result["vout_grid"]):.5f} V')
+    print(f'one Vout code is {result["lsb_per_code"]:.2f} duty LSB at this Vin')
+    step = pm.DUTY_ONE / (pm.PERIOD_CLOCKS * pm.FINE_STEPS)
+    print(f'the on-time is truncated to fine steps, so a settled duty code lies up to {step:.2f} LSB above')
+    return 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
