@@ -1,0 +1,141 @@
+// DPWM unit top
+
+`include "qd_assert.svh"
+
+module qd_dpwm
+  import qd_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  cfg_dpwm_t                     cfg_i,
+    input  duty_word_t                    duty_i,
+    input  trim_t         [NumPhases-1:0] trim_i,
+    input  offset_t       [NumPhases-1:0] offset_i,
+    input  phase_mask_t                   active_i,
+    input  due_tag_t                      due_i,
+    input  gate_ctrl_t                    gate_i,
+    output timebase_t                     timebase_o,
+    output phase_timing_t [NumPhases-1:0] timing_o,
+    output phase_mask_t                   hs_o,
+    output phase_mask_t                   ls_o,
+    output fine_t         [NumPhases-1:0] hs_fine_o,
+    output fine_t         [NumPhases-1:0] ls_fine_o,
+    output phase_mask_t                   drv_en_o,
+    output duty_t         [NumPhases-1:0] next_duty_o,
+    output tag_t          [NumPhases-1:0] next_tag_o,
+    output phase_mask_t                   next_write_o,
+    output duty_t         [NumPhases-1:0] duty_o,
+    output phase_mask_t                   missed_o,
+    output phase_mask_t                   armed_o
+);
+
+  // Timebase and planner links
+  qd_time_t                    now_next;
+  logic                        wrap;
+  logic                        plan;
+  logic                        plan_ready;
+  period_t                     plan_period;
+  period_t                     plan_period_cur;
+  qd_time_t                    plan_master;
+  phase_mask_t                 update;
+  phase_mask_t                 period_start;
+  qd_time_t    [NumPhases-1:0] boundary;
+  period_t     [NumPhases-1:0] period;
+
+  qd_dpwm_timebase u_timebase (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .period_i         (cfg_i.period),
+      .dither_en_i      (cfg_i.dither_en),
+      .dither_amp_i     (cfg_i.dither_amp),
+      .dither_step_i    (cfg_i.dither_step),
+      .timebase_o       (timebase_o),
+      .now_next_o       (now_next),
+      .wrap_o           (wrap),
+      .plan_o           (plan),
+      .plan_ready_o     (plan_ready),
+      .plan_period_o    (plan_period),
+      .plan_period_cur_o(plan_period_cur),
+      .plan_master_o    (plan_master)
+  );
+
+  qd_dpwm_planner u_planner (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .update_lead_i    (cfg_i.update_lead),
+      .offset_i         (offset_i),
+      .now_next_i       (now_next),
+      .wrap_i           (wrap),
+      .plan_i           (plan),
+      .plan_ready_i     (plan_ready),
+      .plan_period_i    (plan_period),
+      .plan_period_cur_i(plan_period_cur),
+      .plan_master_i    (plan_master),
+      .update_o         (update),
+      .period_start_o   (period_start),
+      .boundary_o       (boundary),
+      .period_o         (period)
+  );
+
+  qd_dpwm_duty u_duty (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .duty_min_i  (cfg_i.duty_min),
+      .duty_max_i  (cfg_i.duty_max),
+      .trim_limit_i(cfg_i.trim_limit),
+      .duty_i      (duty_i),
+      .trim_i      (trim_i),
+      .kill_i      (gate_i.kill),
+      .next_duty_o (next_duty_o),
+      .next_tag_o  (next_tag_o),
+      .next_write_o(next_write_o)
+  );
+
+  for (genvar k = 0; k < NumPhases; k++) begin : gen_channel
+    qd_dpwm_channel u_channel (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .now_i         (timebase_o.now),
+        .now_next_i    (now_next),
+        .mode_i        (cfg_i.mode),
+        .dead_rise_i   (cfg_i.dead_rise),
+        .dead_fall_i   (cfg_i.dead_fall),
+        .min_on_i      (cfg_i.min_on),
+        .min_off_i     (cfg_i.min_off),
+        .leb_i         (cfg_i.leb),
+        .phase_en_i    (cfg_i.phase_en[k]),
+        .active_i      (active_i[k]),
+        .due_i         (due_i),
+        .kill_i        (gate_i.kill[k]),
+        .cbc_i         (gate_i.cbc_limit[k]),
+        .force_on_i    (gate_i.force_on[k]),
+        .force_off_i   (gate_i.force_off[k]),
+        .de_i          (gate_i.diode_emulation[k]),
+        .zero_cross_i  (gate_i.zero_cross[k]),
+        .rearm_i       (gate_i.rearm),
+        .next_duty_i   (next_duty_o[k]),
+        .next_tag_i    (next_tag_o[k]),
+        .next_write_i  (next_write_o[k]),
+        .update_i      (update[k]),
+        .period_start_i(period_start[k]),
+        .boundary_i    (boundary[k]),
+        .period_i      (period[k]),
+        .hs_o          (hs_o[k]),
+        .ls_o          (ls_o[k]),
+        .hs_fine_o     (hs_fine_o[k]),
+        .ls_fine_o     (ls_fine_o[k]),
+        .drv_en_o      (drv_en_o[k]),
+        .timing_o      (timing_o[k]),
+        .duty_o        (duty_o[k]),
+        .missed_o      (missed_o[k]),
+        .armed_o       (armed_o[k])
+    );
+  end
+
+  // Unit checks
+  `QD_ASSERT(DpwmNoShootThrough_A, (hs_o & ls_o) == '0)
+  `QD_ASSERT_NEXT(DpwmKillOneRegister_A, gate_i.kill != '0, ((hs_o | ls_o) & $past(gate_i.kill)
+                  ) == '0)
+  `QD_ASSERT_KNOWN(DpwmGatesKnown_A, {hs_o, ls_o, hs_fine_o, ls_fine_o, drv_en_o})
+
+endmodule
