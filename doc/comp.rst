@@ -8,9 +8,11 @@ bumpless. A preload port lets the transient handler, the sequencer and the fault
 next duty.
 
 One two-stage 24 x 18 multiplier is shared by every product of the unit. Only the product of b0
-and the new error lies on the latency path. The six history products are summed into a 40-bit
-partial sum after each sample, well before the next one arrives, so the duty word leaves exactly
-7 clocks after its sample.
+and the new error lies on the latency path. The history products (three for the error history
+and two for each of the three output history values) are summed into a 40-bit partial sum after
+each sample, well before the next one arrives, so the duty word leaves exactly 7 clocks after its
+sample. The output history keeps 16 fraction bits, so the small increments of the integrator
+accumulate from sample to sample instead of being rounded away.
 
 This document gives every rule that a bit-exact, clock-exact model of the unit needs. Clock c is
 the cycle that ends with a rising edge of ``clk_i``. An input "sampled in clock c" is captured by
@@ -55,44 +57,68 @@ Quantity           Format      Meaning
 =================  ==========  ================================================================
 ``vref``           20 bits     Unsigned, Vout LSBs with 8 fraction bits
 ``code``           12 bits     Unsigned clean Vout code
-``e``              18 bits     Signed error, Vout LSBs with 8 fraction bits
-``b0`` .. ``a3``   24 bits     Signed Q4.20 coefficients of the active bank
-``u``              18 bits     Signed integer duty in the output history
+``e``              18 bits     Signed error, integer in units of 1/256 Vout LSB
+``b0`` .. ``b3``   24 bits     Signed Q4.20, duty LSBs per error LSB, active bank
+``a1`` .. ``a3``   24 bits     Signed Q4.20, dimensionless, active bank
+``U``              34 bits     Signed output history value, duty LSBs with 16 fraction bits
+``Uh``, ``Ul``     18, 16      Whole part ``floor(U / 2^16)`` (signed) and fraction part
+                               ``U - 2^16 * Uh`` (unsigned) of a history value
 ``H``              40 bits     Signed precomputed history sum, 20 fraction bits
 ``acc``            40 bits     Signed accumulator, 20 fraction bits
 ``y``              integer     Rounded filter output before the clamp
+``u``              16 bits     Clamped duty output
 ``D``              16 bits     Unsigned duty, fraction of the period in 1/65536
 =================  ==========  ================================================================
 
 The unit holds this state: the error history ``E1``, ``E2``, ``E3`` (18-bit signed), the output
-history ``U1``, ``U2``, ``U3`` (18-bit signed), the precomputed sum ``H`` and the active bank
-``bank``. ``E1`` and ``U1`` are the newest.
+history ``U1``, ``U2``, ``U3`` (34-bit signed, 16 fraction bits), the precomputed sum ``H`` and
+the active bank ``bank``. ``E1`` and ``U1`` are the newest.
 
 For each accepted sample the output is computed as follows::
 
     e   = sat_18(vref - 256 * code)
-    acc = sat_40(floor(b0 * e / 2^8) + H)
+    acc = sat_40(b0 * e + H)
     y   = floor((acc + 2^19) / 2^20)
     u   = duty_max  if y > duty_max
           duty_min  else if y < duty_min
           y         otherwise
+    c   = duty_max * 2^20  if acc > duty_max * 2^20
+          duty_min * 2^20  else if acc < duty_min * 2^20
+          acc              otherwise
+    U   = floor(c / 2^4)
 
-``duty_o.duty`` is ``u``. The comparison against ``duty_max`` is made first, so with
-``duty_min > duty_max`` an output above ``duty_max`` gives ``duty_max`` and every other output
-gives ``duty_min``. The clamped ``u`` is what enters the output history, which is the
-anti-windup.
+``duty_o.duty`` is ``u``, rounded to the nearest duty LSB with half rounded up. The value ``U``
+that enters the output history is not rounded. It is the accumulator clamped to the same limits
+and truncated (rounded toward minus infinity) from 20 to 16 fraction bits. Both clamps compare
+against ``duty_max`` first, so with ``duty_min > duty_max`` a value above ``duty_max`` gives
+``duty_max`` and every other value gives ``duty_min``. Clamping the history value is the
+anti-windup. Note that ``y`` and ``U`` are clamped separately, so ``acc`` just above
+``duty_max * 2^20`` gives ``u = duty_max`` from the rounding and ``U = duty_max * 2^16`` from the
+clamp. With ``duty_min <= duty_max`` the whole part of ``U`` is always ``u`` or ``u - 1``.
 
 The precomputed sum for the next sample is formed from the state as follows::
 
-    S = floor(b1 * E1 / 2^8) + floor(b2 * E2 / 2^8) + floor(b3 * E3 / 2^8)
-        - a1 * U1 - a2 * U2 - a3 * U3
+    T(a, U) = a * Uh + floor(a * Ul / 2^16)
+    S = b1 * E1 + b2 * E2 + b3 * E3 - T(a1, U1) - T(a2, U2) - T(a3, U3)
     H = sat_40(S)
 
-``S`` is the exact sum of the six terms, so the order of accumulation does not matter, and ``H``
-is saturated once. Each b product carries 28 fraction bits and is shifted right by 8 with floor
-rounding. Each a product already carries 20 fraction bits, because ``U`` is an integer, and is
-not shifted. The output is therefore ``round(sum b_i e[n-i] - sum a_i u[n-i])`` with half rounded
-up, with two saturation points, on ``H`` and on ``acc``.
+``T(a, U)`` is ``a * U / 2^16`` with 20 fraction bits. Its whole product is exact and its
+fraction product is truncated (rounded toward minus infinity) by 16 bits, so ``T`` lies less
+than one LSB below the exact value. ``S`` is the exact sum of the nine terms, so the order of
+accumulation does not matter, and ``H`` is saturated once. Because ``e`` is an integer, every b
+product carries the 20 fraction bits of its coefficient and is not shifted. The output is
+therefore the direct-form filter output, rounded once at ``y``, with two saturation points, on
+``H`` and on ``acc``. A b0 of 0.70 (734003), for example, gives 0.70 duty
+LSB per 1/256 code, which is about 180 duty LSBs per Vout code.
+
+Take a bank with the integrator pole (see Bumpless rewrite), a flat state (``U1 = U2 = U3 = U``
+and ``E1 = E2 = E3 = e``) and a sample at the same error ``e``. Then ``acc`` is
+``16 * U + sum(b) * e`` plus 0 to 2 LSBs from the truncation of the three ``T`` terms, and the
+history value grows by ``sum(b) * e / 16``, truncated, unless a clamp applies. A bank with
+``sum(b) = 31`` at an error of one code (``e = 256``) adds 496 to ``U``, which is 0.0076 duty
+LSB. With ``a1 = -2^20`` and ``a2 = a3 = 0`` every ``T`` is exact, so after a preload to ``D`` at
+``e_h = 256`` sample ``k`` gives ``acc = D * 2^20 + 7936 * k``. Its output first reaches
+``D + 1`` at ``k = 67``, the first ``k`` with ``7936 * k >= 2^19``, and ``D + 2`` at ``k = 199``.
 
 Timing of a sample
 ------------------
@@ -112,9 +138,9 @@ Clock    Step
 c        Sample accepted, error formed and loaded into the multiplier operands
 c + 1    First multiplier stage
 c + 2    Second multiplier stage
-c + 3    Low 20 bits of the sum with ``H`` and the rounding constant
-c + 4    High 20 bits of the sum, ``y`` registered
-c + 5    Clamp
+c + 3    Low 20 bits of the sum with ``H``
+c + 4    High part of the sum, ``y`` and ``floor(acc / 2^20)`` registered
+c + 5    Clamp of ``u`` and of the history value ``U``
 c + 6    Output register loaded
 c + 7    ``duty_o.valid`` high, commit
 =======  ========================================================================
@@ -138,7 +164,8 @@ the first of these rules that applies.
 2. With a swap due, the unit rewrites the state with ``D = u`` and ``e_h = e`` of this sample,
    so the filter continues from its last output.
 3. With ``freeze_i`` low, the histories shift (``E3 = E2``, ``E2 = E1``, ``E1 = e``, and
-   likewise ``U`` with ``u``) and ``H`` is recomputed.
+   likewise the output history with the history value ``U`` of this sample) and ``H`` is
+   recomputed.
 4. With ``freeze_i`` high, nothing changes.
 
 A held swap stays due and is applied at the first commit at which ``hold_swap_i`` and
@@ -150,21 +177,26 @@ Bumpless rewrite
 
 A rewrite with duty ``D`` and error ``e_h`` uses the coefficients of the active bank::
 
-    B  = floor(b0 * e_h / 2^8) + floor(b1 * e_h / 2^8)
-         + floor(b2 * e_h / 2^8) + floor(b3 * e_h / 2^8)
+    B  = b0 * e_h + b1 * e_h + b2 * e_h + b3 * e_h
     R  = floor((B + 2^19) / 2^20)
-    Ur = D - R
+    Ur = sat_18(D - R)
     E1 = E2 = E3 = e_h
-    U1 = U2 = U3 = Ur
+    U1 = U2 = U3 = Ur * 2^16
 
-``H`` is then recomputed from the new state with the formula above. ``|R|`` is at most
-``2^14``, so ``Ur`` always fits in 18 bits and is never saturated.
+``R`` is rounded to the nearest duty LSB with half rounded up, and the history is rewritten with
+a whole duty. ``H`` is then recomputed from the new state with the formula above, in which every
+``Ul`` is 0. ``|R|`` can reach ``2^22`` with extreme coefficients, so ``Ur`` is saturated to the
+18 bits of the whole part.
 
 Every bank must have an integrator pole at exactly z = 1, that is ``a1 + a2 + a3 = -2^20`` in
-coefficient LSBs. Then ``H = B - floor(b0 * e_h / 2^8) + 2^20 * Ur``, no saturation can occur,
-and the next sample at error ``e_h`` gives ``y = Ur + R = D`` exactly, before the clamp. A bank
-that violates the condition is still rewritten by the same formulas, but that output then differs
-from ``D``. The coefficient script must produce banks that meet it.
+coefficient LSBs. Then ``T(a, Ur * 2^16) = a * Ur`` and ``S = B - b0 * e_h + 2^20 * Ur``, and if
+neither ``Ur`` nor ``H`` is saturated, the next sample at error ``e_h`` gives ``y = Ur + R = D``
+exactly, before the clamp.
+Both hold at every error when ``|b0 + b1 + b2 + b3|`` is at most ``2^19`` and
+``|b1 + b2 + b3|`` at most ``2^20`` (0.5 and 1.0), which the banks of the coefficient script
+meet with a wide margin. A bank that violates the integrator condition is still rewritten by the
+same formulas, but that output then differs from ``D``. The coefficient script must produce
+banks that meet it.
 
 Freeze
 ------
@@ -184,13 +216,17 @@ path. The results of a run are written together at its end.
 ===========  =====================================================  ======  =======================
 Run          Started by                                             Clocks  Result visible from
 ===========  =====================================================  ======  =======================
-Shift        Commit under rule 3                                    11      s + 11 (histories at s)
+Shift        Commit under rule 3                                    14      s + 14 (histories at s)
 Rewrite      Commit under rule 1 or 2, or a preload                 20      s + 20
 ===========  =====================================================  ======  =======================
 
 A run occupies clocks s to s + L - 1. A run started by a commit in clock c + 7 has s = c + 8. It
-always completes before the next sample is accepted. A shift run shifts the histories in clock s
-and writes ``H`` at its end. A rewrite run writes the histories and ``H`` at its end.
+always completes before the next sample is accepted, because a shift run ends in clock c + 21
+and a rewrite run in clock c + 27, and the next sample comes no earlier than c + 32. A shift
+run shifts the histories in clock s and writes ``H`` at its end. A rewrite run writes the
+histories and ``H`` at its end. A shift run forms nine products, and a rewrite run forms the
+four of ``B`` and six for ``H``, because every ``Ul`` is 0 after a rewrite and its three
+fraction products would add nothing.
 
 A preload whose ``preload_i.valid`` is sampled in clock t while no sample is in flight (no sample
 accepted in clocks t - 7 to t) starts a rewrite run of its own.
@@ -234,14 +270,15 @@ Product                                Clock in which the coefficient and operan
 b0 of a sample                         c
 Rewrite, b0 to b3 with ``e_h``         s to s + 3
 Precompute in a rewrite run            s + 9 to s + 14 (b1, b2, b3, a1, a2, a3)
-Precompute in a shift run              s to s + 5 (b1, b2, b3, a1, a2, a3)
+Fraction products in a shift run       s to s + 2 (a1, a2, a3 with ``Ul``)
+Precompute in a shift run              s + 3 to s + 8 (b1, b2, b3, a1, a2, a3 with ``Uh``)
 =====================================  =====================================================
 
 Reset
 -----
 
 Reset clears the histories, ``H``, ``bank``, any pending preload and the sample spacing, so the
-first sample after reset is accepted and its output is ``floor(b0 * e / 2^8)`` rounded and
+first sample after reset is accepted and its output is ``sat_40(b0 * e)`` rounded and
 clamped.
 
 Implementation notes
@@ -249,12 +286,23 @@ Implementation notes
 
 The 24 x 18 multiplier (``qd_mul_2s``) splits the 18-bit operand into two 9-bit halves in its
 first stage and adds the partial products in its second, so no stage holds a carry chain longer
-than 33 bits. The 40-bit sum with ``H`` is split at bit 20 over clocks c + 3 and c + 4. The low
-half adds the rounding constant 2^19 and passes a carry of 0 to 2 to the high half, which forms
-``y`` directly. The unsaturated sum is used there, which gives the same ``u`` as the saturated
-``acc`` because both clamp limits lie inside ``[0, 2^16)``. The run sequencer accumulates its
-products in 44 bits with the carry registered between two 22-bit halves, one product per clock,
-and saturates once at the end.
+than 33 bits. The fraction part ``Ul`` enters the multiplier zero-extended to 18 bits.
+
+The sum with ``H`` is split at bit 20 over clocks c + 3 and c + 4. The low half forms the low 20
+bits of ``acc`` and a carry. In clock c + 4 two 23-bit adders work side by side on the upper 22
+bits of the product and the upper 20 bits of ``H``. One adds the carry and forms
+``floor(acc / 2^20)``. The other also adds bit 19 of the low half, which is the carry of the
+rounding constant, and forms ``y``. In clock c + 5, ``acc > duty_max * 2^20`` is decided from
+``floor(acc / 2^20)`` and whether the low 20 bits are zero, and ``acc < duty_min * 2^20`` from
+``floor(acc / 2^20)`` alone. The unsaturated sum is used throughout, which gives the same ``u``
+and ``U`` as the saturated ``acc`` because both clamp limits lie inside ``[0, 2^16)``. The history
+value from the sample path is therefore never negative and fits in 32 bits.
+
+The run sequencer accumulates its terms in 44 bits with the carry registered between two 22-bit
+halves, one term per clock, and saturates once at the end. A fraction product is shifted right
+by 16 bits before it is added. The six whole products lie within ``+-2^40`` and the three
+fraction terms within ``+-2^23``, so the exact sum always fits in 44 bits. The rewrite forms
+``D - R`` in 24 bits and saturates it to 18.
 
 Assertions
 ----------
@@ -268,6 +316,10 @@ Assertion                   Property
 ``CompValidSource_A``       Every ``duty_o.valid`` has an accepted sample 7 clocks earlier
 ``CompSpacing_A``           No input sample is dropped
 ``CompClamp_A``             The clamped duty lies within ``[duty_min, duty_max]`` when
+                            ``duty_min <= duty_max``
+``CompHistoryClamp_A``      The history value lies within ``[duty_min, duty_max] * 2^16`` when
+                            ``duty_min <= duty_max``
+``CompHistoryNearDuty_A``   The whole part of the history value is ``u`` or ``u - 1`` when
                             ``duty_min <= duty_max``
 ``CompMulShare_A``          The sample path and the run sequencer never load the multiplier in
                             the same clock

@@ -129,6 +129,12 @@ Port              Dir    Width  Description
                                 per inverter edge
 ================  =====  =====  ===========================================================
 
+The threshold codes use the scales of the converter codes. ``ovp_thr_o`` is a Vout code, and
+the comparator trips while Vout is above it. ``ocp_thr_o`` is the upper eight bits of the 10-bit
+offset-binary phase-current code, so one step is 0.25 A and code 128 is 0 A, and each overcurrent
+comparator trips while its phase current is above the threshold. The reset value 200 stands for
+18 A.
+
 Gates
 ~~~~~
 

@@ -311,8 +311,7 @@ The auxiliary ADC converts Vin in every master period, at the clock of grid poin
 that Vout point is dropped). It converts temperature at the clock of grid point 1 in one master
 period of every ``temp_every + 1``. A period counter, 0 after reset, decides this in the clock
 before grid point 1: the period converts temperature when the counter is 0, and the counter then
-becomes 0 if it was at least ``temp_every`` and increments otherwise. The requests are at least 96 clocks
-apart. A request waits for its valid in clocks r + 1 to r + 40 like the Vout ADC.
+becomes 0 if it was at least ``temp_every`` and increments otherwise. The requests are at least 48 clocks apart, and at least 96 clocks apart for P of 1152 and above. A request waits for its valid in clocks r + 1 to r + 40 like the Vout ADC.
 ``aux_sample_o`` is valid in clock 2 after the valid, with the channel, the code and ``tainted``.
 A missing auxiliary sample produces no ``aux_sample_o`` and pulses ``adc_fault_o.aux_missing`` in
 clock r + 43. ``event_o.aux_reject`` pulses with a tainted auxiliary sample.
@@ -380,5 +379,5 @@ Assertions
 
 The unit checks, as concurrent assertions, that Vout requests are at least 96 clocks apart,
 current requests at least 16 and auxiliary requests at least 48, that a current request never
-addresses an inactive phase, that at most one Vout and one auxiliary conversion are outstanding,
+addresses a phase that was inactive in the clock before the request, that at most one Vout and one auxiliary conversion are outstanding,
 and that every output is known outside reset.

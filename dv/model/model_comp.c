@@ -5,10 +5,11 @@
 #include "qd_model.h"
 
 #define ERROR_BITS 18
+#define WHOLE_BITS 18
 #define COEF_BITS 24
 #define SUM_BITS 40
 #define FRACTION 20
-#define PRODUCT_SHIFT 8
+#define HISTORY_FRACTION 16
 
 static int64_t floor_shift(int64_t value, int shift) {
   if (value >= 0) return value >> shift;
@@ -23,8 +24,12 @@ int64_t qd_comp_error(int64_t vref, int64_t code) {
   return qd_saturate_signed(vref - 256 * code, ERROR_BITS);
 }
 
+int64_t qd_comp_accumulate(const qd_comp_core_t *core, int64_t b0, int64_t error) {
+  return qd_saturate_signed(b0 * error + core->sum, SUM_BITS);
+}
+
 int64_t qd_comp_unclamped(const qd_comp_core_t *core, int64_t b0, int64_t error) {
-  int64_t acc = qd_saturate_signed(floor_shift(b0 * error, PRODUCT_SHIFT) + core->sum, SUM_BITS);
+  int64_t acc = qd_comp_accumulate(core, b0, error);
   return floor_shift(acc + (1LL << (FRACTION - 1)), FRACTION);
 }
 
@@ -34,41 +39,73 @@ int64_t qd_comp_clamp(int64_t y, int64_t duty_min, int64_t duty_max) {
   return y;
 }
 
-int64_t qd_comp_precompute(const qd_comp_core_t *core, const int64_t coef[6]) {
+int64_t qd_comp_history(int64_t acc, int64_t duty_min, int64_t duty_max) {
+  int64_t limited = acc;
+
+  /* clamp the unrounded sum, upper limit first, then drop 4 of the 20 fraction bits */
+  if (acc > duty_max * (1LL << FRACTION)) {
+    limited = duty_max * (1LL << FRACTION);
+  } else if (acc < duty_min * (1LL << FRACTION)) {
+    limited = duty_min * (1LL << FRACTION);
+  }
+  return floor_shift(limited, FRACTION - HISTORY_FRACTION);
+}
+
+/* a * U / 2^16 in 20 fraction bits, from the whole and the fraction part of U */
+static int64_t pole_term_split(int64_t a_whole, int64_t a_fraction, int64_t output) {
+  int64_t whole = floor_shift(output, HISTORY_FRACTION);
+  int64_t fraction = output - whole * (1LL << HISTORY_FRACTION);
+
+  return a_whole * whole + floor_shift(a_fraction * fraction, HISTORY_FRACTION);
+}
+
+int64_t qd_comp_pole_term(int64_t a, int64_t output) {
+  return pole_term_split(a, a, output);
+}
+
+/* The coefficients of the whole and the fraction products are read in different clocks */
+static int64_t precompute_split(const qd_comp_core_t *core, const int64_t coef[6],
+                                const int64_t fraction_coef[3]) {
   int64_t sum = 0;
   int i;
 
-  /* b terms carry 28 fraction bits, a terms 20 */
-  for (i = 0; i < 3; i++) sum += floor_shift(coef[i] * core->error[i], PRODUCT_SHIFT);
-  for (i = 0; i < 3; i++) sum -= coef[3 + i] * core->duty[i];
+  /* every term carries 20 fraction bits, the exact sum needs at most 44 bits */
+  for (i = 0; i < 3; i++) sum += coef[i] * core->error[i];
+  for (i = 0; i < 3; i++) sum -= pole_term_split(coef[3 + i], fraction_coef[i], core->output[i]);
   return qd_saturate_signed(sum, SUM_BITS);
+}
+
+int64_t qd_comp_precompute(const qd_comp_core_t *core, const int64_t coef[6]) {
+  return precompute_split(core, coef, coef + 3);
 }
 
 void qd_comp_rewrite(qd_comp_core_t *core, const int64_t b[4], const int64_t coef[6],
                      int64_t duty, int64_t error) {
   int64_t total = 0;
   int64_t rounded;
+  int64_t whole;
   int i;
 
   /* output at a constant error */
-  for (i = 0; i < 4; i++) total += floor_shift(b[i] * error, PRODUCT_SHIFT);
+  for (i = 0; i < 4; i++) total += b[i] * error;
   rounded = floor_shift(total + (1LL << (FRACTION - 1)), FRACTION);
 
-  /* fill both histories */
+  /* fill both histories, the output history with a whole duty saturated to 18 bits */
+  whole = qd_saturate_signed(duty - rounded, WHOLE_BITS);
   for (i = 0; i < 3; i++) {
     core->error[i] = error;
-    core->duty[i] = duty - rounded;
+    core->output[i] = whole * (1LL << HISTORY_FRACTION);
   }
   core->sum = qd_comp_precompute(core, coef);
 }
 
-void qd_comp_shift(qd_comp_core_t *core, const int64_t coef[6], int64_t error, int64_t duty) {
+void qd_comp_shift(qd_comp_core_t *core, const int64_t coef[6], int64_t error, int64_t output) {
   core->error[2] = core->error[1];
   core->error[1] = core->error[0];
   core->error[0] = error;
-  core->duty[2] = core->duty[1];
-  core->duty[1] = core->duty[0];
-  core->duty[0] = duty;
+  core->output[2] = core->output[1];
+  core->output[1] = core->output[0];
+  core->output[0] = output;
   core->sum = qd_comp_precompute(core, coef);
 }
 
@@ -137,8 +174,10 @@ static void step_run(qd_comp_t *comp, long long clock) {
   if (run->rewrite) {
     if (step < 4) run->b[step] = bank->b[step];
     if (step >= 9 && step < 15) run->coef[step - 9] = precompute_coef(bank, (int)(step - 9));
-  } else if (step < 6) {
-    run->coef[step] = precompute_coef(bank, (int)step);
+  } else if (step < 3) {
+    run->fraction_coef[step] = bank->a[step];
+  } else if (step < 9) {
+    run->coef[step - 3] = precompute_coef(bank, (int)(step - 3));
   }
 
   /* write the results together at the end */
@@ -146,7 +185,7 @@ static void step_run(qd_comp_t *comp, long long clock) {
     if (run->rewrite) {
       qd_comp_rewrite(&comp->core, run->b, run->coef, run->duty, run->error);
     } else {
-      comp->core.sum = qd_comp_precompute(&comp->core, run->coef);
+      comp->core.sum = precompute_split(&comp->core, run->coef, run->fraction_coef);
     }
     if (run->applies_preload) comp->preload_applied = 1;
     run->active = 0;
@@ -190,6 +229,7 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
     comp->in_flight = 1;
     comp->flight_clock = clock;
     comp->flight_error = qd_comp_error(in->vref, in->code);
+    comp->flight_acc = qd_comp_accumulate(&comp->core, b0, comp->flight_error);
     comp->flight_y = qd_comp_unclamped(&comp->core, b0, comp->flight_error);
     comp->flight_tag = in->tag;
     comp->flight_preload = comp->preload_applied;
@@ -199,6 +239,7 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
   /* clamp with the limits of clock c + 5 */
   if (comp->in_flight && clock == comp->flight_clock + 5) {
     comp->flight_u = qd_comp_clamp(comp->flight_y, in->duty_min, in->duty_max);
+    comp->flight_history = qd_comp_history(comp->flight_acc, in->duty_min, in->duty_max);
   }
 
   /* load the output register in clock c + 6 */
@@ -250,9 +291,9 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
       comp->core.error[2] = comp->core.error[1];
       comp->core.error[1] = comp->core.error[0];
       comp->core.error[0] = comp->flight_error;
-      comp->core.duty[2] = comp->core.duty[1];
-      comp->core.duty[1] = comp->core.duty[0];
-      comp->core.duty[0] = comp->flight_u;
+      comp->core.output[2] = comp->core.output[1];
+      comp->core.output[1] = comp->core.output[0];
+      comp->core.output[0] = comp->flight_history;
     }
     comp->in_flight = 0;
   }

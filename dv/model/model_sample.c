@@ -248,6 +248,439 @@ int qd_sample_taint_run(const qd_sample_t *state, const qd_sample_cfg_t *cfg) {
 }
 
 /* ------------------------------------------------------------------------ */
+/* Current and auxiliary scheduling                                          */
+/* ------------------------------------------------------------------------ */
+
+static int dead_value(int dead) {
+  return dead < 16 ? 16 : dead;
+}
+
+int qd_sched_window(int rise, int edge, int clock16, int before, int after, int dead) {
+  int64_t difference = qd_sign_extend(16LL * clock16 - edge, 20);
+
+  if (rise) return difference >= -(16LL * before + dead) && difference <= 16LL * after;
+  return difference >= -16LL * before && difference <= 16LL * after + dead;
+}
+
+long long qd_sched_after_clock(int rise, long long coarse, int fine, int own_after,
+                               int dead_fall) {
+  if (rise) return coarse + own_after + 1;
+  return coarse + own_after + ((fine + dead_value(dead_fall)) >> 4) + 1;
+}
+
+void qd_sched_reset(qd_sched_t *state) {
+  memset(state, 0, sizeof(*state));
+}
+
+int qd_sched_own(const qd_sched_t *state, long long clock) {
+  if (clock < 0 || clock > state->clock + QD_OWN_DELAY - 1 ||
+      clock < state->clock + QD_OWN_DELAY - QD_OWN_RING)
+    return 0;
+  return state->own_ring[clock % QD_OWN_RING];
+}
+
+static int strobe_between(const qd_sched_t *state, long long low, long long high) {
+  int stored = state->strobe_count < QD_STROBE_RING ? state->strobe_count : QD_STROBE_RING;
+  int index;
+
+  for (index = 0; index < stored; index++) {
+    long long clock = state->strobe_edge[index];
+    if (clock >= low && clock <= high) return 1;
+  }
+  return 0;
+}
+
+static long long min_clock(long long a, long long b) {
+  return a < b ? a : b;
+}
+
+static int flag_for(int limit, int count) {
+  return limit != 0 && count >= limit;
+}
+
+/* Outputs of a current request that leaves in clock t, valid in t + 2 */
+static void sched_leave(qd_sched_t *state, const qd_sched_in_t *in, const qd_sched_request_t *req,
+                        long long t) {
+  const qd_sched_cfg_t *cfg = &in->cfg;
+  qd_sched_slot_t *slot = &state->slot[(t + 2) % QD_OUT_RING];
+  qd_sched_out_t *out = &slot->out;
+  int codes[QD_PHASES];
+  int missing = req->mask & ~req->delivered;
+  int taint;
+  int sum = 0;
+  int k;
+
+  /* blanking and inverter windows, late part up to the clock before leaving */
+  taint = req->own ||
+          strobe_between(state, req->clock - cfg->inv_after,
+                         min_clock(req->clock + cfg->inv_late, t - 1));
+
+  /* sum, with the last delivered code for a missing converter */
+  for (k = 0; k < QD_PHASES; k++) {
+    if (!((req->mask >> k) & 1)) continue;
+    codes[k] = ((req->delivered >> k) & 1) ? req->code[k] : state->last_code[k];
+    sum += codes[k];
+  }
+  out->sum_valid = 1;
+  out->sum = sum;
+  out->sum_mask = req->mask;
+  out->sum_after = req->after_edge;
+  out->sum_tainted = taint || missing != 0;
+  out->iph_reject = taint;
+  out->iph_missing = missing;
+  if (taint) state->count_iph_tainted++;
+  for (k = 0; k < QD_PHASES; k++) state->count_iph_missing += (missing >> k) & 1;
+
+  /* store valleys before peaks, so one cluster can give both */
+  for (k = 0; k < QD_PHASES; k++) {
+    if (!((req->mask & req->valley_mask) >> k & 1)) continue;
+    state->valley_code[k] = codes[k];
+    state->valley_flag[k] = taint || ((missing >> k) & 1);
+  }
+  for (k = 0; k < QD_PHASES; k++) {
+    int peak_flag;
+    if (!((req->mask & req->peak_mask) >> k & 1)) continue;
+    peak_flag = taint || ((missing >> k) & 1);
+    out->current_valid |= 1 << k;
+    out->valley[k] = state->valley_code[k];
+    out->peak[k] = codes[k];
+    out->valley_tainted |= state->valley_flag[k] << k;
+    out->peak_tainted |= peak_flag << k;
+    state->count_currents++;
+
+    /* count flat periods with a long on-time */
+    if (!peak_flag && !state->valley_flag[k]) {
+      if (codes[k] != state->valley_code[k]) {
+        state->flat_count[k] = 0;
+      } else if (in->bus[k].on_time > cfg->iph_stuck_on && state->flat_count[k] < 1000000) {
+        state->flat_count[k]++;
+      }
+    }
+    state->flat_flag &= ~(1 << k);
+    state->flat_flag |= flag_for(cfg->iph_stuck_run, state->flat_count[k]) << k;
+  }
+
+  /* count rail codes of untainted received conversions */
+  for (k = 0; k < QD_PHASES; k++) {
+    if (!((req->mask >> k) & 1)) continue;
+    if (!taint && !((missing >> k) & 1)) {
+      if (codes[k] == 0 || codes[k] == QD_IPH_MAX) {
+        if (state->rail_count[k] < 1000000) state->rail_count[k]++;
+      } else {
+        state->rail_count[k] = 0;
+      }
+    }
+    state->rail_flag &= ~(1 << k);
+    state->rail_flag |= flag_for(cfg->rail_run, state->rail_count[k]) << k;
+  }
+  slot->has_sum = 1;
+  slot->iph_stuck = state->rail_flag | state->flat_flag;
+}
+
+/* Received auxiliary sample in clock t, output in t + 2 */
+static void sched_aux_sample(qd_sched_t *state, const qd_sched_in_t *in, long long t) {
+  const qd_sched_cfg_t *cfg = &in->cfg;
+  qd_sched_slot_t *slot = &state->slot[(t + 2) % QD_OUT_RING];
+  int chan = state->aux_chan;
+  int taint;
+
+  taint = state->aux_own ||
+          strobe_between(state, state->aux_clock - cfg->inv_after,
+                         min_clock(state->aux_clock + cfg->inv_late, t));
+  slot->out.aux_valid = 1;
+  slot->out.aux_sample_chan = chan;
+  slot->out.aux_code = in->aux_code;
+  slot->out.aux_tainted = taint;
+  slot->out.aux_reject = taint;
+  if (taint) state->count_aux_tainted++;
+
+  /* rail run of the channel */
+  if (!taint) {
+    if (in->aux_code == 0 || in->aux_code == QD_AUX_MAX) {
+      if (state->aux_rail_count[chan] < 1000000) state->aux_rail_count[chan]++;
+    } else {
+      state->aux_rail_count[chan] = 0;
+    }
+  }
+  state->aux_rail_flag[chan] = flag_for(cfg->rail_run, state->aux_rail_count[chan]);
+  slot->has_aux = 1;
+  slot->aux_stuck = state->aux_rail_flag[0] || state->aux_rail_flag[1];
+}
+
+static int plan_free(const qd_sched_t *state) {
+  int index;
+
+  for (index = 0; index < QD_IPH_PLANNED; index++) {
+    if (!state->plan[index].used) return index;
+  }
+  return -1;
+}
+
+static void plan_add(qd_sched_t *state, long long clock, int after_edge) {
+  int index = plan_free(state);
+
+  if (index < 0) return;
+  memset(&state->plan[index], 0, sizeof(state->plan[index]));
+  state->plan[index].used = 1;
+  state->plan[index].clock = clock;
+  state->plan[index].after_edge = after_edge;
+  if (!after_edge) state->cluster_plan = index;
+}
+
+void qd_sched_step(qd_sched_t *state, const qd_sched_in_t *in, qd_sched_out_t *out) {
+  const qd_sched_cfg_t *cfg = &in->cfg;
+  long long t = state->clock;
+  qd_sched_slot_t *slot = &state->slot[t % QD_OUT_RING];
+  int now20 = in->now & 0xFFFF;
+  int found = 0;
+  int found_valley = 0;
+  int found_peak = 0;
+  long long found_after = 0;
+  int index;
+  int k;
+
+  /* registered outputs of this clock */
+  *out = slot->out;
+  if (slot->has_sum) state->iph_stuck = slot->iph_stuck;
+  if (slot->has_aux) state->aux_stuck = slot->aux_stuck;
+  out->iph_stuck = state->iph_stuck;
+  out->aux_stuck = state->aux_stuck;
+  memset(slot, 0, sizeof(*slot));
+
+  /* current request of this clock */
+  out->iph_req = state->next_iph_req;
+  if (out->iph_req && state->request_count < QD_IPH_OUTSTANDING) {
+    qd_sched_request_t *req = &state->request[state->request_count++];
+    memset(req, 0, sizeof(*req));
+    req->clock = t;
+    req->mask = state->next_iph_req;
+    req->after_edge = state->plan_next.after_edge;
+    req->valley_mask = state->plan_next.valley_mask;
+    req->peak_mask = state->plan_next.peak_mask;
+    req->own = qd_sched_own(state, t);
+  }
+
+  /* auxiliary request at grid points 0 and 1 */
+  if (in->grid_point == 0) {
+    out->aux_req = 1;
+    out->aux_chan = QD_AUX_VIN;
+  } else if (in->grid_point == 1) {
+    int convert = state->temp_counter == 0;
+    state->temp_counter =
+        state->temp_counter >= state->temp_every_before ? 0 : state->temp_counter + 1;
+    if (convert) {
+      out->aux_req = 1;
+      out->aux_chan = QD_AUX_TEMP;
+    }
+  }
+  if (out->aux_req) {
+    state->aux_waiting = 1;
+    state->aux_clock = t;
+    state->aux_chan = out->aux_chan;
+    state->aux_own = qd_sched_own(state, t);
+    state->count_aux++;
+  }
+
+  /* the oldest complete request leaves */
+  if (state->request_count > 0) {
+    qd_sched_request_t *req = &state->request[0];
+    if (req->delivered == req->mask || t >= req->clock + QD_ADC_WAIT + 1) {
+      sched_leave(state, in, req, t);
+      memmove(&state->request[0], &state->request[1],
+              sizeof(qd_sched_request_t) * (size_t)(state->request_count - 1));
+      state->request_count--;
+    }
+  }
+
+  /* detect a strobe edge: pin low in t - 3 and high in t - 2 */
+  if (!state->pin_history[2] && state->pin_history[1]) {
+    state->strobe_edge[state->strobe_count % QD_STROBE_RING] = t;
+    state->strobe_count++;
+  }
+  state->pin_history[2] = state->pin_history[1];
+  state->pin_history[1] = state->pin_history[0];
+  state->pin_history[0] = in->strobe_pin != 0;
+
+  /* current valids go to the oldest waiting request */
+  for (k = 0; k < QD_PHASES; k++) {
+    if (!((in->iph_valid >> k) & 1)) continue;
+    for (index = 0; index < state->request_count; index++) {
+      qd_sched_request_t *req = &state->request[index];
+      if (((req->mask & ~req->delivered) >> k & 1) && t > req->clock &&
+          t - req->clock <= QD_ADC_WAIT) {
+        req->delivered |= 1 << k;
+        req->code[k] = in->iph_code[k] & QD_IPH_MAX;
+        req->last_valid = t;
+        state->last_code[k] = req->code[k];
+        break;
+      }
+    }
+  }
+
+  /* auxiliary valid, or missing at r + 41 */
+  if (state->aux_waiting && t > state->aux_clock) {
+    if (in->aux_valid && t <= state->aux_clock + QD_ADC_WAIT) {
+      sched_aux_sample(state, in, t);
+      state->aux_waiting = 0;
+    } else if (t >= state->aux_clock + QD_ADC_WAIT + 1) {
+      qd_sched_slot_t *late = &state->slot[(t + 2) % QD_OUT_RING];
+      late->out.aux_missing = 1;
+      state->count_aux_missing++;
+      state->aux_waiting = 0;
+    }
+  }
+
+  /* find the instants of clock t + 20 */
+  for (index = 0; index < 2 * QD_PHASES; index++) {
+    const qd_sched_source_t *source = &state->source[index];
+    int phase = index / 2;
+    int rise = (index % 2) == 0;
+    const qd_sched_bus_t *bus = &in->bus[phase];
+    int values[3];
+    int count = 0;
+    int candidate;
+
+    if (!((in->active >> phase) & 1)) continue;
+    if (rise ? bus->rise_valid : bus->fall_valid) values[count++] = rise ? bus->rise : bus->fall;
+    if (source->bus_valid) values[count++] = source->bus_value;
+    if (source->recent_valid) values[count++] = source->recent_value;
+
+    for (candidate = 0; candidate < count; candidate++) {
+      int edge = values[candidate] & 0xFFFFF;
+      int coarse = edge >> 4;
+      int duplicate = 0;
+      int other;
+
+      for (other = 0; other < candidate; other++) {
+        if ((values[other] & 0xFFFFF) == edge) duplicate = 1;
+      }
+      if (duplicate) continue;
+      if (((coarse - cfg->iph_lead) & 0xFFFF) != ((now20 + QD_IPH_LOOKAHEAD) & 0xFFFF)) continue;
+
+      /* instant found: note its phase and the end of its own window */
+      {
+        long long coarse_clock = t + QD_IPH_LOOKAHEAD + cfg->iph_lead;
+        long long after = qd_sched_after_clock(rise, coarse_clock, edge & 15, cfg->own_after,
+                                               cfg->dead_fall);
+        if (found == 0 || after > found_after) found_after = after;
+        found++;
+        if (rise) {
+          found_valley |= 1 << phase;
+        } else {
+          found_peak |= 1 << phase;
+        }
+      }
+    }
+  }
+
+  /* close a cluster that no instant can join any more */
+  if (state->cluster_open && t + QD_IPH_LOOKAHEAD >= state->cluster_first + QD_IPH_SPACING) {
+    state->cluster_open = 0;
+    if (state->cluster_count >= 2) {
+      long long first_after = state->cluster_first + QD_IPH_SPACING;
+      plan_add(state,
+               state->cluster_after > first_after ? state->cluster_after : first_after, 1);
+    }
+  }
+
+  /* open or join a cluster */
+  if (found > 0) {
+    if (!state->cluster_open) {
+      long long first = t + QD_IPH_LOOKAHEAD;
+
+      /* the new cluster drops an after-sample that it follows too closely */
+      for (index = 0; index < QD_IPH_PLANNED; index++) {
+        qd_sched_plan_t *plan = &state->plan[index];
+        if (plan->used && plan->after_edge && first <= plan->clock + QD_IPH_SPACING - 1) {
+          plan->used = 0;
+          state->count_after_dropped++;
+        }
+      }
+      state->cluster_open = 1;
+      state->cluster_first = first;
+      state->cluster_count = 0;
+      state->cluster_after = found_after;
+      plan_add(state, first, 0);
+      state->count_merged += found - 1;
+    } else {
+      state->count_merged += found;
+    }
+    state->count_instants += found;
+    state->cluster_count += found;
+    if (found_after > state->cluster_after) state->cluster_after = found_after;
+    state->plan[state->cluster_plan].valley_mask |= found_valley;
+    state->plan[state->cluster_plan].peak_mask |= found_peak;
+  }
+
+  /* keep the recent edges and this clock's bus */
+  for (index = 0; index < 2 * QD_PHASES; index++) {
+    qd_sched_source_t *source = &state->source[index];
+    const qd_sched_bus_t *bus = &in->bus[index / 2];
+    int rise = (index % 2) == 0;
+    int value = (rise ? bus->rise : bus->fall) & 0xFFFFF;
+    int valid = rise ? bus->rise_valid : bus->fall_valid;
+
+    if (source->bus_valid && (!valid || value != source->bus_value)) {
+      source->recent_value = source->bus_value;
+      source->recent_valid = 1;
+    }
+
+    /* forget a recent edge long after its window */
+    if (source->recent_valid &&
+        qd_sign_extend(16LL * now20 - source->recent_value, 20) > 16LL * 300)
+      source->recent_valid = 0;
+    source->bus_value = value;
+    source->bus_valid = valid != 0;
+  }
+
+  /* own-edge blanking four clocks ahead */
+  {
+    int clock16 = (now20 + QD_OWN_DELAY) & 0xFFFF;
+    int dr = dead_value(cfg->dead_rise);
+    int df = dead_value(cfg->dead_fall);
+    int own = 0;
+
+    for (index = 0; index < 2 * QD_PHASES; index++) {
+      const qd_sched_source_t *source = &state->source[index];
+      int rise = (index % 2) == 0;
+      int dead = rise ? dr : df;
+
+      if (source->bus_valid &&
+          qd_sched_window(rise, source->bus_value, clock16, cfg->own_before, cfg->own_after,
+                          dead))
+        own = 1;
+      if (source->recent_valid &&
+          qd_sched_window(rise, source->recent_value, clock16, cfg->own_before,
+                          cfg->own_after, dead))
+        own = 1;
+    }
+    state->own_ring[(t + QD_OWN_DELAY) % QD_OWN_RING] = own;
+  }
+
+  /* current request of the next clock, to the phases active now */
+  state->next_iph_req = 0;
+  for (index = 0; index < QD_IPH_PLANNED; index++) {
+    qd_sched_plan_t *plan = &state->plan[index];
+    if (!plan->used || plan->clock != t + 1) continue;
+    plan->used = 0;
+    if ((in->active & 0x3F) == 0) {
+      state->count_fallen++;
+      continue;
+    }
+    state->plan_next = *plan;
+    state->next_iph_req = in->active & 0x3F;
+    if (plan->after_edge) {
+      state->count_after++;
+    } else {
+      state->count_before++;
+    }
+  }
+
+  state->temp_every_before = cfg->temp_every;
+  state->clock++;
+}
+
+/* ------------------------------------------------------------------------ */
 /* DPI-C                                                                     */
 /* ------------------------------------------------------------------------ */
 
@@ -319,4 +752,130 @@ int qd_dpi_grid_choose(int current, long long record_low, long long record_high,
     record[bit] = (uint8_t)((word >> (bit % 64)) & 1ULL);
   }
   return qd_grid_choose(current, record, grid_auto, grid_pos, grid_min, grid_max);
+}
+
+/* Current and auxiliary scheduling */
+#define QD_SCHED_INSTANCES 2
+
+static qd_sched_t sched_state[QD_SCHED_INSTANCES];
+static qd_sched_in_t sched_in[QD_SCHED_INSTANCES];
+static qd_sched_out_t sched_out[QD_SCHED_INSTANCES];
+
+static int sched_index(int instance) {
+  return (instance >= 0 && instance < QD_SCHED_INSTANCES) ? instance : 0;
+}
+
+void qd_dpi_sched_reset(int instance) {
+  int index = sched_index(instance);
+
+  qd_sched_reset(&sched_state[index]);
+  memset(&sched_out[index], 0, sizeof(sched_out[index]));
+}
+
+void qd_dpi_sched_config(int instance, int iph_lead, int own_before, int own_after,
+                         int inv_after, int inv_late, int dead_rise, int dead_fall, int rail_run,
+                         int iph_stuck_run, int iph_stuck_on, int temp_every) {
+  qd_sched_cfg_t *cfg = &sched_in[sched_index(instance)].cfg;
+
+  cfg->iph_lead = iph_lead;
+  cfg->own_before = own_before;
+  cfg->own_after = own_after;
+  cfg->inv_after = inv_after;
+  cfg->inv_late = inv_late;
+  cfg->dead_rise = dead_rise;
+  cfg->dead_fall = dead_fall;
+  cfg->rail_run = rail_run;
+  cfg->iph_stuck_run = iph_stuck_run;
+  cfg->iph_stuck_on = iph_stuck_on;
+  cfg->temp_every = temp_every;
+}
+
+void qd_dpi_sched_bus(int instance, int phase, int rise, int rise_valid, int fall,
+                      int fall_valid, int on_time) {
+  qd_sched_bus_t *bus = &sched_in[sched_index(instance)].bus[phase % QD_PHASES];
+
+  bus->rise = rise;
+  bus->rise_valid = rise_valid;
+  bus->fall = fall;
+  bus->fall_valid = fall_valid;
+  bus->on_time = on_time;
+}
+
+void qd_dpi_sched_iph(int instance, int phase, int valid, int code) {
+  qd_sched_in_t *in = &sched_in[sched_index(instance)];
+
+  in->iph_valid &= ~(1 << (phase % QD_PHASES));
+  in->iph_valid |= (valid != 0) << (phase % QD_PHASES);
+  in->iph_code[phase % QD_PHASES] = code;
+}
+
+void qd_dpi_sched_step(int instance, int now, int active, int strobe_pin, int grid_point,
+                       int aux_valid, int aux_code) {
+  int index = sched_index(instance);
+  qd_sched_in_t *in = &sched_in[index];
+
+  in->now = now;
+  in->active = active;
+  in->strobe_pin = strobe_pin;
+  in->grid_point = grid_point;
+  in->aux_valid = aux_valid;
+  in->aux_code = aux_code;
+  qd_sched_step(&sched_state[index], in, &sched_out[index]);
+}
+
+int qd_dpi_sched_out(int instance, int field) {
+  int index = sched_index(instance);
+  const qd_sched_out_t *out = &sched_out[index];
+  const qd_sched_t *state = &sched_state[index];
+
+  if (field >= QD_SCHED_VALLEY && field < QD_SCHED_VALLEY + QD_PHASES)
+    return out->valley[field - QD_SCHED_VALLEY];
+  if (field >= QD_SCHED_PEAK && field < QD_SCHED_PEAK + QD_PHASES)
+    return out->peak[field - QD_SCHED_PEAK];
+  switch (field) {
+    case QD_SCHED_IPH_REQ: return out->iph_req;
+    case QD_SCHED_AUX_REQ: return out->aux_req;
+    case QD_SCHED_AUX_CHAN: return out->aux_chan;
+    case QD_SCHED_SUM_VALID: return out->sum_valid;
+    case QD_SCHED_SUM: return out->sum;
+    case QD_SCHED_SUM_MASK: return out->sum_mask;
+    case QD_SCHED_SUM_AFTER: return out->sum_after;
+    case QD_SCHED_SUM_TAINTED: return out->sum_tainted;
+    case QD_SCHED_CURRENT_VALID: return out->current_valid;
+    case QD_SCHED_VALLEY_TAINTED: return out->valley_tainted;
+    case QD_SCHED_PEAK_TAINTED: return out->peak_tainted;
+    case QD_SCHED_IPH_REJECT: return out->iph_reject;
+    case QD_SCHED_IPH_MISSING: return out->iph_missing;
+    case QD_SCHED_IPH_STUCK: return out->iph_stuck;
+    case QD_SCHED_AUX_VALID: return out->aux_valid;
+    case QD_SCHED_AUX_SAMPLE_CHAN: return out->aux_sample_chan;
+    case QD_SCHED_AUX_CODE: return out->aux_code;
+    case QD_SCHED_AUX_TAINTED: return out->aux_tainted;
+    case QD_SCHED_AUX_REJECT: return out->aux_reject;
+    case QD_SCHED_AUX_MISSING: return out->aux_missing;
+    case QD_SCHED_AUX_STUCK: return out->aux_stuck;
+    case QD_SCHED_SUMMARY:
+      return out->iph_req | (out->aux_req << 6) | (out->sum_valid << 7) |
+             (out->current_valid << 8) | (out->aux_valid << 14) |
+             ((out->iph_reject || out->aux_reject || out->iph_missing || out->aux_missing ||
+               out->iph_stuck || out->aux_stuck)
+              << 15);
+    case QD_SCHED_COUNT_INSTANTS: return (int)state->count_instants;
+    case QD_SCHED_COUNT_MERGED: return (int)state->count_merged;
+    case QD_SCHED_COUNT_BEFORE: return (int)state->count_before;
+    case QD_SCHED_COUNT_AFTER: return (int)state->count_after;
+    case QD_SCHED_COUNT_AFTER_DROPPED: return (int)state->count_after_dropped;
+    case QD_SCHED_COUNT_FALLEN: return (int)state->count_fallen;
+    case QD_SCHED_COUNT_IPH_MISSING: return (int)state->count_iph_missing;
+    case QD_SCHED_COUNT_IPH_TAINTED: return (int)state->count_iph_tainted;
+    case QD_SCHED_COUNT_CURRENTS: return (int)state->count_currents;
+    case QD_SCHED_COUNT_AUX: return (int)state->count_aux;
+    case QD_SCHED_COUNT_AUX_MISSING: return (int)state->count_aux_missing;
+    case QD_SCHED_COUNT_AUX_TAINTED: return (int)state->count_aux_tainted;
+    default: return 0;
+  }
+}
+
+int qd_dpi_sched_own(int instance, long long clock) {
+  return qd_sched_own(&sched_state[sched_index(instance)], clock);
 }

@@ -135,12 +135,211 @@ int qd_sample_vout_stuck(const qd_sample_t *state);
 int qd_sample_taint_run(const qd_sample_t *state, const qd_sample_cfg_t *cfg);
 
 /* ------------------------------------------------------------------------ */
+/* qd_sample: current and auxiliary scheduling, clock level                  */
+/* ------------------------------------------------------------------------ */
+
+#define QD_PHASES 6
+#define QD_IPH_MAX 1023
+#define QD_AUX_MAX 4095
+#define QD_IPH_LOOKAHEAD 20
+#define QD_IPH_SPACING 16
+#define QD_ADC_WAIT 40
+#define QD_OWN_DELAY 4
+#define QD_OWN_RING 16
+#define QD_OUT_RING 4
+#define QD_IPH_OUTSTANDING 16
+#define QD_IPH_PLANNED 8
+#define QD_STROBE_RING 256
+#define QD_AUX_VIN 0
+#define QD_AUX_TEMP 1
+
+typedef struct {
+  int iph_lead;
+  int own_before;
+  int own_after;
+  int inv_after;
+  int inv_late;
+  int dead_rise;
+  int dead_fall;
+  int rail_run;
+  int iph_stuck_run;
+  int iph_stuck_on;
+  int temp_every;
+} qd_sched_cfg_t;
+
+/* Timing bus of one phase: fine times are 20-bit, on_time in fine steps */
+typedef struct {
+  int rise;
+  int rise_valid;
+  int fall;
+  int fall_valid;
+  int on_time;
+} qd_sched_bus_t;
+
+/* Inputs seen in one clock */
+typedef struct {
+  int now;
+  int active;
+  int strobe_pin;
+  int grid_point; /* -1 or the grid point index whose clock this is */
+  int iph_valid;
+  int iph_code[QD_PHASES];
+  int aux_valid;
+  int aux_code;
+  qd_sched_bus_t bus[QD_PHASES];
+  qd_sched_cfg_t cfg;
+} qd_sched_in_t;
+
+/* Outputs of one clock; stuck flags are levels, the rest pulses */
+typedef struct {
+  int iph_req;
+  int aux_req;
+  int aux_chan;
+  int sum_valid;
+  int sum;
+  int sum_mask;
+  int sum_after;
+  int sum_tainted;
+  int current_valid;
+  int valley[QD_PHASES];
+  int peak[QD_PHASES];
+  int valley_tainted;
+  int peak_tainted;
+  int iph_reject;
+  int iph_missing;
+  int iph_stuck;
+  int aux_valid;
+  int aux_sample_chan;
+  int aux_code;
+  int aux_tainted;
+  int aux_reject;
+  int aux_missing;
+  int aux_stuck;
+} qd_sched_out_t;
+
+/* One edge source: the rise or the fall of a phase */
+typedef struct {
+  int bus_value;
+  int bus_valid;
+  int recent_value;
+  int recent_valid;
+} qd_sched_source_t;
+
+/* A current request planned from a cluster, before it is issued */
+typedef struct {
+  int used;
+  long long clock;
+  int after_edge;
+  int valley_mask;
+  int peak_mask;
+} qd_sched_plan_t;
+
+/* A current request waiting for its valids */
+typedef struct {
+  long long clock;
+  int mask;
+  int after_edge;
+  int valley_mask;
+  int peak_mask;
+  int own;
+  int delivered;
+  long long last_valid;
+  int code[QD_PHASES];
+} qd_sched_request_t;
+
+typedef struct {
+  int has_sum;
+  int has_aux;
+  int has_aux_missing;
+  qd_sched_out_t out;
+  int iph_stuck;
+  int aux_stuck;
+} qd_sched_slot_t;
+
+typedef struct {
+  long long clock;
+
+  /* bus history and recent edges, source 2k is the rise of phase k */
+  qd_sched_source_t source[2 * QD_PHASES];
+  int own_ring[QD_OWN_RING];
+
+  /* strobe pin history and detected edges */
+  int pin_history[3];
+  long long strobe_edge[QD_STROBE_RING];
+  int strobe_count;
+
+  /* open cluster and the planned requests */
+  int cluster_open;
+  long long cluster_first;
+  int cluster_count;
+  long long cluster_after;
+  int cluster_plan;
+  qd_sched_plan_t plan[QD_IPH_PLANNED];
+  qd_sched_plan_t plan_next;
+  int next_iph_req;
+
+  /* outstanding current requests, oldest first */
+  qd_sched_request_t request[QD_IPH_OUTSTANDING];
+  int request_count;
+  int last_code[QD_PHASES];
+
+  /* per-phase results */
+  int valley_code[QD_PHASES];
+  int valley_flag[QD_PHASES];
+  int rail_count[QD_PHASES];
+  int flat_count[QD_PHASES];
+  int rail_flag;
+  int flat_flag;
+
+  /* auxiliary converter */
+  int temp_counter;
+  int temp_every_before;
+  int aux_waiting;
+  long long aux_clock;
+  int aux_chan;
+  int aux_own;
+  int aux_rail_count[2];
+  int aux_rail_flag[2];
+
+  /* registered outputs */
+  qd_sched_slot_t slot[QD_OUT_RING];
+  int iph_stuck;
+  int aux_stuck;
+
+  /* statistics */
+  long long count_instants;
+  long long count_merged;
+  long long count_before;
+  long long count_after;
+  long long count_after_dropped;
+  long long count_fallen;
+  long long count_iph_missing;
+  long long count_iph_tainted;
+  long long count_currents;
+  long long count_aux;
+  long long count_aux_missing;
+  long long count_aux_tainted;
+} qd_sched_t;
+
+void qd_sched_reset(qd_sched_t *state);
+
+/* Advance one clock with the inputs seen in it; out receives the outputs of that clock */
+void qd_sched_step(qd_sched_t *state, const qd_sched_in_t *in, qd_sched_out_t *out);
+
+/* Own-edge blanking of a clock at most 4 ahead and 11 behind the last step */
+int qd_sched_own(const qd_sched_t *state, long long clock);
+
+/* Clock-level helpers, also used by the self-test */
+int qd_sched_window(int rise, int edge, int clock16, int before, int after, int dead);
+long long qd_sched_after_clock(int rise, long long coarse, int fine, int own_after, int dead_fall);
+
+/* ------------------------------------------------------------------------ */
 /* qd_comp: compensator                                                      */
 /* ------------------------------------------------------------------------ */
 
 #define QD_COMP_LATENCY 7
 #define QD_COMP_SPACING 32
-#define QD_COMP_SHIFT_RUN 11
+#define QD_COMP_SHIFT_RUN 14
 #define QD_COMP_REWRITE_RUN 20
 
 /* Coefficients, sign-extended from 24 bits */
@@ -149,22 +348,26 @@ typedef struct {
   int64_t a[3];
 } qd_comp_bank_t;
 
-/* Filter state: histories (newest first), precomputed sum and active bank */
+/* Filter state: histories (newest first), precomputed sum and active bank; the output
+   history holds duties with 16 fraction bits */
 typedef struct {
   int64_t error[3];
-  int64_t duty[3];
+  int64_t output[3];
   int64_t sum;
   int bank;
 } qd_comp_core_t;
 
 /* Transaction-level arithmetic */
 int64_t qd_comp_error(int64_t vref, int64_t code);
+int64_t qd_comp_accumulate(const qd_comp_core_t *core, int64_t b0, int64_t error);
 int64_t qd_comp_unclamped(const qd_comp_core_t *core, int64_t b0, int64_t error);
 int64_t qd_comp_clamp(int64_t y, int64_t duty_min, int64_t duty_max);
+int64_t qd_comp_history(int64_t acc, int64_t duty_min, int64_t duty_max);
+int64_t qd_comp_pole_term(int64_t a, int64_t output);
 int64_t qd_comp_precompute(const qd_comp_core_t *core, const int64_t coef[6]);
 void qd_comp_rewrite(qd_comp_core_t *core, const int64_t b[4], const int64_t coef[6],
                      int64_t duty, int64_t error);
-void qd_comp_shift(qd_comp_core_t *core, const int64_t coef[6], int64_t error, int64_t duty);
+void qd_comp_shift(qd_comp_core_t *core, const int64_t coef[6], int64_t error, int64_t output);
 
 /* Inputs sampled in one clock */
 typedef struct {
@@ -202,6 +405,7 @@ typedef struct {
   int64_t error;
   int64_t b[4];
   int64_t coef[6];
+  int64_t fraction_coef[3];
 } qd_comp_run_t;
 
 /* Clock-level compensator: commit rules, runs and preload timing */
@@ -216,8 +420,10 @@ typedef struct {
   int in_flight;
   long long flight_clock;
   int64_t flight_error;
+  int64_t flight_acc;
   int64_t flight_y;
   int64_t flight_u;
+  int64_t flight_history;
   int flight_tag;
   int flight_preload;
 
@@ -270,6 +476,59 @@ int qd_dpi_grid_offset(int period, int point);
 /* record_low holds bits 0..63, record_high bits 64..95 */
 int qd_dpi_grid_choose(int current, long long record_low, long long record_high, int grid_auto,
                        int grid_pos, int grid_min, int grid_max);
+
+/* Current and auxiliary scheduling */
+enum {
+  QD_SCHED_IPH_REQ = 0,
+  QD_SCHED_AUX_REQ = 1,
+  QD_SCHED_AUX_CHAN = 2,
+  QD_SCHED_SUM_VALID = 3,
+  QD_SCHED_SUM = 4,
+  QD_SCHED_SUM_MASK = 5,
+  QD_SCHED_SUM_AFTER = 6,
+  QD_SCHED_SUM_TAINTED = 7,
+  QD_SCHED_CURRENT_VALID = 8,
+  QD_SCHED_VALLEY_TAINTED = 9,
+  QD_SCHED_PEAK_TAINTED = 10,
+  QD_SCHED_IPH_REJECT = 11,
+  QD_SCHED_IPH_MISSING = 12,
+  QD_SCHED_IPH_STUCK = 13,
+  QD_SCHED_AUX_VALID = 14,
+  QD_SCHED_AUX_SAMPLE_CHAN = 15,
+  QD_SCHED_AUX_CODE = 16,
+  QD_SCHED_AUX_TAINTED = 17,
+  QD_SCHED_AUX_REJECT = 18,
+  QD_SCHED_AUX_MISSING = 19,
+  QD_SCHED_AUX_STUCK = 20,
+  QD_SCHED_SUMMARY = 21, /* iph_req | aux_req << 6 | sum_valid << 7 | current_valid << 8 |
+                            aux_valid << 14 | any pulse or level << 15 */
+  QD_SCHED_VALLEY = 32, /* + phase */
+  QD_SCHED_PEAK = 40,   /* + phase */
+  QD_SCHED_COUNT_INSTANTS = 64,
+  QD_SCHED_COUNT_MERGED = 65,
+  QD_SCHED_COUNT_BEFORE = 66,
+  QD_SCHED_COUNT_AFTER = 67,
+  QD_SCHED_COUNT_AFTER_DROPPED = 68,
+  QD_SCHED_COUNT_FALLEN = 69,
+  QD_SCHED_COUNT_IPH_MISSING = 70,
+  QD_SCHED_COUNT_IPH_TAINTED = 71,
+  QD_SCHED_COUNT_CURRENTS = 72,
+  QD_SCHED_COUNT_AUX = 73,
+  QD_SCHED_COUNT_AUX_MISSING = 74,
+  QD_SCHED_COUNT_AUX_TAINTED = 75
+};
+void qd_dpi_sched_reset(int instance);
+void qd_dpi_sched_config(int instance, int iph_lead, int own_before, int own_after,
+                         int inv_after, int inv_late, int dead_rise, int dead_fall, int rail_run,
+                         int iph_stuck_run, int iph_stuck_on, int temp_every);
+void qd_dpi_sched_bus(int instance, int phase, int rise, int rise_valid, int fall,
+                      int fall_valid, int on_time);
+void qd_dpi_sched_iph(int instance, int phase, int valid, int code);
+/* Advance one clock; the fields below then hold the outputs of that clock */
+void qd_dpi_sched_step(int instance, int now, int active, int strobe_pin, int grid_point,
+                       int aux_valid, int aux_code);
+int qd_dpi_sched_out(int instance, int field);
+int qd_dpi_sched_own(int instance, long long clock);
 
 /* Compensator; coefficient index 0..3 b0..b3, 4..6 a1..a3 */
 void qd_dpi_comp_reset(int instance);

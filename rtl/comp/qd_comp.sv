@@ -25,6 +25,8 @@ module qd_comp
   localparam int unsigned ProductW = CoefW + ErrorW;
   localparam int unsigned DiffW = RefW + 1;
   localparam int unsigned FlightW = CompLatency;
+  localparam int unsigned HistoryFracW = 16;
+  localparam int unsigned HistoryW = ErrorW + HistoryFracW;
 
   logic        [    GapW-1:0] gap_q;
   logic                       accept;
@@ -50,6 +52,7 @@ module qd_comp
   logic                       sum_write;
   logic                       run_preloaded;
   logic                       run_busy;
+  logic signed [HistoryW-1:0] history;
 
   // Accept a sample at most once per spacing window
   assign accept = sample_i.valid && (gap_q == GapW'(MinSampleSpacing));
@@ -127,7 +130,11 @@ module qd_comp
       .product_o(product)
   );
 
-  qd_comp_out u_out (
+  qd_comp_out #(
+      .ProductW    (ProductW),
+      .HistoryFracW(HistoryFracW),
+      .HistoryW    (HistoryW)
+  ) u_out (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .valid_i       (flight_q[2]),
@@ -138,31 +145,37 @@ module qd_comp
       .duty_min_i    (duty_min_i),
       .duty_max_i    (duty_max_i),
       .duty_o        (duty_o),
-      .duty_preload_o(duty_preload_o)
+      .duty_preload_o(duty_preload_o),
+      .history_o     (history)
   );
 
-  qd_comp_run u_run (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cfg_i         (cfg_i),
-      .preload_i     (preload_i),
-      .hold_swap_i   (hold_swap_i),
-      .freeze_i      (freeze_i),
-      .accept_i      (accept),
-      .in_flight_i   (in_flight),
-      .commit_i      (duty_o.valid),
-      .commit_duty_i (duty_o.duty),
-      .commit_error_i(error_q),
-      .product_i     (product),
-      .b0_o          (b0),
-      .issue_o       (run_issue),
-      .issue_coef_o  (run_coef),
-      .issue_data_o  (run_data),
-      .sum_o         (sum),
-      .sum_write_o   (sum_write),
-      .bank_o        (bank_o),
-      .preloaded_o   (run_preloaded),
-      .busy_o        (run_busy)
+  qd_comp_run #(
+      .ProductW    (ProductW),
+      .HistoryFracW(HistoryFracW),
+      .HistoryW    (HistoryW)
+  ) u_run (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .preload_i       (preload_i),
+      .hold_swap_i     (hold_swap_i),
+      .freeze_i        (freeze_i),
+      .accept_i        (accept),
+      .in_flight_i     (in_flight),
+      .commit_i        (duty_o.valid),
+      .commit_duty_i   (duty_o.duty),
+      .commit_error_i  (error_q),
+      .commit_history_i(history),
+      .product_i       (product),
+      .b0_o            (b0),
+      .issue_o         (run_issue),
+      .issue_coef_o    (run_coef),
+      .issue_data_o    (run_data),
+      .sum_o           (sum),
+      .sum_write_o     (sum_write),
+      .bank_o          (bank_o),
+      .preloaded_o     (run_preloaded),
+      .busy_o          (run_busy)
   );
 
   // Substitution flags do not change the filter

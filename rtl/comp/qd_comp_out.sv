@@ -5,7 +5,9 @@
 module qd_comp_out
   import qd_pkg::*;
 #(
-    parameter int unsigned ProductW = CoefW + ErrorW
+    parameter int unsigned ProductW = CoefW + ErrorW,
+    parameter int unsigned HistoryFracW = 16,
+    parameter int unsigned HistoryW = ErrorW + HistoryFracW
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -17,42 +19,60 @@ module qd_comp_out
     input  duty_t                      duty_min_i,
     input  duty_t                      duty_max_i,
     output duty_word_t                 duty_o,
-    output logic                       duty_preload_o
+    output logic                       duty_preload_o,
+    output logic signed [HistoryW-1:0] history_o
 );
 
   // Split of the 40-bit sum at the rounding point
-  localparam int unsigned ProductShift = RefFracW;
   localparam int unsigned SplitW = CoefFracW;
   localparam int unsigned CarryW = 2;
   localparam int unsigned HighW = AccW - SplitW;
-  localparam int unsigned ProductHighW = ProductW - ProductShift - SplitW;
-  localparam int unsigned LevelW = HighW + 1;
-  localparam logic [SplitW+CarryW-1:0] RoundHalf = (SplitW + CarryW)'(1) << (SplitW - 1);
+  localparam int unsigned ProductHighW = ProductW - SplitW;
+  localparam int unsigned LevelW = ((ProductHighW > HighW) ? ProductHighW : HighW) + 1;
+  localparam int unsigned DropW = SplitW - HistoryFracW;
+  localparam int unsigned ValueW = DutyW + HistoryFracW;
 
-  logic        [SplitW+CarryW-1:0] low_sum;
-  logic        [       CarryW-1:0] carry_q;
-  logic signed [ ProductHighW-1:0] product_high_q;
-  logic                            low_valid_q;
-  logic signed [       LevelW-1:0] level_d;
-  logic signed [       LevelW-1:0] level_q;
-  logic                            level_valid_q;
-  logic signed [       LevelW-1:0] duty_min_level;
-  logic signed [       LevelW-1:0] duty_max_level;
-  duty_t                           duty_d;
-  duty_t                           duty_q;
-  logic                            duty_valid_q;
-  duty_word_t                      out_q;
-  logic                            out_preload_q;
+  logic        [        SplitW:0] low_sum;
+  logic                           low_carry_q;
+  logic        [      SplitW-1:0] low_q;
+  logic signed [ProductHighW-1:0] product_high_q;
+  logic                           low_valid_q;
+  logic        [      CarryW-1:0] round_carry;
+  logic signed [      LevelW-1:0] level_d;
+  logic signed [      LevelW-1:0] level_q;
+  logic signed [      LevelW-1:0] floor_d;
+  logic signed [      LevelW-1:0] floor_q;
+  logic        [HistoryFracW-1:0] fraction_q;
+  logic                           fraction_nonzero_q;
+  logic                           level_valid_q;
+  logic signed [      LevelW-1:0] duty_min_level;
+  logic signed [      LevelW-1:0] duty_max_level;
+  duty_t                          duty_d;
+  duty_t                          duty_q;
+  logic        [      ValueW-1:0] history_d;
+  logic        [      ValueW-1:0] history_q;
+  logic                           duty_valid_q;
+  logic        [      ValueW-1:0] history_min;
+  logic        [      ValueW-1:0] history_max;
+  duty_word_t                     out_q;
+  logic                           out_preload_q;
 
-  // Add the low half with the rounding constant
-  assign low_sum = {{CarryW{1'b0}}, sum_i[SplitW-1:0]} +
-                   {{CarryW{1'b0}}, product_i[ProductShift+SplitW-1:ProductShift]} + RoundHalf;
+  // Add the low halves
+  assign low_sum = {1'b0, sum_i[SplitW-1:0]} + {1'b0, product_i[SplitW-1:0]};
 
-  // Add the high halves and the low carry
+  // Add the high halves, once rounded and once floored
+  assign round_carry = {1'b0, low_carry_q} + {1'b0, low_q[SplitW-1]};
+
   assign level_d = LevelW'($signed(
       sum_i[AccW-1:SplitW]
   )) + LevelW'(product_high_q) + $signed(
-      {{(LevelW - CarryW) {1'b0}}, carry_q}
+      {{(LevelW - CarryW) {1'b0}}, round_carry}
+  );
+
+  assign floor_d = LevelW'($signed(
+      sum_i[AccW-1:SplitW]
+  )) + LevelW'(product_high_q) + $signed(
+      {{(LevelW - 1) {1'b0}}, low_carry_q}
   );
 
   // Clamp to the duty limits, upper limit first
@@ -69,17 +89,36 @@ module qd_comp_out
     end
   end
 
+  // Clamp the unrounded sum for the output history
+  assign history_min = {duty_min_i, {HistoryFracW{1'b0}}};
+  assign history_max = {duty_max_i, {HistoryFracW{1'b0}}};
+
+  always_comb begin
+    if ((floor_q > duty_max_level) || ((floor_q == duty_max_level) && fraction_nonzero_q)) begin
+      history_d = history_max;
+    end else if (floor_q < duty_min_level) begin
+      history_d = history_min;
+    end else begin
+      history_d = {floor_q[DutyW-1:0], fraction_q};
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      carry_q        <= '0;
-      product_high_q <= '0;
-      low_valid_q    <= 1'b0;
-      level_q        <= '0;
-      level_valid_q  <= 1'b0;
-      duty_q         <= '0;
-      duty_valid_q   <= 1'b0;
-      out_q          <= '0;
-      out_preload_q  <= 1'b0;
+      low_carry_q        <= 1'b0;
+      low_q              <= '0;
+      product_high_q     <= '0;
+      low_valid_q        <= 1'b0;
+      level_q            <= '0;
+      floor_q            <= '0;
+      fraction_q         <= '0;
+      fraction_nonzero_q <= 1'b0;
+      level_valid_q      <= 1'b0;
+      duty_q             <= '0;
+      history_q          <= '0;
+      duty_valid_q       <= 1'b0;
+      out_q              <= '0;
+      out_preload_q      <= 1'b0;
     end else begin
       low_valid_q   <= valid_i;
       level_valid_q <= low_valid_q;
@@ -87,14 +126,19 @@ module qd_comp_out
       out_q.valid   <= duty_valid_q;
       out_preload_q <= duty_valid_q && preloaded_i;
       if (valid_i) begin
-        carry_q        <= low_sum[SplitW+CarryW-1:SplitW];
-        product_high_q <= product_i[ProductW-1:ProductShift+SplitW];
+        low_carry_q    <= low_sum[SplitW];
+        low_q          <= low_sum[SplitW-1:0];
+        product_high_q <= product_i[ProductW-1:SplitW];
       end
       if (low_valid_q) begin
-        level_q <= level_d;
+        level_q            <= level_d;
+        floor_q            <= floor_d;
+        fraction_q         <= low_q[SplitW-1:DropW];
+        fraction_nonzero_q <= |low_q;
       end
       if (level_valid_q) begin
-        duty_q <= duty_d;
+        duty_q    <= duty_d;
+        history_q <= history_d;
       end
       if (duty_valid_q) begin
         out_q.duty <= duty_q;
@@ -106,13 +150,15 @@ module qd_comp_out
   assign duty_o         = out_q;
   assign duty_preload_o = out_preload_q;
 
-  // Only the carry of the low half is kept
-  logic unused_low_bits;
-  assign unused_low_bits = ^{product_i[ProductShift-1:0], low_sum[SplitW-1:0]};
+  // The history value is held from clock c + 6 until the next sample, so it is valid at the commit
+  assign history_o      = HistoryW'(history_q);
 
   `QD_ASSERT_IMPL(CompClamp_A, level_valid_q && (duty_min_i <= duty_max_i),
                   (duty_d >= duty_min_i) && (duty_d <= duty_max_i))
-  `QD_ASSERT_IMPL(CompCarryRange_A, low_valid_q, carry_q <= CarryW'(2))
+  `QD_ASSERT_IMPL(CompHistoryClamp_A, level_valid_q && (duty_min_i <= duty_max_i),
+                  (history_d >= history_min) && (history_d <= history_max))
+  `QD_ASSERT_IMPL(CompHistoryNearDuty_A, level_valid_q && (duty_min_i <= duty_max_i),
+                  DutyW'(duty_d - history_d[ValueW-1:HistoryFracW]) <= DutyW'(1))
   `QD_ASSERT_KNOWN(CompKnown_A, duty_o)
 
 endmodule

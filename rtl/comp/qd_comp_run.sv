@@ -5,7 +5,9 @@
 module qd_comp_run
   import qd_pkg::*;
 #(
-    parameter int unsigned ProductW = CoefW + ErrorW
+    parameter int unsigned ProductW = CoefW + ErrorW,
+    parameter int unsigned HistoryFracW = 16,
+    parameter int unsigned HistoryW = ErrorW + HistoryFracW
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -18,6 +20,7 @@ module qd_comp_run
     input  logic                       commit_i,
     input  duty_t                      commit_duty_i,
     input  error_t                     commit_error_i,
+    input  logic signed [HistoryW-1:0] commit_history_i,
     input  logic signed [ProductW-1:0] product_i,
     output coef_t                      b0_o,
     output logic                       issue_o,
@@ -30,7 +33,7 @@ module qd_comp_run
     output logic                       busy_o
 );
 
-  // Run schedule, a shift run enters at StepSumClear
+  // Run schedule, a shift run enters at StepShiftClear
   localparam int unsigned StepW = 5;
   localparam logic [StepW-1:0] StepRewriteClear = 5'd0;
   localparam logic [StepW-1:0] StepRewriteB1 = 5'd1;
@@ -39,6 +42,12 @@ module qd_comp_run
   localparam logic [StepW-1:0] StepRewriteIssueLast = 5'd3;
   localparam logic [StepW-1:0] StepRewriteAddFirst = 5'd3;
   localparam logic [StepW-1:0] StepRewriteAddLast = 5'd6;
+  localparam logic [StepW-1:0] StepShiftClear = 5'd6;
+  localparam logic [StepW-1:0] StepFractionA1 = 5'd6;
+  localparam logic [StepW-1:0] StepFractionA2 = 5'd7;
+  localparam logic [StepW-1:0] StepFractionA3 = 5'd8;
+  localparam logic [StepW-1:0] StepFractionAddFirst = 5'd9;
+  localparam logic [StepW-1:0] StepFractionAddLast = 5'd11;
   localparam logic [StepW-1:0] StepRound = 5'd8;
   localparam logic [StepW-1:0] StepSumClear = 5'd9;
   localparam logic [StepW-1:0] StepSumB1 = 5'd9;
@@ -53,21 +62,22 @@ module qd_comp_run
   localparam logic [StepW-1:0] StepSumAddLast = 5'd17;
   localparam logic [StepW-1:0] StepLast = 5'd19;
 
-  // Accumulator holds the exact history sum
+  // The six full products lie within +-2^40 and the three fraction terms within +-2^23, so the
+  // exact sum fits in 44 bits.
   localparam int unsigned SumW = 44;
-  localparam int unsigned ProductShift = RefFracW;
   localparam int unsigned RoundW = SumW - CoefFracW;
   localparam logic [SumW-1:0] RoundHalf = SumW'(1) << (CoefFracW - 1);
-  localparam logic signed [RoundW-1:0] HistMax = RoundW'((1 << (ErrorW - 1)) - 1);
-  localparam logic signed [RoundW-1:0] HistMin = -RoundW'(1 << (ErrorW - 1));
 
   localparam int unsigned HistoryDepth = 3;
 
-  typedef logic signed [ErrorW-1:0] history_t;
+  typedef logic signed [HistoryW-1:0] history_t;
+  typedef logic signed [ErrorW-1:0] whole_t;
 
   // State
   error_t                   error_history_q     [HistoryDepth];
   history_t                 output_history_q    [HistoryDepth];
+  error_t                   history_whole       [HistoryDepth];
+  error_t                   history_fraction    [HistoryDepth];
   acc_t                     sum_q;
   logic                     bank_q;
   logic                     preloaded_q;
@@ -85,7 +95,7 @@ module qd_comp_run
   logic                     use_preload_q;
   duty_t                    rewrite_duty_q;
   error_t                   rewrite_error_q;
-  history_t                 rewrite_output_q;
+  whole_t                   rewrite_output_q;
 
   comp_bank_t               bank_coef;
   logic                     swap_due;
@@ -103,11 +113,15 @@ module qd_comp_run
   logic                     add_step;
   logic                     pole_step;
   logic                     clear_step;
+  logic                     fraction_step;
+  logic signed [  SumW-1:0] magnitude;
   logic signed [  SumW-1:0] term;
   logic signed [  SumW-1:0] acc_sum;
   logic                     acc_settled;
   logic signed [RoundW-1:0] round_sum;
   logic signed [RoundW-1:0] rewrite_output_wide;
+  logic                     rewrite_output_fits;
+  whole_t                   rewrite_output_sat;
   acc_t                     sum_sat;
 
   // Select the active bank
@@ -140,7 +154,7 @@ module qd_comp_run
       rewrite_error_q <= '0;
     end else if (commit_rewrite || commit_shift) begin
       run_q           <= 1'b1;
-      step_q          <= commit_rewrite ? StepRewriteClear : StepSumClear;
+      step_q          <= commit_rewrite ? StepRewriteClear : StepShiftClear;
       rewrite_q       <= commit_rewrite;
       by_commit_q     <= 1'b1;
       use_preload_q   <= want_preload;
@@ -180,9 +194,20 @@ module qd_comp_run
     end
   end
 
+  // Split every history value into multiplier operands
+  always_comb begin
+    for (int i = 0; i < HistoryDepth; i++) begin
+      history_whole[i] = output_history_q[i][HistoryW-1:HistoryFracW];
+      history_fraction[i] = {
+        {(ErrorW - HistoryFracW) {1'b0}}, output_history_q[i][HistoryFracW-1:0]
+      };
+    end
+  end
+
   // Pick the product for this step
-  assign issue_step = run_q && ((rewrite_q && (step_q <= StepRewriteIssueLast)) ||
-                                ((step_q >= StepSumClear) && (step_q <= StepSumIssueLast)));
+  assign issue_step = run_q && ((rewrite_q ? (step_q <= StepRewriteIssueLast) :
+                                  ((step_q >= StepFractionA1) && (step_q <= StepFractionA3))) ||
+                                 ((step_q >= StepSumClear) && (step_q <= StepSumIssueLast)));
   assign issue_o = issue_step && !abandon;
 
   always_comb begin
@@ -192,6 +217,18 @@ module qd_comp_run
       StepRewriteB1: issue_coef_o = bank_coef.b1;
       StepRewriteB2: issue_coef_o = bank_coef.b2;
       StepRewriteB3: issue_coef_o = bank_coef.b3;
+      StepFractionA1: begin
+        issue_coef_o = bank_coef.a1;
+        issue_data_o = history_fraction[0];
+      end
+      StepFractionA2: begin
+        issue_coef_o = bank_coef.a2;
+        issue_data_o = history_fraction[1];
+      end
+      StepFractionA3: begin
+        issue_coef_o = bank_coef.a3;
+        issue_data_o = history_fraction[2];
+      end
       StepSumB1: begin
         issue_coef_o = bank_coef.b1;
         issue_data_o = rewrite_q ? rewrite_error_q : error_history_q[0];
@@ -206,26 +243,32 @@ module qd_comp_run
       end
       StepSumA1: begin
         issue_coef_o = bank_coef.a1;
-        issue_data_o = rewrite_q ? rewrite_output_q : output_history_q[0];
+        issue_data_o = rewrite_q ? rewrite_output_q : history_whole[0];
       end
       StepSumA2: begin
         issue_coef_o = bank_coef.a2;
-        issue_data_o = rewrite_q ? rewrite_output_q : output_history_q[1];
+        issue_data_o = rewrite_q ? rewrite_output_q : history_whole[1];
       end
       StepSumA3: begin
         issue_coef_o = bank_coef.a3;
-        issue_data_o = rewrite_q ? rewrite_output_q : output_history_q[2];
+        issue_data_o = rewrite_q ? rewrite_output_q : history_whole[2];
       end
       default: ;
     endcase
   end
 
-  // Form the term, b products scaled and a products negated
-  assign clear_step = run_q && ((step_q == StepRewriteClear) || (step_q == StepSumClear));
-  assign add_step = run_q && (((step_q >= StepRewriteAddFirst) && (step_q <= StepRewriteAddLast)) ||
-                              ((step_q >= StepSumAddFirst) && (step_q <= StepSumAddLast)));
-  assign pole_step = step_q >= StepPoleAddFirst;
-  assign term = pole_step ? ~SumW'(product_i) : SumW'(product_i >>> ProductShift);
+  // Form the term, fraction products shifted and a products negated
+  assign clear_step = run_q && ((step_q == StepRewriteClear) ||
+                                (step_q == (rewrite_q ? StepSumClear : StepShiftClear)));
+  assign add_step = run_q && (rewrite_q ?
+      (((step_q >= StepRewriteAddFirst) && (step_q <= StepRewriteAddLast)) ||
+       ((step_q >= StepSumAddFirst) && (step_q <= StepSumAddLast))) :
+      ((step_q >= StepFractionAddFirst) && (step_q <= StepSumAddLast)));
+  assign fraction_step = !rewrite_q && (step_q >= StepFractionAddFirst) &&
+                         (step_q <= StepFractionAddLast);
+  assign pole_step = fraction_step || (step_q >= StepPoleAddFirst);
+  assign magnitude = fraction_step ? SumW'(product_i >>> HistoryFracW) : SumW'(product_i);
+  assign term = pole_step ? ~magnitude : magnitude;
 
   qd_comp_acc #(
       .Width(SumW)
@@ -245,11 +288,25 @@ module qd_comp_run
   assign round_sum = acc_sum[SumW-1:CoefFracW];
   assign rewrite_output_wide = $signed({{(RoundW - DutyW) {1'b0}}, rewrite_duty_q}) - round_sum;
 
+  // Saturate to the history width
+  assign rewrite_output_fits = (rewrite_output_wide[RoundW-1:ErrorW-1] == '0) ||
+                               (rewrite_output_wide[RoundW-1:ErrorW-1] == '1);
+
+  always_comb begin
+    if (rewrite_output_fits) begin
+      rewrite_output_sat = rewrite_output_wide[ErrorW-1:0];
+    end else if (rewrite_output_wide[RoundW-1]) begin
+      rewrite_output_sat = {1'b1, {(ErrorW - 1) {1'b0}}};
+    end else begin
+      rewrite_output_sat = {1'b0, {(ErrorW - 1) {1'b1}}};
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rewrite_output_q <= '0;
     end else if (run_q && (step_q == StepRound)) begin
-      rewrite_output_q <= rewrite_output_wide[ErrorW-1:0];
+      rewrite_output_q <= rewrite_output_sat;
     end
   end
 
@@ -282,7 +339,7 @@ module qd_comp_run
         error_history_q[0]  <= commit_error_i;
         error_history_q[1]  <= error_history_q[0];
         error_history_q[2]  <= error_history_q[1];
-        output_history_q[0] <= history_t'({1'b0, commit_duty_i});
+        output_history_q[0] <= commit_history_i;
         output_history_q[1] <= output_history_q[0];
         output_history_q[2] <= output_history_q[1];
       end
@@ -291,7 +348,7 @@ module qd_comp_run
         if (rewrite_q) begin
           for (int i = 0; i < HistoryDepth; i++) begin
             error_history_q[i]  <= rewrite_error_q;
-            output_history_q[i] <= rewrite_output_q;
+            output_history_q[i] <= {rewrite_output_q, {HistoryFracW{1'b0}}};
           end
         end
       end
@@ -316,10 +373,9 @@ module qd_comp_run
   // Run checks
   `QD_ASSERT(CompRunIdleAtCommit_A, !(commit_i && run_q))
   `QD_ASSERT(CompCommitRunSpacing_A, !(accept_i && run_q && by_commit_q))
-  `QD_ASSERT_IMPL(CompAccSettled_A, run_q && ((step_q == StepRound) || (step_q == StepLast)),
+  `QD_ASSERT_IMPL(CompAccSettled_A,
+                  run_q && ((rewrite_q && (step_q == StepRound)) || (step_q == StepLast)),
                   acc_settled)
-  `QD_ASSERT_IMPL(CompRoundRange_A, run_q && rewrite_q && (step_q == StepRound),
-                  (rewrite_output_wide >= HistMin) && (rewrite_output_wide <= HistMax))
   `QD_COVER(CompSwap_C, commit_i && swap_due)
   `QD_COVER(CompSwapHeld_C, commit_i && (cfg_i.bank_sel != bank_q) && hold_swap_i && !freeze_i)
   `QD_COVER(CompPreloadAbandon_C, abandon && accept_i)
@@ -327,5 +383,6 @@ module qd_comp_run
   `QD_COVER(CompPreloadWait_C, preload_i.valid && run_q && by_commit_q && (step_q != StepLast))
   `QD_COVER(CompPreloadAtCommit_C, commit_i && want_preload && swap_due)
   `QD_COVER(CompFreezeCommit_C, commit_i && freeze_i && !want_preload)
+  `QD_COVER(CompRewriteSat_C, run_q && rewrite_q && (step_q == StepRound) && !rewrite_output_fits)
 
 endmodule

@@ -90,6 +90,14 @@ module qd_comp_tb;
   int exp_tag = 0;
   int exp_duty = 0;
 
+  // Second model instance, held on one bank to predict a word without a swap
+  logic shadow_hold = 1'b0;
+  logic shadow_bank_sel = 1'b0;
+  logic shadow_valid = 1'b0;
+  logic shadow_bank = 1'b0;
+  int shadow_duty = 0;
+  int shadow_word = 0;
+
   // Accepted sample clocks, for the latency check
   longint accept_queue[$];
   longint last_sent = -1000;
@@ -126,10 +134,15 @@ module qd_comp_tb;
   // Compare with the model and step it every clock
   always @(posedge clk_i) begin
     longint result;
+    longint shadow_result;
 
     cycle <= cycle + 1;
     if (!rst_ni) begin
       qd_dpi_comp_reset(0);
+      qd_dpi_comp_reset(1);
+      shadow_valid <= 1'b0;
+      shadow_bank  <= 1'b0;
+      shadow_duty  <= 0;
       if (reset_seen) begin
         check(duty == '0 && duty_preload == 1'b0 && bank == 1'b0, "outputs not 0 in reset");
       end
@@ -165,11 +178,14 @@ module qd_comp_tb;
         last_word_preload = duty_preload;
         word_history.push_back(int'(duty.duty));
       end
+      if (shadow_valid) shadow_word = shadow_duty;
 
       // step the model with the inputs of this clock
-      for (int index = 0; index < 7; index++) begin
-        qd_dpi_comp_coef(0, 0, index, coef_value(cfg.bank0, index));
-        qd_dpi_comp_coef(0, 1, index, coef_value(cfg.bank1, index));
+      for (int model_id = 0; model_id < 2; model_id++) begin
+        for (int index = 0; index < 7; index++) begin
+          qd_dpi_comp_coef(model_id, 0, index, coef_value(cfg.bank0, index));
+          qd_dpi_comp_coef(model_id, 1, index, coef_value(cfg.bank1, index));
+        end
       end
       result = qd_dpi_comp_clock(
         0,
@@ -191,6 +207,26 @@ module qd_comp_tb;
       exp_bank <= result[2];
       exp_tag <= int'(result[15:8]);
       exp_duty <= int'(result[31:16]);
+
+      // step the second instance with its own bank select
+      shadow_result = qd_dpi_comp_clock(
+        1,
+        int'(sample.valid),
+        int'(sample.code),
+        int'(sample.tag),
+        int'(vref),
+        int'(preload.valid),
+        int'(preload.duty),
+        int'(preload.error),
+        int'(hold_swap),
+        int'(freeze),
+        shadow_hold ? int'(shadow_bank_sel) : int'(cfg.bank_sel),
+        int'(duty_min),
+        int'(duty_max)
+      );
+      shadow_valid <= shadow_result[0];
+      shadow_bank  <= shadow_result[2];
+      shadow_duty  <= int'(shadow_result[31:16]);
     end
   end
 
@@ -336,6 +372,54 @@ module qd_comp_tb;
     end_test();
   endtask
 
+  // One code of error on a bank with sum(b) = 31 after a preload to 20000
+  task automatic integrator_run(int direction);
+    comp_bank_t values;
+    int duty_expected;
+    longint history_expected;
+    longint history_seen;
+    int first_change;
+
+    values.b0 = coef_t'(10);
+    values.b1 = coef_t'(7);
+    values.b2 = coef_t'(8);
+    values.b3 = coef_t'(6);
+    values.a1 = coef_t'(-1048576);
+    values.a2 = '0;
+    values.a3 = '0;
+    cfg.bank0 <= values;
+    cfg.bank1 <= values;
+    wait_clocks(2);
+    send_preload(20000, direction * 256);
+    wait_clocks(30);
+
+    // With the error history at e and U(0) = 20000 * 2^16, H = 21 e + 16 U, so
+    // acc(k) = 20000 * 2^20 + 7936 k direction and U grows by 496 (0.0076 LSB) per sample.
+    // The rounded duty first moves when 7936 k passes 2^19, at k = 67, and again at k = 199.
+    first_change = 0;
+    for (int k = 1; k <= 200; k++) begin
+      sample_and_wait(code_for_error(direction), 40);
+      duty_expected = 20000 + direction * ((k >= 199) ? 2 : (k >= 67) ? 1 : 0);
+      history_expected = 64'd20000 * 65536 + longint'(direction * 496 * k);
+      history_seen = longint'(dut.u_run.output_history_q[0]);
+      check(last_word == duty_expected, $sformatf(
+            "sample %0d gave %0d expected %0d", k, last_word, duty_expected));
+      check(history_seen == history_expected, $sformatf(
+            "history after sample %0d is %0d expected %0d", k, history_seen, history_expected));
+      if (first_change == 0 && last_word != 20000) first_change = k;
+    end
+    $display("  error %0d code: duty left 20000 at sample %0d, history step %0d", direction,
+             first_change,
+             longint'(dut.u_run.output_history_q[0]) - longint'(dut.u_run.output_history_q[1]));
+  endtask
+
+  task automatic test_integrator();
+    begin_test("integrator");
+    integrator_run(1);
+    integrator_run(-1);
+    end_test();
+  endtask
+
   // Random codes, spacing and limits on random banks
   task automatic test_random();
     begin_test("random");
@@ -355,27 +439,34 @@ module qd_comp_tb;
 
   // Swaps, a swap held by hold_swap_i, and the bump at zero error
   task automatic test_swap();
-    int word_before;
     int word_after;
+    int word_old_bank;
     begin_test("swap");
 
     // settle at zero error
     repeat (40) sample_and_wait(code_for_error(0), 60);
     repeat (20) sample_and_wait(code_for_error(2), 60);
     repeat (10) sample_and_wait(code_for_error(0), 60);
-    word_before = last_word;
 
-    // swap at a steady state: the next word at the same error must not move
+    // swap at the commit of the next sample while the second model instance stays on bank 0
+    shadow_bank_sel <= bank;
+    shadow_hold <= 1'b1;
     cfg.bank_sel <= 1'b1;
     sample_and_wait(code_for_error(0), 60);
+
+    // the first word of bank 1 must match what bank 0 gives at the same sample and error
     sample_and_wait(code_for_error(0), 60);
     word_after = last_word;
+    word_old_bank = shadow_word;
     check(bank == 1'b1, "bank 1 after the swap");
-    check(word_after - word_before <= 2 && word_before - word_after <= 2, $sformatf(
-          "swap bump %0d to %0d", word_before, word_after));
+    check(shadow_bank == 1'b0, "second model instance left bank 0");
+    check(word_after - word_old_bank <= 2 && word_old_bank - word_after <= 2, $sformatf(
+          "swap bump: bank 1 gave %0d, bank 0 would give %0d", word_after, word_old_bank));
+    $display("  swap word %0d, bank 0 alone %0d", word_after, word_old_bank);
+    shadow_hold <= 1'b0;
 
     // a swap requested while hold_swap_i is high waits for the release
-    hold_swap <= 1'b1;
+    hold_swap   <= 1'b1;
     wait_clocks(5);
     cfg.bank_sel <= 1'b0;
     repeat (6) sample_and_wait(code_for_error(random_range(-2, 2)), 60);
@@ -611,6 +702,7 @@ module qd_comp_tb;
     wait_clocks(2);
 
     if (only == "all" || only == "directed") test_directed();
+    if (only == "all" || only == "integrator") test_integrator();
     if (only == "all" || only == "random") test_random();
     if (only == "all" || only == "swap") test_swap();
     if (only == "all" || only == "preload") test_preload();

@@ -40,12 +40,98 @@ module qd_sample_tb;
     input int grid_max
   );
 
+  import "DPI-C" function void qd_dpi_sched_reset(input int model_id);
+  import "DPI-C" function void qd_dpi_sched_config(
+    input int model_id,
+    input int iph_lead,
+    input int own_before,
+    input int own_after,
+    input int inv_after,
+    input int inv_late,
+    input int dead_rise,
+    input int dead_fall,
+    input int rail_run,
+    input int iph_stuck_run,
+    input int iph_stuck_on,
+    input int temp_every
+  );
+  import "DPI-C" function void qd_dpi_sched_bus(
+    input int model_id,
+    input int phase,
+    input int rise,
+    input int rise_valid,
+    input int fall,
+    input int fall_valid,
+    input int on_time
+  );
+  import "DPI-C" function void qd_dpi_sched_iph(
+    input int model_id,
+    input int phase,
+    input int valid,
+    input int code
+  );
+  import "DPI-C" function void qd_dpi_sched_step(
+    input int model_id,
+    input int now,
+    input int active,
+    input int strobe_pin,
+    input int grid_point,
+    input int aux_valid,
+    input int aux_code
+  );
+  import "DPI-C" function int qd_dpi_sched_out(
+    input int model_id,
+    input int field
+  );
+  import "DPI-C" function int qd_dpi_sched_own(
+    input int model_id,
+    input longint clock
+  );
+
+  // Fields of the scheduling model
+  localparam int SchedIphReq = 0;
+  localparam int SchedAuxReq = 1;
+  localparam int SchedAuxChan = 2;
+  localparam int SchedSumValid = 3;
+  localparam int SchedSum = 4;
+  localparam int SchedSumMask = 5;
+  localparam int SchedSumAfter = 6;
+  localparam int SchedSumTainted = 7;
+  localparam int SchedCurrentValid = 8;
+  localparam int SchedValleyTainted = 9;
+  localparam int SchedPeakTainted = 10;
+  localparam int SchedIphReject = 11;
+  localparam int SchedIphMissing = 12;
+  localparam int SchedIphStuck = 13;
+  localparam int SchedAuxValid = 14;
+  localparam int SchedAuxSampleChan = 15;
+  localparam int SchedAuxCode = 16;
+  localparam int SchedAuxTainted = 17;
+  localparam int SchedAuxReject = 18;
+  localparam int SchedAuxMissing = 19;
+  localparam int SchedAuxStuck = 20;
+  localparam int SchedSummary = 21;
+  localparam int SchedValley = 32;
+  localparam int SchedPeak = 40;
+  localparam int SchedCountInstants = 64;
+  localparam int SchedCountMerged = 65;
+  localparam int SchedCountBefore = 66;
+  localparam int SchedCountAfter = 67;
+  localparam int SchedCountAfterDropped = 68;
+  localparam int SchedCountFallen = 69;
+  localparam int SchedCountIphMissing = 70;
+  localparam int SchedCountIphTainted = 71;
+  localparam int SchedCountCurrents = 72;
+  localparam int SchedCountAux = 73;
+  localparam int SchedCountAuxMissing = 74;
+  localparam int SchedCountAuxTainted = 75;
+
   localparam int unsigned UpdateLead = 40;
   localparam int unsigned ScheduleLatency = 6;
   localparam int unsigned MaxEntries = 4096;
   localparam int unsigned MaxEdges = 64;
   localparam int unsigned MaxPeriods = 4096;
-  localparam int unsigned MaxEvents = 64;
+  localparam int unsigned MaxEvents = 128;
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -58,6 +144,8 @@ module qd_sample_tb;
   timebase_t timebase;
   phase_timing_t [NumPhases-1:0] timing;
   phase_mask_t active;
+  phase_mask_t active_set;
+  phase_mask_t active_drawn;
   duty_word_t duty_word;
   logic vout_req;
   vout_code_t vout_data;
@@ -139,6 +227,40 @@ module qd_sample_tb;
   int late_first = 41;
   int step_size;
   int step_periods;
+  int base_period;
+
+  // Current and auxiliary checking against the scheduling model
+  bit sched_on;
+  bit bus_custom;
+  bit bus_manual;
+  int on_exact;
+  int on_exact_percent;
+  bit aux_strobe_probe;
+  int pwm_mode;
+  int lead_min;
+  int lead_max;
+  int duty_low;
+  int duty_high;
+  int zero_duty_percent;
+  int offset_change_percent;
+  bit offsets_even;
+  int mask_change_percent;
+  bit mask_zero_allowed;
+  longint mask_restore;
+  phase_mask_t mask_saved;
+  int iph_latency_min;
+  int iph_latency_max;
+  int iph_miss_percent;
+  int iph_late_percent;
+  int iph_stray_percent;
+  int iph_flat_percent;
+  int iph_rail_percent;
+  int aux_miss_percent;
+  int aux_late_percent;
+  int aux_rail_percent;
+
+  // Tests set the mask, the mask-change tests draw it in the bench
+  assign active = (sched_on && mask_change_percent > 0) ? active_drawn : active_set;
 
   // ---------------------------------------------------------------------------
   // Bookkeeping
@@ -271,6 +393,33 @@ module qd_sample_tb;
   longint aux_last_valid;
   int aux_valid_plan[longint];
 
+  // Custom timing bus, per phase
+  int phase_offset[NumPhases];
+  int phase_start[NumPhases];
+  bit phase_had[NumPhases];
+  longint inactive_last[NumPhases];
+  int iph_kind[NumPhases];
+  int iph_flat_code[NumPhases];
+  longint iph_last_request[NumPhases];
+  logic [NumPhases-1:0][IphCodeW-1:0] iph_code_plan[longint];
+  int grid_point_at[longint];
+  phase_mask_t active_before;
+
+  // Scheduling results of a test
+  int sched_clocks;
+  int sched_requests;
+  int sched_sums;
+  int sched_currents;
+  int sched_iph_stuck_clocks;
+  int sched_aux_samples;
+  int sched_aux_stuck_clocks;
+  int sched_aux_missing;
+  int late_commits;
+  int mask_changes;
+  int offset_changes;
+  int sched_total[64:75];
+  int sched_base[64:75];
+
   // Measurements
   int samples_checked;
   int substituted_seen;
@@ -350,6 +499,7 @@ module qd_sample_tb;
 
   // Own-edge blanking of a clock, from the edges offered four clocks earlier
   function automatic bit own_at(longint clock);
+    if (sched_on) return qd_dpi_sched_own(0, clock) != 0;
     for (int index = 0; index < edge_count; index++) begin
       if (edges[index].appear <= clock - 4 && in_window(edges[index], clock)) return 1'b1;
     end
@@ -408,7 +558,7 @@ module qd_sample_tb;
   function automatic int next_period_length();
     int amplitude = 48;
     int step = 16;
-    if (!dither_on) return 1200;
+    if (!dither_on) return base_period;
     if (!dither_down) begin
       if (dither_offset + step >= amplitude) begin
         dither_offset = amplitude;
@@ -420,7 +570,7 @@ module qd_sample_tb;
         dither_down   = 1'b0;
       end else dither_offset -= step;
     end
-    return 1200 + dither_offset;
+    return base_period + dither_offset;
   endfunction
 
   // Plan the phase boundaries of the master period that starts at start
@@ -438,6 +588,60 @@ module qd_sample_tb;
         add_bus_event(boundary, 3, phase, 0, 0, 0);
         index++;
       end
+    end
+  endfunction
+
+  // Plan every phase's next pulse on the custom bus for the master period at start
+  function automatic void plan_bus_custom(longint start, int length, int previous);
+    for (int phase = 0; phase < NumPhases; phase++) begin
+      int mode = pwm_mode;
+      int lead = random_range(lead_min, lead_max);
+      int shift;
+      longint boundary;
+      longint on;
+      longint rise;
+      longint fall;
+
+      // move offsets now and then, and leave out a boundary that would come too early
+      if (chance(offset_change_percent)) begin
+        phase_offset[phase] = random_range(0, 65535);
+        offset_changes++;
+      end
+      shift = int'((longint'(phase_offset[phase]) * longint'(length)) / 65536);
+      if (phase_had[phase] && previous + shift - phase_start[phase] < previous / 2) begin
+        phase_had[phase] = 1'b0;
+        continue;
+      end
+      phase_had[phase] = 1'b1;
+      phase_start[phase] = shift;
+      boundary = start + longint'(shift);
+
+      // pulse of the drawn duty and mode
+      if (mode > 2) mode = random_range(0, 2);
+      on = (longint'(random_range(duty_low, duty_high)) * longint'(length)) / 4096;
+      if (on > 16 * longint'(length) - 320) on = 16 * longint'(length) - 320;
+      if (on < 320) on = 320;
+      if (chance(on_exact_percent)) on = longint'(on_exact);
+      if (chance(zero_duty_percent)) on = 0;
+      case (mode)
+        1: begin
+          fall = 16 * (boundary + longint'(length));
+          rise = fall - on;
+        end
+        2: begin
+          rise = 16 * boundary + 8 * longint'(length) - on / 2;
+          fall = rise + on;
+        end
+        default: begin
+          rise = 16 * boundary;
+          fall = rise + on;
+        end
+      endcase
+      if (lead < 26 + int'(cfg_sample.iph_lead)) late_commits++;
+      add_bus_event(boundary - longint'(lead), 1, phase, 0, 0, 0);
+      add_bus_event(boundary - longint'(lead) + longint'(ScheduleLatency), 4, phase, rise, fall,
+                    int'(on));
+      add_bus_event(boundary, 3, phase, 0, 0, 0);
     end
   endfunction
 
@@ -466,6 +670,8 @@ module qd_sample_tb;
     last_position = position;
 
     // auxiliary requests
+    grid_point_at[period_start[m]+longint'(position)+longint'(period_grid[m][0])] = 0;
+    grid_point_at[period_start[m]+longint'(position)+longint'(period_grid[m][1])] = 1;
     temp_now = temp_counter == 0;
     temp_counter = (temp_counter >= int'(cfg_sample.temp_every)) ? 0 : temp_counter + 1;
     expect_aux[period_start[m]+longint'(position)+longint'(period_grid[m][0])] = 1;
@@ -547,6 +753,23 @@ module qd_sample_tb;
       iph_last_valid[phase] = -1000;
     end
     aux_last_valid = -1000;
+    sched_collect();
+    qd_dpi_sched_reset(0);
+    mask_restore = -1;
+    for (int field = 64; field <= 75; field++) sched_base[field] = 0;
+    iph_code_plan.delete();
+    grid_point_at.delete();
+    for (int phase = 0; phase < NumPhases; phase++) begin
+      phase_start[phase] = 0;
+      phase_had[phase] = 1'b0;
+      inactive_last[phase] = -1000;
+      iph_kind[phase] = 0;
+      iph_last_request[phase] = -1000;
+      if (bus_custom) begin
+        phase_offset[phase]  = offsets_even ? (phase * 65536) / NumPhases : random_range(0, 65535);
+        iph_flat_code[phase] = random_range(0, 1023);
+      end
+    end
     expect_sample.delete();
     expect_event.delete();
     expect_raw.delete();
@@ -576,7 +799,12 @@ module qd_sample_tb;
                   due_tag == '0 && cluster_sum == '0 && aux_sample == '0,
             "outputs not 0 in reset");
       end
+      if (reset_seen && sched_on) begin
+        check(phase_current == '0, "phase currents not 0 in reset");
+      end
       reset_seen <= 1'b1;
+      active_before = active;
+      active_drawn <= active_set;
       clear_state();
       drive_idle();
     end else begin
@@ -587,7 +815,9 @@ module qd_sample_tb;
       process_entries();
       feed_duty();
       record_own();
+      sched_clock();
       drive_next();
+      active_before = active;
       clock_now++;
     end
   end
@@ -716,7 +946,11 @@ module qd_sample_tb;
 
     // current requests
     if (iph_req != '0) begin
-      check((iph_req & ~active) == '0, "current request for an inactive phase");
+      if (sched_on) begin
+        check((iph_req & ~active_before) == '0, "current request for a phase inactive before");
+      end else begin
+        check((iph_req & ~active) == '0, "current request for an inactive phase");
+      end
       check(t - last_iph_request >= 16, $sformatf(
             "current requests %0d clocks apart", t - last_iph_request));
       last_iph_request = t;
@@ -724,10 +958,13 @@ module qd_sample_tb;
         if (iph_req[phase]) iph_pending[phase].push_back(t);
       end
     end
-    iph_respond();
+    if (sched_on) iph_respond_faulty();
+    else iph_respond();
 
-    // auxiliary requests
-    if (expect_aux.exists(t)) begin
+    // auxiliary requests, exact clocks from the scheduling model when it runs
+    if (sched_on) begin
+      if (expect_aux.exists(t)) expect_aux.delete(t);
+    end else if (expect_aux.exists(t)) begin
       check(aux_req && int'(aux_chan) == expect_aux[t] - 1, $sformatf(
             "aux request %0b chan %0d, expected chan %0d", aux_req, aux_chan, expect_aux[t] - 1));
       expect_aux.delete(t);
@@ -738,7 +975,8 @@ module qd_sample_tb;
       check(t - last_aux_request >= 48, $sformatf(
             "aux requests %0d clocks apart", t - last_aux_request));
       last_aux_request = t;
-      aux_respond(t);
+      if (sched_on) aux_respond_faulty(t);
+      else aux_respond(t);
     end
   endfunction
 
@@ -820,6 +1058,294 @@ module qd_sample_tb;
     if (valid <= aux_last_valid) valid = aux_last_valid + 1;
     aux_last_valid = valid;
     aux_valid_plan[valid] = 1;
+  endfunction
+
+  // Current code of a phase by its kind: random, flat or rail
+  function automatic int iph_code_for(int phase);
+    case (iph_kind[phase])
+      1: return iph_flat_code[phase];
+      2: return chance(80) ? (chance(50) ? 0 : 1023) : random_range(0, 1023);
+      default: return random_range(0, 1023);
+    endcase
+  endfunction
+
+  // Current converters with missing, late and reordered valids
+  function automatic void iph_respond_faulty();
+    for (int phase = 0; phase < NumPhases; phase++) begin
+      while (iph_pending[phase].size() > 0) begin
+        longint request = iph_pending[phase].pop_front();
+        longint valid;
+        iph_last_request[phase] = request;
+        if (chance(iph_miss_percent)) continue;
+        if (chance(iph_late_percent)) valid = request + longint'(random_range(41, 60));
+        else valid = request + longint'(random_range(iph_latency_min, iph_latency_max));
+        if (valid <= iph_last_valid[phase]) valid = iph_last_valid[phase] + 1;
+        iph_last_valid[phase] = valid;
+        iph_valid_plan[valid] = iph_valid_plan.exists(valid) ?
+            (iph_valid_plan[valid] | (1 << phase)) : (1 << phase);
+        if (!iph_code_plan.exists(valid)) iph_code_plan[valid] = '0;
+        iph_code_plan[valid][phase] = iph_code_t'(iph_code_for(phase));
+      end
+    end
+  endfunction
+
+  // Auxiliary converter with missing, late and rail codes
+  function automatic void aux_respond_faulty(longint request);
+    longint valid;
+    int code = chance(aux_rail_percent) ? (chance(50) ? 0 : 4095) : random_range(2300, 2500);
+    if (chance(aux_miss_percent)) return;
+    if (chance(aux_late_percent))
+      valid = request + (chance(50) ? 41 : longint'(random_range(42, 50)));
+    else valid = request + longint'(random_range(1, 40));
+
+    // strobe edge in the valid's clock or the clock after
+    if (aux_strobe_probe) begin
+      longint strobe_edge = request + 5 + longint'(random_range(0, 1));
+      valid = request + 5;
+      for (longint pin = strobe_edge - 2; pin <= strobe_edge; pin++) strobe_pin[pin] = 1'b1;
+    end
+    if (valid <= aux_last_valid) valid = aux_last_valid + 1;
+    aux_last_valid = valid;
+    aux_valid_plan[valid] = 1 + code;
+  endfunction
+
+  // Add the model's counts since the last call to the test totals
+  function automatic void sched_collect();
+    for (int field = 64; field <= 75; field++) begin
+      int value = qd_dpi_sched_out(0, field);
+      sched_total[field] += value - sched_base[field];
+      sched_base[field] = value;
+    end
+  endfunction
+
+  // Current and auxiliary outputs of this clock against the scheduling model
+  function automatic void sched_clock();
+    longint t = clock_now;
+    int grid_point = grid_point_at.exists(t) ? grid_point_at[t] : -1;
+    int summary;
+    bit quiet;
+    int expected_chan;
+
+    if (grid_point_at.exists(t)) grid_point_at.delete(t);
+    if (!sched_on) return;
+
+    // inputs of this clock
+    qd_dpi_sched_config(
+        0, int'(cfg_sample.iph_lead), int'(cfg_sample.own_before), int'(cfg_sample.own_after),
+        int'(cfg_sample.inv_after), int'(cfg_sample.inv_late), int'(cfg_dpwm.dead_rise),
+        int'(cfg_dpwm.dead_fall), int'(cfg_sample.rail_run), int'(cfg_sample.iph_stuck_run),
+        int'(cfg_sample.iph_stuck_on), int'(cfg_sample.temp_every));
+    for (int phase = 0; phase < NumPhases; phase++) begin
+      qd_dpi_sched_bus(0, phase, int'(timing[phase].next_rise), int'(timing[phase].next_rise_valid),
+                       int'(timing[phase].next_fall), int'(timing[phase].next_fall_valid),
+                       int'(timing[phase].on_time));
+      qd_dpi_sched_iph(0, phase, int'(iph_valid[phase]), int'(iph_data[phase]));
+    end
+    qd_dpi_sched_step(0, int'(timebase.now), int'(active), int'(inv_strobe), grid_point,
+                      int'(aux_valid), int'(aux_data));
+    sched_clocks++;
+    summary = qd_dpi_sched_out(0, SchedSummary);
+
+    // requests
+    checks += 2;
+    if (int'(iph_req) != (summary & 'h3F))
+      fail($sformatf("current request %06b, expected %06b", iph_req, summary & 'h3F));
+    if (iph_req != '0) sched_requests++;
+    expected_chan = summary[6] ? qd_dpi_sched_out(0, SchedAuxChan) : 0;
+    if (aux_req != summary[6] || int'(aux_chan) != expected_chan)
+      fail($sformatf(
+           "aux request %0b chan %0d, expected %0b chan %0d",
+           aux_req,
+           aux_chan,
+           summary[6],
+           expected_chan
+           ));
+
+    // nothing else to compare in a quiet clock
+    quiet = summary[15:7] == '0;
+    checks += 6;
+    if (quiet) begin
+      if (cluster_sum.valid || aux_sample.valid || sample_event.iph_reject ||
+          sample_event.aux_reject || adc_fault.iph_missing != '0 || adc_fault.aux_missing ||
+          adc_fault.iph_stuck != '0 || adc_fault.aux_stuck)
+        fail($sformatf(
+             "current or aux output in a quiet clock: sum %0b aux %0b events %0b%0b missing %06b %0b stuck %06b %0b",
+             cluster_sum.valid,
+             aux_sample.valid,
+             sample_event.iph_reject,
+             sample_event.aux_reject,
+             adc_fault.iph_missing,
+             adc_fault.aux_missing,
+             adc_fault.iph_stuck,
+             adc_fault.aux_stuck
+             ));
+      for (int phase = 0; phase < NumPhases; phase++) begin
+        if (phase_current[phase].valid)
+          fail($sformatf("phase %0d current in a quiet clock", phase));
+      end
+      return;
+    end
+    sched_compare(summary);
+  endfunction
+
+  // Detailed comparison in a clock with a current or auxiliary output
+  function automatic void sched_compare(int summary);
+    int expected;
+    int valid_mask = (summary >> 8) & 'h3F;
+
+    // cluster sum
+    if (cluster_sum.valid != summary[7])
+      fail($sformatf("cluster sum valid %0b, expected %0b", cluster_sum.valid, summary[7]));
+    if (cluster_sum.valid && summary[7]) begin
+      sched_sums++;
+      checks++;
+      if (int'(cluster_sum.sum) != qd_dpi_sched_out(
+              0, SchedSum
+          ) || int'(cluster_sum.mask) != qd_dpi_sched_out(
+              0, SchedSumMask
+          ) || int'(cluster_sum.after_edge) != qd_dpi_sched_out(
+              0, SchedSumAfter
+          ) || int'(cluster_sum.tainted) != qd_dpi_sched_out(
+              0, SchedSumTainted
+          ))
+        fail($sformatf(
+             "cluster sum %0d mask %06b after %0b tainted %0b, expected %0d %06b %0d %0d",
+             cluster_sum.sum,
+             cluster_sum.mask,
+             cluster_sum.after_edge,
+             cluster_sum.tainted,
+             qd_dpi_sched_out(
+                 0, SchedSum
+             ),
+             qd_dpi_sched_out(
+                 0, SchedSumMask
+             ),
+             qd_dpi_sched_out(
+                 0, SchedSumAfter
+             ),
+             qd_dpi_sched_out(
+                 0, SchedSumTainted
+             )
+             ));
+    end
+
+    // valley and peak per phase
+    for (int phase = 0; phase < NumPhases; phase++) begin
+      checks++;
+      if (phase_current[phase].valid != valid_mask[phase])
+        fail($sformatf(
+             "phase %0d current valid %0b, expected %0b",
+             phase,
+             phase_current[phase].valid,
+             valid_mask[phase]
+             ));
+      if (phase_current[phase].valid && valid_mask[phase]) begin
+        int valley = qd_dpi_sched_out(0, SchedValley + phase);
+        int peak = qd_dpi_sched_out(0, SchedPeak + phase);
+        int valley_flag = (qd_dpi_sched_out(0, SchedValleyTainted) >> phase) & 1;
+        int peak_flag = (qd_dpi_sched_out(0, SchedPeakTainted) >> phase) & 1;
+        sched_currents++;
+        checks++;
+        if (int'(phase_current[phase].valley) != valley ||
+            int'(phase_current[phase].peak) != peak ||
+            int'(phase_current[phase].valley_tainted) != valley_flag ||
+            int'(phase_current[phase].peak_tainted) != peak_flag)
+          fail($sformatf(
+               "phase %0d valley %0d peak %0d flags %0b%0b, expected %0d %0d %0d%0d",
+               phase,
+               phase_current[phase].valley,
+               phase_current[phase].peak,
+               phase_current[phase].valley_tainted,
+               phase_current[phase].peak_tainted,
+               valley,
+               peak,
+               valley_flag,
+               peak_flag
+               ));
+      end
+    end
+
+    // events and converter flags
+    checks += 3;
+    if (int'(sample_event.iph_reject) != qd_dpi_sched_out(
+            0, SchedIphReject
+        ) || int'(sample_event.aux_reject) != qd_dpi_sched_out(
+            0, SchedAuxReject
+        ))
+      fail($sformatf(
+           "iph_reject %0b aux_reject %0b, expected %0d %0d",
+           sample_event.iph_reject,
+           sample_event.aux_reject,
+           qd_dpi_sched_out(
+               0, SchedIphReject
+           ),
+           qd_dpi_sched_out(
+               0, SchedAuxReject
+           )
+           ));
+    if (int'(adc_fault.iph_missing) != qd_dpi_sched_out(
+            0, SchedIphMissing
+        ) || int'(adc_fault.iph_stuck) != qd_dpi_sched_out(
+            0, SchedIphStuck
+        ))
+      fail($sformatf(
+           "iph_missing %06b iph_stuck %06b, expected %06b %06b",
+           adc_fault.iph_missing,
+           adc_fault.iph_stuck,
+           qd_dpi_sched_out(
+               0, SchedIphMissing
+           ),
+           qd_dpi_sched_out(
+               0, SchedIphStuck
+           )
+           ));
+    if (int'(adc_fault.aux_missing) != qd_dpi_sched_out(
+            0, SchedAuxMissing
+        ) || int'(adc_fault.aux_stuck) != qd_dpi_sched_out(
+            0, SchedAuxStuck
+        ))
+      fail($sformatf(
+           "aux_missing %0b aux_stuck %0b, expected %0d %0d",
+           adc_fault.aux_missing,
+           adc_fault.aux_stuck,
+           qd_dpi_sched_out(
+               0, SchedAuxMissing
+           ),
+           qd_dpi_sched_out(
+               0, SchedAuxStuck
+           )
+           ));
+    if (adc_fault.iph_stuck != '0) sched_iph_stuck_clocks++;
+    if (adc_fault.aux_stuck) sched_aux_stuck_clocks++;
+    if (adc_fault.aux_missing) sched_aux_missing++;
+
+    // auxiliary sample
+    checks++;
+    if (aux_sample.valid != summary[14])
+      fail($sformatf("aux sample valid %0b, expected %0b", aux_sample.valid, summary[14]));
+    if (aux_sample.valid && summary[14]) begin
+      sched_aux_samples++;
+      expected = qd_dpi_sched_out(0, SchedAuxCode);
+      checks++;
+      if (int'(aux_sample.chan) != qd_dpi_sched_out(
+              0, SchedAuxSampleChan
+          ) || int'(aux_sample.code) != expected || int'(aux_sample.tainted) != qd_dpi_sched_out(
+              0, SchedAuxTainted
+          ))
+        fail($sformatf(
+             "aux sample chan %0d code %0d tainted %0b, expected %0d %0d %0d",
+             aux_sample.chan,
+             aux_sample.code,
+             aux_sample.tainted,
+             qd_dpi_sched_out(
+                 0, SchedAuxSampleChan
+             ),
+             expected,
+             qd_dpi_sched_out(
+                 0, SchedAuxTainted
+             )
+             ));
+    end
   endfunction
 
   // Synchronizer edge detection: low in s - 3, high in s - 2
@@ -963,7 +1489,34 @@ module qd_sample_tb;
       phase_duty = phase_duty_start + (phase_duty_end - phase_duty_start) * real'(m) / 300.0;
       if (phase_duty > phase_duty_end && phase_duty_end >= phase_duty_start)
         phase_duty = phase_duty_end;
-      plan_boundaries(next + longint'(period_length[m]), period_length[m+1]);
+      if (bus_custom) begin
+        if (!bus_manual)
+          plan_bus_custom(next + longint'(period_length[m]), period_length[m+1], period_length[m]);
+      end else begin
+        plan_boundaries(next + longint'(period_length[m]), period_length[m+1]);
+      end
+      if (sched_on) redraw_period();
+    end
+
+    // Draw mask changes and short spells of no active phase (so that planned requests fall
+    // away) inside the branch. Verilator evaluates a $urandom on the right of && even when the
+    // left side is false, which would shift the draws of every other test.
+    if (sched_on && mask_change_percent > 0) begin
+      if (int'($urandom % (100 * PeriodNominal)) < mask_change_percent) begin
+        phase_mask_t mask = phase_mask_t'($urandom);
+        if (mask == '0 && !mask_zero_allowed) mask = phase_mask_t'(1 << random_range(0, 5));
+        active_drawn <= mask;
+        mask_changes++;
+      end
+      if (mask_zero_allowed && mask_restore == next) begin
+        active_drawn <= mask_saved;
+      end else if (mask_zero_allowed && mask_restore < next) begin
+        if (chance(1) && chance(20)) begin
+          mask_saved   = active;
+          mask_restore = next + longint'(random_range(1, 30));
+          active_drawn <= '0;
+        end
+      end
     end
 
     // timing bus events
@@ -986,8 +1539,33 @@ module qd_sample_tb;
             add_edge(1'b1, bus_events[index].rise, next);
             add_edge(1'b0, bus_events[index].fall, next);
           end
+          // commit of the custom bus, discarded for a phase inactive since its update point
+          4: begin
+            if (active[phase] && inactive_last[phase] < next - longint'(ScheduleLatency)) begin
+              bit pulse = bus_events[index].on_time != 0;
+              next_timing[phase].next_rise_valid = pulse;
+              next_timing[phase].next_fall_valid = pulse;
+              if (pulse) begin
+                next_timing[phase].next_rise = qd_fine_time_t'(bus_events[index].rise);
+                next_timing[phase].next_fall = qd_fine_time_t'(bus_events[index].fall);
+              end
+              next_timing[phase].on_time = on_time_t'(bus_events[index].on_time);
+            end
+          end
           default: next_timing[phase].period_start = 1'b1;
         endcase
+      end
+    end
+
+    // a shed phase clears its valid bits in the next clock
+    if (bus_custom) begin
+      for (int phase = 0; phase < NumPhases; phase++) begin
+        if (!active[phase]) begin
+          inactive_last[phase] = clock_now;
+          next_timing[phase].next_rise_valid = 1'b0;
+          next_timing[phase].next_fall_valid = 1'b0;
+          next_timing[phase].on_time = '0;
+        end
       end
     end
     begin
@@ -1009,18 +1587,22 @@ module qd_sample_tb;
         next
     ) ? vout_code_t'(vout_valid_code[next]) : vout_code_t'($urandom);
     if (vout_valid_code.exists(next)) vout_valid_code.delete(next);
-    if (iph_valid_plan.exists(next)) begin
-      iph_valid <= phase_mask_t'(iph_valid_plan[next]);
-      iph_valid_plan.delete(next);
+    if (sched_on) begin
+      drive_converters(next);
     end else begin
-      iph_valid <= '0;
+      if (iph_valid_plan.exists(next)) begin
+        iph_valid <= phase_mask_t'(iph_valid_plan[next]);
+        iph_valid_plan.delete(next);
+      end else begin
+        iph_valid <= '0;
+      end
+      for (int phase = 0; phase < NumPhases; phase++) begin
+        iph_data[phase] <= iph_code_t'(512 + random_range(-40, 40));
+      end
+      aux_valid <= aux_valid_plan.exists(next);
+      aux_data  <= aux_code_t'(2400 + random_range(-2, 2));
+      if (aux_valid_plan.exists(next)) aux_valid_plan.delete(next);
     end
-    for (int phase = 0; phase < NumPhases; phase++) begin
-      iph_data[phase] <= iph_code_t'(512 + random_range(-40, 40));
-    end
-    aux_valid <= aux_valid_plan.exists(next);
-    aux_data  <= aux_code_t'(2400 + random_range(-2, 2));
-    if (aux_valid_plan.exists(next)) aux_valid_plan.delete(next);
 
     // inverter strobe, random strobes as well
     if (strobe_percent > 0 && chance(1) && chance(strobe_percent * 5)) begin
@@ -1040,6 +1622,45 @@ module qd_sample_tb;
     end else begin
       duty_word.valid <= 1'b0;
     end
+  endfunction
+
+  // Code kinds and configuration drawn once per master period
+  function automatic void redraw_period();
+    for (int phase = 0; phase < NumPhases; phase++) begin
+      if (chance(iph_flat_percent)) begin
+        if (iph_kind[phase] != 1) iph_flat_code[phase] = random_range(0, 1023);
+        iph_kind[phase] = 1;
+      end else if (chance(iph_rail_percent)) begin
+        iph_kind[phase] = 2;
+      end else if (chance(50)) begin
+        iph_kind[phase] = 0;
+      end
+    end
+  endfunction
+
+  // Current and auxiliary valids and codes of the next clock, stray valids as well
+  function automatic void drive_converters(longint next);
+    phase_mask_t valids = iph_valid_plan.exists(next) ? phase_mask_t'(iph_valid_plan[next]) : '0;
+
+    for (int phase = 0; phase < NumPhases; phase++) begin
+      if (!valids[phase] && iph_stray_percent > 0 && next - iph_last_request[phase] > 45 &&
+          next - iph_last_valid[phase] > 1 && int'($urandom % 1000) < iph_stray_percent) begin
+        valids[phase] = 1'b1;
+        iph_last_valid[phase] = next;
+      end
+      if (valids[phase] && iph_code_plan.exists(next))
+        iph_data[phase] <= iph_code_plan[next][phase];
+      else iph_data[phase] <= iph_code_t'($urandom);
+    end
+    iph_valid <= valids;
+    if (iph_valid_plan.exists(next)) iph_valid_plan.delete(next);
+    if (iph_code_plan.exists(next)) iph_code_plan.delete(next);
+
+    aux_valid <= aux_valid_plan.exists(next);
+    aux_data <= aux_valid_plan.exists(
+        next
+    ) ? aux_code_t'(aux_valid_plan[next] - 1) : aux_code_t'($urandom);
+    if (aux_valid_plan.exists(next)) aux_valid_plan.delete(next);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1069,6 +1690,33 @@ module qd_sample_tb;
     lower_grid_period = 0;
     step_size = 0;
     step_periods = 0;
+    base_period = 1200;
+    sched_on = 1'b0;
+    bus_custom = 1'b0;
+    bus_manual = 1'b0;
+    on_exact = 0;
+    on_exact_percent = 0;
+    aux_strobe_probe = 1'b0;
+    pwm_mode = 0;
+    lead_min = int'(UpdateLead);
+    lead_max = int'(UpdateLead);
+    duty_low = 65536 / 8;
+    duty_high = 65536 / 4;
+    zero_duty_percent = 0;
+    offset_change_percent = 0;
+    offsets_even = 1'b1;
+    mask_change_percent = 0;
+    mask_zero_allowed = 1'b0;
+    iph_latency_min = 1;
+    iph_latency_max = 40;
+    iph_miss_percent = 0;
+    iph_late_percent = 0;
+    iph_stray_percent = 0;
+    iph_flat_percent = 0;
+    iph_rail_percent = 0;
+    aux_miss_percent = 0;
+    aux_late_percent = 0;
+    aux_rail_percent = 0;
 
     cfg_sample.iph_lead <= 8'd8;
     cfg_sample.own_before <= 8'd4;
@@ -1126,13 +1774,28 @@ module qd_sample_tb;
     blank_count = 0;
     stuck_seen = 0;
     positions_seen = 0;
+    sched_clocks = 0;
+    sched_requests = 0;
+    sched_sums = 0;
+    sched_currents = 0;
+    sched_iph_stuck_clocks = 0;
+    sched_aux_samples = 0;
+    sched_aux_stuck_clocks = 0;
+    sched_aux_missing = 0;
+    late_commits = 0;
+    mask_changes = 0;
+    offset_changes = 0;
+    for (int field = 64; field <= 75; field++) begin
+      sched_total[field] = 0;
+      sched_base[field]  = qd_dpi_sched_out(0, field);
+    end
     $display("test %s", name);
   endtask
 
   // Reset, then run a number of master periods with the present settings
   task automatic run_periods(int periods);
     measuring = 1'b0;
-    active <= mask_for(active_count);
+    active_set <= mask_for(active_count);
     @(posedge clk_i);
     apply_reset();
     @(posedge clk_i);
@@ -1362,12 +2025,252 @@ module qd_sample_tb;
     spike_percent = 10;
     spike_strobe_percent = 50;
     for (int n = 0; n < 20; n++) begin
-      active <= mask_for(active_count);
+      active_set <= mask_for(active_count);
       apply_reset();
       repeat (random_range(10, 6000)) @(posedge clk_i);
     end
     run_periods(10);
     end_test(1'b1);
+  endtask
+
+  // Settings shared by the current and auxiliary tests
+  task automatic sched_settings();
+    default_settings();
+    sched_on   = 1'b1;
+    bus_custom = 1'b1;
+    cfg_sample.iph_lead <= 8'd16;
+    cfg_sample.iph_stuck_run <= 8'd4;
+  endtask
+
+  // Drain, then report the scheduling figures of the test
+  task automatic sched_report();
+    repeat (200) @(posedge clk_i);
+    sched_collect();
+    $display(
+        "  %0d clocks, %0d current requests (%0d before, %0d after, %0d after dropped, %0d fallen away)",
+        sched_clocks, sched_requests, sched_total[SchedCountBefore], sched_total[SchedCountAfter],
+        sched_total[SchedCountAfterDropped], sched_total[SchedCountFallen]);
+    $display(
+        "  %0d instants (%0d merged), %0d cluster sums, %0d phase currents, %0d tainted, %0d missing",
+        sched_total[SchedCountInstants], sched_total[SchedCountMerged], sched_sums, sched_currents,
+        sched_total[SchedCountIphTainted], sched_total[SchedCountIphMissing]);
+    $display(
+        "  %0d aux requests, %0d aux samples, %0d aux missing, %0d aux tainted, stuck clocks iph %0d aux %0d",
+        sched_total[SchedCountAux], sched_aux_samples, sched_total[SchedCountAuxMissing],
+        sched_total[SchedCountAuxTainted], sched_iph_stuck_clocks, sched_aux_stuck_clocks);
+  endtask
+
+  function automatic bit sched_basic_ok();
+    return sched_clocks > 0 && sched_sums > 0 && sched_aux_samples > 0;
+  endfunction
+
+  // Valley, peak and cluster sums with merging clusters at several leads and windows
+  task automatic test_currents();
+    begin_test("currents");
+    sched_settings();
+    duty_low  = 65536 / 8;
+    duty_high = 65536 / 4;
+    run_periods(50);
+    cfg_sample.iph_lead  <= 8'd0;
+    cfg_sample.own_after <= 8'd0;
+    run_periods(25);
+    cfg_sample.iph_lead  <= 8'd40;
+    cfg_sample.own_after <= 8'd60;
+    run_periods(25);
+    active_count = 4;
+    cfg_sample.iph_lead  <= 8'd10;
+    cfg_sample.own_after <= 8'd24;
+    run_periods(25);
+    sched_report();
+    end_test(
+        sched_basic_ok() && sched_currents > 500 && sched_total[SchedCountAfter] > 20 &&
+             sched_total[SchedCountMerged] > 20);
+  endtask
+
+  // Random offsets and modes crowd the instants, with strobes and dither
+  task automatic test_crowd();
+    begin_test("crowd");
+    for (int run = 0; run < 3; run++) begin
+      sched_settings();
+      offsets_even = 1'b0;
+      pwm_mode = 3;
+      dither_on = 1'b1;
+      duty_low = 65536 / 32;
+      duty_high = 65536 * 6 / 10;
+      zero_duty_percent = 5;
+      offset_change_percent = 20;
+      strobe_percent = 5;
+      cfg_sample.iph_lead  <= 8'(random_range(0, 30));
+      cfg_sample.own_after <= 8'(random_range(0, 40));
+      run_periods(40);
+    end
+    sched_report();
+    end_test(
+        sched_basic_ok() && sched_total[SchedCountAfterDropped] > 20 && sched_total[SchedCountAfter] > 20 && sched_total[SchedCountIphTainted] > 0 && offset_changes > 0);
+  endtask
+
+  // Active mask and offsets change at any clock, down to no phase at all
+  task automatic test_mask_changes();
+    begin_test("mask_changes");
+    sched_settings();
+    pwm_mode = 3;
+    dither_on = 1'b1;
+    offsets_even = 1'b0;
+    mask_change_percent = 150;
+    mask_zero_allowed = 1'b1;
+    offset_change_percent = 30;
+    duty_low = 65536 / 16;
+    duty_high = 65536 / 2;
+    run_periods(150);
+    $display("  %0d mask changes, %0d offset changes", mask_changes, offset_changes);
+    sched_report();
+    end_test(
+        sched_basic_ok() && mask_changes > 100 && offset_changes > 100 &&
+             sched_total[SchedCountFallen] > 0);
+  endtask
+
+  // Edges that reach the bus only a few clocks ahead of their windows and instants
+  task automatic test_late_edges();
+    begin_test("late_edges");
+    sched_settings();
+    offsets_even = 1'b0;
+    pwm_mode = 3;
+    lead_min = 6;
+    lead_max = 46;
+    duty_low = 65536 / 16;
+    duty_high = 65536 / 2;
+    offset_change_percent = 10;
+    cfg_sample.grid_auto <= 1'b1;
+    run_periods(60);
+    cfg_sample.grid_auto <= 1'b0;
+    cfg_sample.grid_pos  <= 7'd5;
+    run_periods(40);
+    $display("  %0d commits too late to sample every instant", late_commits);
+    sched_report();
+    end_test(sched_basic_ok() && late_commits > 500);
+  endtask
+
+  // Missing, late and stray current valids, flat and rail codes
+  task automatic test_iph_faults();
+    begin_test("iph_faults");
+    sched_settings();
+    offsets_even = 1'b0;
+    pwm_mode = 3;
+    iph_miss_percent = 5;
+    iph_late_percent = 5;
+    iph_stray_percent = 5;
+    iph_flat_percent = 30;
+    iph_rail_percent = 30;
+    strobe_percent = 5;
+    cfg_sample.rail_run <= 8'd6;
+
+    // on-times of 2,400 to 4,800 fine steps fall on both sides of the flat threshold
+    cfg_sample.iph_stuck_on <= 12'd3600;
+    on_exact = 3600;
+    on_exact_percent = 25;
+    run_periods(150);
+    sched_report();
+    end_test(
+        sched_basic_ok() && sched_total[SchedCountIphMissing] > 100 && sched_iph_stuck_clocks > 0);
+  endtask
+
+  // Auxiliary misses, late valids, taint, rail runs and temp_every changes
+  task automatic test_aux();
+    begin_test("aux");
+    sched_settings();
+    aux_miss_percent = 10;
+    aux_late_percent = 10;
+    aux_rail_percent = 60;
+    strobe_percent   = 10;
+    cfg_sample.rail_run   <= 8'd3;
+    cfg_sample.temp_every <= 4'd1;
+    run_periods(0);
+
+    // change temp_every at random clocks
+    for (int change = 0; change < 150; change++) begin
+      repeat (random_range(300, 2100)) @(posedge clk_i);
+      cfg_sample.temp_every <= 4'(random_range(0, 3));
+    end
+    sched_report();
+    end_test(
+        sched_basic_ok() && sched_total[SchedCountAuxMissing] > 5 && sched_total[SchedCountAuxTainted] > 5 && sched_aux_stuck_clocks > 0 && sched_aux_missing > 5);
+  endtask
+
+  // Master periods below 1152 clocks: grid points closer than 96 clocks are dropped
+  task automatic test_short_period();
+    begin_test("short_period");
+    sched_settings();
+    base_period = 1100;
+    run_periods(40);
+    base_period = 1000;
+    run_periods(30);
+    base_period = 1150;
+    run_periods(30);
+    base_period = 1170;
+    dither_on   = 1'b1;
+    run_periods(40);
+    $display("  %0d grid points dropped", dropped_seen);
+    sched_report();
+    end_test(sched_basic_ok() && dropped_seen > 300);
+  endtask
+
+  // Directed steps across the merge, drop and taint-window boundaries
+  task automatic test_boundaries();
+    begin_test("boundaries");
+    sched_settings();
+    bus_manual = 1'b1;
+    active_count = 3;
+    iph_latency_min = 5;
+    iph_latency_max = 5;
+    aux_strobe_probe = 1'b1;
+    run_periods(0);
+    repeat (100) @(posedge clk_i);
+    for (int step = 0; step < 96; step++) begin
+      longint base = clock_now + 20;
+      int merge_gap = (step / 8) % 3 == 0 ? 5 : 14 + (step / 8) % 3;
+      int drop_gap = 12 + step % 8;
+      longint after = base + 225 + longint'(merge_gap);
+      longint valley = base + 44;
+      longint peak = base + 314;
+      longint valley_edge = valley + 5 + longint'(step) % 2;
+      longint peak_edge = peak - 40 - (longint'(step) / 2) % 2;
+
+      // phase 0 turn-off and phase 1 turn-on merge or not, phase 2 follows the after-sample
+      add_bus_event(base, 4, 0, 16 * (base + 60), 16 * (base + 200), 16 * 140);
+      add_bus_event(base, 4, 1, 16 * (base + 200 + longint'(merge_gap)), 16 * (base + 330),
+                    16 * (130 - merge_gap));
+      add_bus_event(base, 4, 2, 16 * (after + longint'(drop_gap) + 16),
+                    16 * (after + longint'(drop_gap) + 116), 1600);
+
+      // strobe edges at the clock before leaving or at it, and at r - inv_after or one earlier
+      for (longint pin = valley_edge - 2; pin <= valley_edge; pin++) strobe_pin[pin] = 1'b1;
+      for (longint pin = peak_edge - 2; pin <= peak_edge; pin++) strobe_pin[pin] = 1'b1;
+      repeat (440) @(posedge clk_i);
+    end
+    sched_report();
+    end_test(
+        sched_basic_ok() && sched_total[SchedCountAfter] > 20 &&
+             sched_total[SchedCountAfterDropped] > 20 && sched_total[SchedCountIphTainted] > 40 &&
+             sched_total[SchedCountAuxTainted] > 10);
+  endtask
+
+  // Reset in mid-traffic with the current and auxiliary checks on
+  task automatic test_sched_reset();
+    begin_test("sched_reset");
+    sched_settings();
+    pwm_mode = 3;
+    offsets_even = 1'b0;
+    iph_miss_percent = 5;
+    aux_miss_percent = 10;
+    strobe_percent = 5;
+    for (int n = 0; n < 20; n++) begin
+      active_set <= mask_for(active_count);
+      apply_reset();
+      repeat (random_range(10, 6000)) @(posedge clk_i);
+    end
+    run_periods(10);
+    sched_report();
+    end_test(sched_basic_ok() && 1'b1);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1384,7 +2287,7 @@ module qd_sample_tb;
     $display("qd_sample unit test, seed %0d, test %s", seed, only);
 
     rst_ni = 1'b0;
-    active = '0;
+    active_set = '0;
     default_settings();
     repeat (2) @(posedge clk_i);
 
@@ -1400,6 +2303,15 @@ module qd_sample_tb;
     if (only == "all" || only == "missing") test_missing();
     if (only == "all" || only == "vin_sweep") test_vin_sweep();
     if (only == "all" || only == "reset") test_reset();
+    if (only == "all" || only == "currents") test_currents();
+    if (only == "all" || only == "crowd") test_crowd();
+    if (only == "all" || only == "mask_changes") test_mask_changes();
+    if (only == "all" || only == "late_edges") test_late_edges();
+    if (only == "all" || only == "iph_faults") test_iph_faults();
+    if (only == "all" || only == "aux") test_aux();
+    if (only == "all" || only == "short_period") test_short_period();
+    if (only == "all" || only == "boundaries") test_boundaries();
+    if (only == "all" || only == "sched_reset") test_sched_reset();
 
     if (tests_passed + tests_failed == 0) begin
       $display("no test named %s", only);
