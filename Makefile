@@ -31,7 +31,7 @@ telem_TOP := qd_telem
 telem_F := rtl/telem/qd_telem.f
 
 .PHONY: lint lint-verilator lint-slang elab test ripple-check mutants synth pnr clean \
-  $(addprefix build-,model plant comp sample) $(addprefix run-,$(TESTS))
+  $(addprefix build-,model plant comp sample dpwm top standin) $(addprefix run-,$(TESTS))
 
 lint: lint-verilator lint-slang
 
@@ -54,7 +54,8 @@ elab:
 
 # Tests: each has a build-NAME and a run-NAME rule, and run-NAME leaves
 # $(LOGS)/NAME.log and fails when its log shows a failing case.
-TESTS := model plant loopcheck comp_s1 comp_s2 sample_s1 sample_s3
+TESTS := model plant loopcheck comp_s1 comp_s2 sample_s1 sample_s3 dpwm top_models top_regs \
+  top_latency top_missed top_spike top_reset top_loop
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
 VBIN = $(VERILATOR) --binary -j 0 --timing --assert --x-assign unique --x-initial unique \
@@ -116,6 +117,51 @@ run-sample_s%: build-sample
 	@mkdir -p $(LOGS)
 	$(BUILD)/sample_tb/qd_sample_tb +seed=$* +verilator+seed+$* $(RAND) > $(LOGS)/sample_s$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/sample_s$*.log
+
+# DPWM unit bench
+build-dpwm:
+	@mkdir -p $(BUILD)/dpwm_tb
+	$(VERILATOR) --binary --timing --assert --timescale 1ps/1ps -j 0 -Wno-WIDTH -Wno-ZERODLY \
+	  --top-module tb_dpwm -Mdir $(BUILD)/dpwm_tb/obj -o tb_dpwm -f rtl/lib/qd_lib.f \
+	  -f rtl/dpwm/qd_dpwm.f -f dv/unit/dpwm/tb_dpwm.f dv/model/model_dpwm.c \
+	  -CFLAGS "-O2 -I$(CURDIR)/dv/model" > $(BUILD)/dpwm_tb/build.log 2>&1 || \
+	  { tail -30 $(BUILD)/dpwm_tb/build.log; exit 1; }
+
+run-dpwm: build-dpwm
+	@mkdir -p $(LOGS)
+	$(BUILD)/dpwm_tb/obj/tb_dpwm $(RAND) > $(LOGS)/dpwm.log 2>&1; $(TALLY) $(LOGS)/dpwm.log
+
+# Top-level testbench: the block with its observers, and the converter
+# models alone against the plant
+VTOP = $(VERILATOR) --binary --timing --assert -O2 --timescale 1ps/1ps --x-assign unique \
+  --x-initial unique -Wno-fatal -Idv/tb -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/plant \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" -j 0 --top-module tb_top
+
+build-top:
+	@mkdir -p $(BUILD)/tb
+	$(VTOP) -DQD_TB_HOOKS -CFLAGS -I$(CURDIR)/dv/model --Mdir $(BUILD)/tb/top -o tb_top \
+	  -f dv/tb/tb_top.f > $(BUILD)/tb/top.build.log 2>&1 || { tail -30 $(BUILD)/tb/top.build.log; exit 1; }
+
+build-standin:
+	@mkdir -p $(BUILD)/tb
+	$(VTOP) -DTB_STANDIN --Mdir $(BUILD)/tb/standin -o tb_standin -f dv/tb/tb_standin.f \
+	  > $(BUILD)/tb/standin.build.log 2>&1 || { tail -30 $(BUILD)/tb/standin.build.log; exit 1; }
+
+$(BUILD)/tb/loop_expect.txt: dv/tb/tb_loop_expect.py dv/scripts/gen/comp_coeffs.json
+	@mkdir -p $(BUILD)/tb
+	$(PYTHON) dv/tb/tb_loop_expect.py $@
+
+TOP_ARGS = $(RAND) +verilator+seed+1 +verilator+error+limit+10000 \
+  +LOOP_EXPECT=$(BUILD)/tb/loop_expect.txt
+
+run-top_models: build-standin
+	@mkdir -p $(LOGS)
+	$(BUILD)/tb/standin/tb_standin +TEST=models $(TOP_ARGS) > $(LOGS)/top_models.log 2>&1; \
+	  $(TALLY) $(LOGS)/top_models.log
+
+run-top_%: build-top $(BUILD)/tb/loop_expect.txt
+	@mkdir -p $(LOGS)
+	$(BUILD)/tb/top/tb_top +TEST=$* $(TOP_ARGS) > $(LOGS)/top_$*.log 2>&1; $(TALLY) $(LOGS)/top_$*.log
 
 ripple-check:
 	$(PYTHON) dv/scripts/ripple_check.py

@@ -153,3 +153,40 @@ Second review of the plan
      - medium
      - The automatic choice may also move earlier, dropping one conversion, with hysteresis.
      - Sample unit bench, grid choice across a Vin sweep at six phases.
+
+Findings from the first closed-loop runs
+----------------------------------------
+
+These faults were found by the top-level closed-loop tests against the plant, after the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 17
+     - The coefficient design took the error as an integer in 1/256 code, while the compensator
+       shifted every b product right by 8, so the loop gain was 256 times too low and Vout
+       collapsed to 0.78 V.
+     - high
+     - The b products are not shifted. A b coefficient is in duty LSB per 1/256 code.
+     - Model self-test cases of the unshifted product. Top-level steady-state case.
+   * - 18
+     - An output history of whole duty LSBs drops the integrator's increment (0.0076 LSB per
+       sample for a one-code error), so the loop stalls up to 66 codes off the reference.
+     - high
+     - The output history keeps 16 fraction bits and takes the clamped accumulator.
+     - Comp unit bench, integrator case (the duty first moves at sample 67).
+   * - 19
+     - The output ripple has a master-period component on an unequally coupled array. Each phase
+       loads the result of its own grid point, so the duties spread by about 800 LSB and the
+       phase currents range from -1.6 A to 12 A.
+     - high
+     - The error is taken from the mean of the last 12 grid samples, one master period, which
+       has a notch at every multiple of 400 kHz. The banks are designed with it in the loop.
+     - Comp unit bench, periodic-ripple case. Top-level steady-state case (phase duties
+       within 2 LSB).

@@ -1,0 +1,201 @@
+Verification
+============
+
+The top-level testbench drives ``qd_top`` at its ports and closes the loop through the C plant.
+Around the block sit the models of the analog macros: the Vout, current and auxiliary ADCs, the
+overcurrent, zero-cross and overvoltage comparators, and the edge cells that rebuild every gate
+edge at fine-step resolution and step the plant once per clock with the sub-clock edge times.
+Observer modules are bound to the ports of ``qd_regs``, ``qd_sample``, ``qd_comp`` and
+``qd_dpwm``. They pass every transaction to the C reference model by direct DPI-C calls and
+compare what comes back. Expected values come from the reference model, from the plant, from the
+floating-point scripts or from the testbench's own implementation of a documented rule, never
+from the design.
+
+Every case starts from a random state of every register that reset does not set
+(``+verilator+rand+reset+2``), runs on a fixed seed with assertions on, prints its progress and
+its figures, and ends with ``PASS`` or ``FAIL`` and its wall time. Each run ends with the line
+``N passed, N failed``. An assertion that fires inside a case fails that case.
+
+Building and running
+--------------------
+
+The testbench has two builds. The top-level build contains the whole block, the observers and
+the ``QD_TB_HOOKS`` testbench hook of ``qd_regs``. The stand-in build replaces the block with an
+open-loop stand-in and tests the converter models against the plant alone.
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -O2 --timescale 1ps/1ps \
+     --x-assign unique --x-initial unique -Wno-fatal -DQD_TB_HOOKS \
+     -Idv/tb --top-module tb_top --Mdir build/tb/top -o tb_top \
+     -CFLAGS -O2 -CFLAGS -I$PWD/dv/model -CFLAGS -I$PWD/dv/plant \
+     -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" -f dv/tb/tb_top.f -j 8
+   verilator --binary --timing --assert -O2 --timescale 1ps/1ps \
+     --x-assign unique --x-initial unique -Wno-fatal -DTB_STANDIN \
+     -Idv/tb --top-module tb_top --Mdir build/tb/standin -o tb_standin \
+     -CFLAGS -O2 -CFLAGS -I$PWD/dv/plant \
+     -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" -f dv/tb/tb_standin.f -j 8
+   python3 dv/tb/tb_loop_expect.py build/tb/loop_expect.txt
+
+The last command writes the coefficient banks and the floating-point steady-state duties that the
+closed-loop cases read. It needs NumPy and SciPy. Run a test with
+
+.. code-block:: sh
+
+   build/tb/top/tb_top +TEST=loop +verilator+rand+reset+2 +verilator+seed+1 \
+     +verilator+error+limit+10000
+
+``+TEST`` selects ``regs``, ``loop``, ``latency``, ``missed``, ``spike`` or ``reset`` in the
+top-level build and ``models`` in the stand-in build. ``+CASE=name`` runs one case of the test,
+``+ERROR_LIMIT=n`` prints more errors per case, ``+PROGRESS`` prints the loop state every 50 us
+instead of every 250 us, and ``+LOOP_EXPECT=file`` reads another expectation file. The error
+limit plusarg of Verilator keeps the simulation running after an assertion, so that the case that
+contains it fails and the others still run.
+
+Converter models
+----------------
+
+Each ADC samples the plant at the clock on which its request is high and returns the code after a
+programmable latency with a one-clock valid, in request order. Noise is off in every case below.
+A request closer to the previous one than the macro limit fails the case.
+
+=============  ==========  ==================================================================
+ADC            Spacing     Injections
+=============  ==========  ==================================================================
+Vout           96 clocks   Latency spread, late valids, dropped conversions, stuck code, one
+                           overridden code, full-scale spikes from the plant
+Current (six)  16 clocks   Latency, spikes from the plant
+Auxiliary      48 clocks   Latency
+=============  ==========  ==================================================================
+
+The codes follow the plant description (ADC codes).
+
+Inverter edges come from the plant. For the spike case the testbench places an edge within a few
+clocks of a drawn share of the predicted Vout samples, and the plant then spikes every conversion
+taken within 2 clocks before to 8 clocks after an edge. The strobe pin follows the plant's edges
+and is high for 4 clocks per edge.
+
+The comparators compare the plant with the threshold codes every clock, with the scales of the
+interface (Comparators and inverter strobe). Each trips while its quantity is above the threshold.
+
+The edge cells rebuild every edge at fine time ``16 c + f`` and check that the fine code was set
+in the clock before the coarse transition. They check at fine resolution that the two gates of a
+phase are never on together, that every dead time is at least its programmed value and that no
+high-side pulse or off interval is shorter than its minimum, except a pulse cut by kill or reset.
+The plant keeps its own records of the shortest dead times and pulses, and every closed-loop case
+checks them too.
+
+Checks in every closed-loop case
+--------------------------------
+
+==========================  =======================================================================
+Check                       Rule
+==========================  =======================================================================
+Compensator                 Clock-exact against the model: every duty word, tag, preload flag and
+                            the bank
+Clean Vout stream           Every sample against the model with the testbench's own taint
+                            decision (own-edge windows from the timing bus, inverter windows from
+                            the strobe pin), the raw stream in clock 1, the tags and the due tag
+Duty path                   Every next-duty write against the model two clocks after the common
+                            duty
+Path latency                From every ``vout_valid_i`` at the top port (or request plus 41 for a
+                            missing sample) to the next-duty registers of every phase that is not
+                            killed, exactly MainPathLatency (15 clocks), reported as a figure
+Update points               Each update point's missed decision from the tags, against
+                            ``missed_o`` and the duty in use, and ``CNT_MISSED`` against the count
+Missed updates              Zero in every fault-free case
+Gate invariants             Edge cells and plant records as above, no fault raised
+==========================  =======================================================================
+
+Test plan
+---------
+
+The findings are the rows of the design review table.
+
+=====================  ======================================================  =====================  ==============
+Case                   What it checks                                          Finding or             Make target
+                                                                               requirement
+=====================  ======================================================  =====================  ==============
+models_crc             Testbench CRC of the reset set against zlib             Review 9               top-models
+models_edges           Edge cells rebuild every scheduled edge exactly         Edge placement         top-models
+models_adc             ADC codes and latency against the plant                 Macro limits           top-models
+models_adc_faults      Late, dropped and too close conversions are seen        Review 1               top-models
+models_comparators     Comparators follow the plant from a ringing start       Interface              top-models
+regs_reset_values      Reset value of every register, CRC of the reset set     Registers              top-regs
+regs_access            Access types, unmapped and read-only PSLVERR, store     Registers              top-regs
+                       range errors and address wrap
+regs_strobes           PSTRB on every writable register and on store words     Registers              top-regs
+regs_commit            Atomic commit, held shadow write ends two clocks        Registers              top-regs
+                       after the copy and lands in the next set, repeated
+                       COMMIT
+regs_same_clock        COMMIT ending in a master start, W1C against            Registers, same-clock  top-regs
+                       COMMIT_DONE, IRQ_ENABLE against the event                rules
+regs_crc               Back-to-back commits with checking on never mismatch,   Review 9               top-regs
+                       a flipped active bit is caught within 117 clocks,
+                       CRC_EN counts only at the end of a pass, a result in
+                       the copy clock is discarded
+regs_minmax_read       A min/max read and a sample in one clock                Same-clock rules       top-regs
+regs_reset_traffic     Reset during an access and during a held write, an      Reset                  top-regs
+                       access in the first clock after reset
+loop_steady            Regulation at 45 A, duty in use of every phase within   Acceptance, closed     top-loop
+                       2 LSB of the floating-point response                    loop
+loop_reference_step    Steps to 12.1 V and back                                Closed loop            top-loop
+loop_load_step         45 A to 50 A at 10 A/us                                 Closed loop            top-loop
+latency_sweep          Path latency on every sample with Vout latencies from   MainPathLatency        top-latency
+                       1 to 40 clocks and 2% missing conversions
+missed_late_valids     10% of valids 41 to 90 clocks late: CNT_MISSING and     Missed updates         top-missed
+                       CNT_MISSED counted exactly
+spike_inverter         10% full-scale spikes at inverter edges for 2 ms,       Review 3 and 4, spike  top-spike
+                       Vout within 0.5%, every spike tainted                   target
+reset_closed_loop      Reset during APB traffic with the loop running,         Reset                  top-reset
+                       outputs at reset values, an access in the first clock
+                       after reset, regulation again
+=====================  ======================================================  =====================  ==============
+
+The same-clock rules of the register document that need a fault event or a bank load (fault log
+push against pop and clear, store access against a load port) are not reachable until
+``qd_fault``, ``qd_matrix`` and ``qd_offset`` exist, and the energy read rule is not covered yet.
+
+Results
+-------
+
+Measured on seed 1 with bank 0 of the compensator script, with the six runs in parallel on one
+machine. The wall time does not include the builds (about 2 minutes for the top-level build and
+1 minute for the stand-in build).
+
+=====================  ============================================================  ======  =========
+Case                   Figure                                                        Result  Wall time
+=====================  ============================================================  ======  =========
+models (5 cases)       every scheduled edge rebuilt at its fine time, ADC codes      pass    0.9 s
+                       and latencies exact, comparators follow the plant
+regs (8 cases)         44,300 clocks                                                 pass    2.6 s
+latency_sweep          15 to 15 clocks over 2,397 samples (limit 48), 17 missing     pass    7.5 s
+                       conversions among them
+missed_late_valids     139 late conversions, CNT_MISSING 139, 0 missed updates of    pass    9.2 s
+                       1,441 observed, CNT_MISSED 0
+spike_inverter         10.1% of 9,602 Vout samples spiked, every one tainted, Vout   pass    35.7 s
+                       11.954 to 12.038 V (largest deviation 0.38%, limit 0.5%)
+loop_steady            Vout mean 11.9999 V, phase duties 15,702 to 17,218 against    fail    65.6 s
+                       16,426.35 (largest deviation 792 LSB, limit 2)                        (loop)
+loop_reference_step    12.1 V reached, largest deviation 830 LSB                     fail    (loop)
+loop_load_step         45 A to 50 A at 10 A/us, Vout 11.923 to 12.008 V in the       fail    (loop)
+                       first 50 us, largest deviation 804 LSB
+reset_closed_loop      outputs at their reset values in reset, a read in the first   pass    40.4 s
+                       clock after reset completes, Vout 11.986 to 12.013 V after
+=====================  ============================================================  ======  =========
+
+The three closed-loop cases regulate Vout and fail only the duty target. Each phase loads the
+newest compensator result at its own update point, which is always the same grid point of the
+master period for that phase. Bank 0 gives about 180 duty LSB per Vout code at high frequency,
+so each phase keeps the duty of its own point of the output ripple. The duties in use differ by
+up to 840 LSB between phases (phase means 16,036 to 16,873 at 45 A), the phase currents split
+from -1.6 A to 12.2 A, and three phases reach the overcurrent comparator every period. The
+floating-point response uses the averaged array, which has no switching ripple, so it does not
+show this. The compensator also keeps its output history in whole duty LSBs, so a steady error
+below about 66 codes does not move its integrator, which a bring-up bank with a plain integrator
+shows. Both are known issues.
+
+The closed-loop cases run at 45 A because the floating-point steady state at 30 A with the reset
+dead times is not a solution (one phase current comes out at -96 A), and the plant driven at that
+duty settles 100 mV low. At 45 A every phase current stays positive and the two agree within
+1 mV.

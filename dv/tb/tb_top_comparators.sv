@@ -1,0 +1,48 @@
+// Fast comparator models
+
+module tb_top_comparators (
+    input  logic        clk_i,
+    input  real         vout_i,
+    input  real         iph_i    [6],
+    input  logic [ 7:0] ocp_thr_i,
+    input  logic [11:0] ovp_thr_i,
+    output logic [ 5:0] ocp_o,
+    output logic [ 5:0] zcd_o,
+    output logic        ovp_o
+);
+  import tb_top_pkg::*;
+
+  // Threshold scales of the interface
+  real vout_volts_per_code = 0.004;
+  real ocp_amps_per_code = 0.25;
+  real ocp_amps_zero = -32.0;
+  real zcd_amps = 0.0;
+
+  // Overcurrent comparator rises, each the start of a cycle-by-cycle truncation
+  longint ocp_rises = 0;
+
+  // Compare the plant state at every rising edge
+  always @(posedge clk_i) begin
+    logic [5:0] ocp;
+    logic [5:0] zcd;
+    logic       ovp;
+    real        ocp_amps;
+    ocp_amps = ocp_amps_zero + ocp_amps_per_code * real'(ocp_thr_i);
+    for (int k = 0; k < 6; k++) begin
+      ocp[k] = iph_i[k] > ocp_amps;
+      zcd[k] = iph_i[k] < zcd_amps;
+    end
+    ovp = vout_i > vout_volts_per_code * real'(ovp_thr_i);
+    for (int k = 0; k < 6; k++) if (ocp[k] && !ocp_o[k]) ocp_rises++;
+    ocp_o <= ocp;
+    zcd_o <= zcd;
+    ovp_o <= ovp;
+  end
+
+  initial begin
+    ocp_o = '0;
+    zcd_o = '0;
+    ovp_o = 1'b0;
+  end
+
+endmodule

@@ -1,0 +1,44 @@
+// Register block observer
+
+module tb_top_obs_regs
+  import qd_pkg::*;
+  import tb_top_pkg::*;
+(
+    input logic      clk_i,
+    input logic      rst_ni,
+    input timebase_t timebase_i,
+    input qd_cfg_t   cfg_o,
+    input logic      cfg_commit_o,
+    input logic      crc_error_o
+);
+  // Publish the master starts, copies and the active set
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (timebase_i.master_start) begin
+        regs_master_start_at = cycle;
+        regs_master_starts++;
+      end
+      if (cfg_commit_o) begin
+        regs_commit_at = cycle;
+        regs_commits++;
+      end
+      regs_crc_error = crc_error_o;
+      regs_cfg = cfg_o;
+    end
+  end
+
+  // Pass a requested flip of an active word to the block's hook
+  always @(negedge clk_i) begin
+    if (corrupt_pending) begin
+      corrupt_pending = 1'b0;
+`ifdef QD_TB_HOOKS
+      qd_regs.tb_corrupt_active(corrupt_word, corrupt_flip);
+`else
+      error("the CRC hook needs QD_TB_HOOKS");
+`endif
+    end
+  end
+
+  initial regs_observers++;
+
+endmodule
