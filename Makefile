@@ -134,7 +134,7 @@ run-dpwm: build-dpwm
 # Top-level testbench: the block with its observers, and the converter
 # models alone against the plant
 VTOP = $(VERILATOR) --binary --timing --assert -O2 --timescale 1ps/1ps --x-assign unique \
-  --x-initial unique -Wno-fatal -Idv/tb -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/plant \
+  --x-initial unique -Wno-fatal -Idv/tb -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/plant -CFLAGS -I$(CURDIR)/sw \
   -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" -j 0 --top-module tb_top
 
 build-top:
