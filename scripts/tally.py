@@ -4,7 +4,7 @@ import re
 import sys
 
 closing = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed")
-case_fail = re.compile(r"^\s*FAIL\s+([^\s:]+)")
+case_fail = re.compile(r"^\s*FAIL\s+(.*)$")
 
 
 def known_cases(path):
@@ -13,7 +13,7 @@ def known_cases(path):
         for line in handle:
             line = line.split("#", 1)[0].strip()
             if line:
-                cases.add(line.split()[0])
+                cases.add(line)
     return cases
 
 
@@ -33,7 +33,7 @@ def main():
         log_passed = int(totals[-1].group(1))
         log_failed = int(totals[-1].group(2))
         failures = [case_fail.match(line).group(1) for line in lines if case_fail.match(line)]
-        listed = [case for case in failures if case in known]
+        listed = [case for case in failures if any(case.startswith(entry) for entry in known)]
         unlisted = log_failed - len(listed)
         passed += log_passed
         known_failed += len(listed)

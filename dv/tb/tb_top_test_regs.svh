@@ -37,6 +37,18 @@ task automatic write_crc_expect(logic [31:0] data);
   crc_expect_shadow = data;
 endtask
 
+// CRC_EXPECT of a set of shadow words from the register header's helper, checked against
+// the testbench's own CRC
+function automatic logic [31:0] header_crc(logic [31:0] words[NumConfigWords], string what);
+  int unsigned        raw [NumConfigWords];
+  logic        [31:0] crc;
+  foreach (words[i]) raw[i] = words[i];
+  crc = tb_header_config_crc(raw);
+  check(crc == config_crc(words), $sformatf(
+        "%s: header CRC 0x%08h, testbench CRC 0x%08h", what, crc, config_crc(words)));
+  return crc;
+endfunction
+
 // Wait until a tenth of a master period has passed since the last master start
 task automatic wait_mid_period();
   @(negedge clk);
@@ -118,6 +130,7 @@ task automatic test_regs();
   run_case("regs_crc");
   run_case("regs_minmax_read");
   run_case("regs_reset_traffic");
+  run_case("regs_header");
 endtask
 
 `TB_CASE_PROCESS(regs_reset_values)
@@ -128,6 +141,7 @@ endtask
 `TB_CASE_PROCESS(regs_crc)
 `TB_CASE_PROCESS(regs_minmax_read)
 `TB_CASE_PROCESS(regs_reset_traffic)
+`TB_CASE_PROCESS(regs_header)
 
 
 // Every register reads its reset value
@@ -495,7 +509,7 @@ task automatic regs_crc();
       end
     end
     begin
-      write_crc_expect(config_crc(shadow_words));
+      write_crc_expect(header_crc(shadow_words, "CRC commit 0"));
       commit_and_wait("CRC commit 0", CtrlCrcEn);
       for (int n = 1; n <= 8; n++) begin
         for (int i = 0; i < 6; i++) begin
@@ -504,7 +518,7 @@ task automatic regs_crc();
           if (config_words[index].name != "PWM_PERIOD" && config_words[index].name != "PWM_DITHER")
             write_config(index, $urandom);
         end
-        write_crc_expect(config_crc(shadow_words));
+        write_crc_expect(header_crc(shadow_words, $sformatf("CRC commit %0d", n)));
         commit_and_wait($sformatf("CRC commit %0d", n), CtrlCrcEn);
         check_eq(regs_commit_at - 1, regs_master_start_at, "back-to-back copy at a master start");
       end
@@ -545,7 +559,7 @@ task automatic regs_crc();
   apb.write(AddrIrqStatus, 32'h4);
 
   // Only CRC_EN at the end of a pass counts
-  write_crc_expect(~config_crc(shadow_words));
+  write_crc_expect(~header_crc(shadow_words, "wrong expected CRC"));
   commit_and_wait("commit with a wrong expected CRC");
   copy = regs_commit_at - 1;
   write_ending_in(AddrCtrl, CtrlCrcEn, copy + 59 + 57);
@@ -560,7 +574,7 @@ task automatic regs_crc();
 
   // A result that lands in the copy clock is discarded, with a 1196-clock master period
   write_config(config_index("PWM_PERIOD"), 32'd1196);
-  write_crc_expect(config_crc(shadow_words));
+  write_crc_expect(header_crc(shadow_words, "1196-clock period"));
   commit_and_wait("commit of a 1196-clock period", CtrlCrcEn);
   copy = regs_commit_at - 1;
 
@@ -570,7 +584,7 @@ task automatic regs_crc();
   apb.read_check(AddrStatus, 32'h0, 32'h8, "STATUS.CRC_ERR with the matching expected value");
   while (regs_master_start_at <= copy) @(negedge clk);
   write_config(config_index("TLM_CTRL"), 32'h6);
-  write_crc_expect(config_crc(shadow_words));
+  write_crc_expect(header_crc(shadow_words, "commit on a result clock"));
   request_commit(ended, CtrlCrcEn);
   check(next_master_start(ended) == copy + 1200 + 1196, $sformatf(
         "copy expected in clock %0d, master start predicted in clock %0d",
@@ -716,5 +730,433 @@ task automatic regs_reset_traffic();
       end
     endcase
   end
+  case_end();
+endtask
+
+// Register header for software, read through the C glue
+import "DPI-C" function string tb_header_problems();
+import "DPI-C" function int tb_header_count();
+import "DPI-C" function int tb_header_index(input string name);
+import "DPI-C" function string tb_header_name(input int index);
+import "DPI-C" function int tb_header_addr(input int index);
+import "DPI-C" function int tb_header_reset(
+  input  int index,
+  output int value
+);
+import "DPI-C" function int tb_header_fields(
+  input  int index,
+  output int value
+);
+import "DPI-C" function int tb_header_writable(
+  input  int index,
+  output int value
+);
+import "DPI-C" function int tb_header_access(input int index);
+import "DPI-C" function int tb_header_config_word(input int index);
+import "DPI-C" function int tb_header_field_count();
+import "DPI-C" function string tb_header_field_register(input int index);
+import "DPI-C" function string tb_header_field_name(input int index);
+import "DPI-C" function int tb_header_field_mask(input int index);
+import "DPI-C" function int tb_header_constant(
+  input  string name,
+  output int    value
+);
+import "DPI-C" function int tb_header_config_crc(input int unsigned words[]);
+
+// Access of a register outside the configuration words
+typedef enum int {
+  DocReadOnly,
+  DocReadWrite,
+  DocWriteOneClear
+} doc_access_e;
+
+typedef struct {
+  string               name;
+  logic [11:0]         addr;
+  doc_access_e access;
+  bit                  reset_fixed;
+  logic [31:0]         reset;
+  logic [31:0]         bits;
+} plain_register_t;
+
+typedef struct {
+  string       name;
+  string       field;
+  logic [31:0] mask;
+} plain_field_t;
+
+localparam int NumPlainRegisters = 32;
+localparam int NumPlainFields = 39;
+
+// Control, status and telemetry registers of the register map. STATUS follows its inputs and
+// STORE_DATA is a RAM word, and the min/max registers read their empty interval after reset,
+// so none of them has a fixed reset value.
+plain_register_t plain_registers[NumPlainRegisters] = '{
+    '{"ID", AddrId, DocReadOnly, 1'b1, 32'h5144_0100, 32'hFFFF_FFFF},
+    '{"CTRL", AddrCtrl, DocReadWrite, 1'b1, 32'h0, 32'h0000_003F},
+    '{"STATUS", AddrStatus, DocReadOnly, 1'b0, 32'h0, 32'h00FF_3FFF},
+    '{"IRQ_STATUS", AddrIrqStatus, DocWriteOneClear, 1'b1, 32'h0, 32'h0000_0FFF},
+    '{"IRQ_ENABLE", AddrIrqEnable, DocReadWrite, 1'b1, 32'h0, 32'h0000_0FFF},
+    '{"CRC_EXPECT", AddrCrcExpect, DocReadWrite, 1'b1, 32'h0, 32'hFFFF_FFFF},
+    '{"CRC_VALUE", AddrCrcValue, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
+    '{"STORE_ADDR", AddrStoreAddr, DocReadWrite, 1'b1, 32'h0, 32'h0000_87FF},
+    '{"STORE_DATA", AddrStoreData, DocReadWrite, 1'b0, 32'h0, 32'hFFFF_FFFF},
+    '{"LOG_STATUS", AddrLogStatus, DocReadOnly, 1'b1, 32'h0, 32'h0000_FF1F},
+    '{"LOG_TIME", AddrLogTime, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
+    '{"LOG_ENTRY", AddrLogEntry, DocReadOnly, 1'b1, 32'h0, 32'h0000_770F},
+    '{"TLM_VOUT", AddrTlmVout, DocReadOnly, 1'b1, 32'h0, 32'h0FFF_FFFF},
+    '{"TLM_VIN", 12'h304, DocReadOnly, 1'b1, 32'h0, 32'h0FFF_FFFF},
+    '{"TLM_TEMP", 12'h308, DocReadOnly, 1'b1, 32'h0, 32'h0FFF_FFFF},
+    '{"TLM_ITOTAL", 12'h30C, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
+    '{"TLM_IPH0", 12'h310, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
+    '{"TLM_IPH1", 12'h314, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
+    '{"TLM_IPH2", 12'h318, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
+    '{"TLM_IPH3", 12'h31C, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
+    '{"TLM_IPH4", 12'h320, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
+    '{"TLM_IPH5", 12'h324, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
+    '{"TLM_VOUT_MINMAX", AddrTlmVoutMinmax, DocReadOnly, 1'b0, 32'h0, 32'h0FFF_0FFF},
+    '{"TLM_ITOT_MINMAX", AddrTlmItotMinmax, DocReadOnly, 1'b0, 32'h0, 32'h3FFF_3FFF},
+    '{"TLM_ENERGY_LO", AddrTlmEnergyLo, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
+    '{"TLM_ENERGY_HI", AddrTlmEnergyHi, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
+    '{"CNT_REJECT", AddrCntReject, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
+    '{"CNT_MISSED", AddrCntMissed, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
+    '{"CNT_TRANSIENT", AddrCntTransient, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
+    '{"CNT_PHASE_CHANGE", AddrCntPhaseChange, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
+    '{"CNT_TAINT", AddrCntTaint, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
+    '{"CNT_MISSING", AddrCntMissing, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF}
+};
+
+// Named fields of those registers
+plain_field_t plain_fields[NumPlainFields] = '{
+    '{"CTRL", "EN", CtrlEn},
+    '{"CTRL", "COMMIT", CtrlCommit},
+    '{"CTRL", "CRC_EN", CtrlCrcEn},
+    '{"CTRL", "FAULT_CLR", CtrlFaultClr},
+    '{"CTRL", "LOG_POP", CtrlLogPop},
+    '{"CTRL", "LOG_CLR", CtrlLogClr},
+    '{"STATUS", "PGOOD", 32'h0000_0001},
+    '{"STATUS", "FAULT", 32'h0000_0002},
+    '{"STATUS", "COMMIT_PENDING", 32'h0000_0004},
+    '{"STATUS", "CRC_ERR", 32'h0000_0008},
+    '{"STATUS", "SEQ_STATE", 32'h0000_0070},
+    '{"STATUS", "TRANSIENT", 32'h0000_0080},
+    '{"STATUS", "ACTIVE", 32'h0000_3F00},
+    '{"STATUS", "ALLOWED", 32'h003F_0000},
+    '{"STATUS", "DIODE_EMU", 32'h0040_0000},
+    '{"STATUS", "BANK", 32'h0080_0000},
+    '{"IRQ_STATUS", "WARN", 32'h1 << IrqWarn},
+    '{"IRQ_STATUS", "TRIP", 32'h1 << IrqTrip},
+    '{"IRQ_STATUS", "CRC_ERR", 32'h1 << IrqCrcErr},
+    '{"IRQ_STATUS", "COMMIT_DONE", 32'h1 << IrqCommitDone},
+    '{"IRQ_STATUS", "PGOOD_RISE", 32'h0000_0010},
+    '{"IRQ_STATUS", "PGOOD_FALL", 32'h0000_0020},
+    '{"IRQ_STATUS", "MISSED_UPDATE", 32'h1 << IrqMissedUpdate},
+    '{"IRQ_STATUS", "TAINT_RUN", 32'h0000_0080},
+    '{"IRQ_STATUS", "LOG_OVERFLOW", 32'h0000_0100},
+    '{"IRQ_STATUS", "TRANSIENT", 32'h0000_0200},
+    '{"IRQ_STATUS", "PHASE_CHANGE", 32'h0000_0400},
+    '{"IRQ_STATUS", "ADC_FAULT", 32'h1 << IrqAdcFault},
+    '{"STORE_ADDR", "ADDR", 32'h0000_07FF},
+    '{"STORE_ADDR", "STORE", 32'h0000_8000},
+    '{"LOG_STATUS", "COUNT", 32'h0000_001F},
+    '{"LOG_STATUS", "OVERFLOW", 32'h0000_FF00},
+    '{"LOG_ENTRY", "CODE", 32'h0000_000F},
+    '{"LOG_ENTRY", "PHASE", 32'h0000_0700},
+    '{"LOG_ENTRY", "RESPONSE", 32'h0000_7000},
+    '{"TLM_VOUT_MINMAX", "MIN", 32'h0000_0FFF},
+    '{"TLM_VOUT_MINMAX", "MAX", 32'h0FFF_0000},
+    '{"TLM_ITOT_MINMAX", "MIN", 32'h0000_3FFF},
+    '{"TLM_ITOT_MINMAX", "MAX", 32'h3FFF_0000}
+};
+
+// Field masks of a configuration word as words_to_cfg splits it. Each bit is set alone, and a
+// field ends where the next bit does not land on the next bit of the configuration struct.
+function automatic void decoded_fields(input int word, output logic [31:0] fields[$],
+                                       output logic [31:0] taken);
+  logic [NumConfigWords-1:0][31:0] none;
+  logic [31:0] words[NumConfigWords];
+  logic [$bits(qd_cfg_t)-1:0] landed;
+  logic [$bits(qd_cfg_t)-1:0] previous;
+  logic [31:0] run;
+  fields   = {};
+  taken    = '0;
+  previous = '0;
+  run      = '0;
+  none     = '0;
+  for (int b = 0; b < 32; b++) begin
+    foreach (words[i]) words[i] = none[i];
+    words[word] = 32'h1 << b;
+    landed = words_to_cfg(words);
+    if ($countones(landed) != 1) landed = '0;
+    else taken[b] = 1'b1;
+
+    // Close the open field where the bit is unused or lands elsewhere
+    if (run != 0 && (landed == 0 || landed != (previous << 1))) begin
+      fields.push_back(run);
+      run = '0;
+    end
+    if (landed != 0) run[b] = 1'b1;
+    previous = landed;
+  end
+  if (run != 0) fields.push_back(run);
+endfunction
+
+// Format a list of masks for a message
+function automatic string mask_list(logic [31:0] masks[$]);
+  string text;
+  text = "";
+  foreach (masks[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%08h", masks[i])};
+  return text;
+endfunction
+
+// Compare one register of the register map with the header, and count what the header leaves out
+function automatic void header_compare(
+    string name, logic [11:0] addr, bit config_register, int config_word, bit reset_fixed,
+    logic [31:0] reset, logic [31:0] bits, ref bit matched[], ref string unstated[$]);
+  int index;
+  int value;
+  index = tb_header_index(name);
+  if (index < 0) begin
+    error($sformatf("%s: not in the header", name));
+    return;
+  end
+  matched[index] = 1'b1;
+
+  // Compare address and access
+  check(tb_header_addr(index) == int'(addr), $sformatf(
+        "%s: header address 0x%03h, register map 0x%03h", name, tb_header_addr(index), addr));
+  check(tb_header_access(index) == int'(config_register), $sformatf(
+        "%s: header access %0d, register map %s",
+        name,
+        tb_header_access(
+            index
+        ),
+        config_register ? "shadowed configuration" : "control or telemetry"
+        ));
+  check(tb_header_config_word(index) == config_word, $sformatf(
+        "%s: header CRC position %0d, register map %0d",
+        name,
+        tb_header_config_word(
+            index
+        ),
+        config_word
+        ));
+  if (config_register) begin
+    if (tb_header_writable(index, value) != 0)
+      check(value == int'(bits), $sformatf(
+            "%s: header writable bits 0x%08h, register map 0x%08h", name, value, bits));
+    else error($sformatf("%s: header gives no writable bits for a configuration word", name));
+  end else begin
+    unstated.push_back({name, " access"});
+  end
+
+  // Compare the reset value
+  if (tb_header_reset(index, value) != 0) begin
+    if (reset_fixed)
+      check(value == int'(reset), $sformatf(
+            "%s: header reset 0x%08h, register map 0x%08h", name, value, reset));
+    else error($sformatf("%s: header reset 0x%08h for a register without one", name, value));
+  end else if (reset_fixed) begin
+    unstated.push_back({name, " reset"});
+  end
+
+  // Compare the union of the fields
+  if (tb_header_fields(index, value) != 0)
+    check(value == int'(bits), $sformatf(
+          "%s: header fields 0x%08h, register map 0x%08h", name, value, bits));
+  else unstated.push_back({name, " fields"});
+endfunction
+
+// The register header for software against the testbench's register map, and its CRC helper
+// against the testbench's CRC and the block
+task automatic regs_header();
+  bit           matched       [];
+  string        unstated      [$             ];
+  string        problems;
+  logic  [31:0] decoded       [$             ];
+  logic  [31:0] declared      [$             ];
+  logic  [31:0] taken;
+  logic  [31:0] words         [NumConfigWords];
+  logic  [31:0] crc;
+  int           value;
+  int           plain_seen    [NumPlainFields];
+  int           config_fields;
+  bit           error_seen;
+  case_begin("regs_header");
+  reset_dut();
+  regs_model_reset();
+
+  // Check the header against itself
+  problems = tb_header_problems();
+  check(problems == "", {"header contradicts itself: ", problems});
+  check_eq(longint'(tb_header_count()), longint'(NumConfigWords) + longint'(NumPlainRegisters),
+           "registers in the header");
+  matched = new[tb_header_count()];
+  config_fields = 0;
+
+  // Compare every register of the map
+  foreach (config_words[i])
+    header_compare(config_words[i].name, config_words[i].addr, 1'b1, i, 1'b1, config_words[i].reset,
+                   config_words[i].mask, matched, unstated);
+  foreach (plain_registers[i])
+    header_compare(plain_registers[i].name, plain_registers[i].addr, 1'b0, -1,
+                   plain_registers[i].reset_fixed, plain_registers[i].reset,
+                   plain_registers[i].bits, matched, unstated);
+  foreach (matched[i])
+    check(matched[i], $sformatf("%s: in the header but not in the register map", tb_header_name(i)
+          ));
+  $display("  compared %0d registers, %0d header fields", tb_header_count(),
+           tb_header_field_count());
+
+  // Check the access classes of the control and telemetry registers in the testbench decoder
+  foreach (plain_registers[i]) begin
+    access_e wanted;
+    wanted = (plain_registers[i].access == DocReadOnly) ? AccessReadOnly : AccessReadWrite;
+    check(address_access(plain_registers[i].addr) == wanted, $sformatf(
+          "%s: access class %s in the testbench decoder",
+          plain_registers[i].name,
+          address_access(
+              plain_registers[i].addr
+          ).name()
+          ));
+  end
+
+  // Compare the named fields of the control and telemetry registers
+  foreach (plain_fields[i]) plain_seen[i] = 0;
+  for (int f = 0; f < tb_header_field_count(); f++) begin
+    string owner;
+    string field;
+    int    row;
+    owner = tb_header_field_register(f);
+    field = tb_header_field_name(f);
+    if (tb_header_index(owner) >= 0 && tb_header_config_word(tb_header_index(owner)) >= 0) continue;
+    row = -1;
+    foreach (plain_fields[i])
+    if (plain_fields[i].name == owner && plain_fields[i].field == field) row = i;
+    if (row < 0) begin
+      error($sformatf("%s.%s: header field not in the register map", owner, field));
+      continue;
+    end
+    plain_seen[row]++;
+    check(tb_header_field_mask(f) == int'(plain_fields[row].mask), $sformatf(
+          "%s.%s: header mask 0x%08h, register map 0x%08h",
+          owner,
+          field,
+          tb_header_field_mask(
+              f
+          ),
+          plain_fields[row].mask
+          ));
+  end
+  foreach (plain_fields[i])
+    check(
+        plain_seen[i] == 1, $sformatf(
+        "%s.%s: in the header %0d times", plain_fields[i].name, plain_fields[i].field, plain_seen[i]
+        ));
+
+  // Compare the fields of every configuration word as the testbench decodes them. Two fields that are
+  // neighbours both in the word and in qd_cfg_t decode as one, so the header fields must tile
+  // each decoded field exactly.
+  foreach (config_words[i]) begin
+    decoded_fields(i, decoded, taken);
+    check(taken == config_words[i].mask, $sformatf(
+          "%s: words_to_cfg takes bits 0x%08h, mask 0x%08h",
+          config_words[i].name,
+          taken,
+          config_words[i].mask
+          ));
+    declared = {};
+    for (int f = 0; f < tb_header_field_count(); f++)
+    if (tb_header_field_register(f) == config_words[i].name)
+      declared.push_back(tb_header_field_mask(f));
+    foreach (decoded[d]) begin
+      logic [31:0] tiled;
+      int          pieces;
+      tiled  = '0;
+      pieces = 0;
+      foreach (declared[h]) begin
+        if ((declared[h] & decoded[d]) != 0) begin
+          tiled |= declared[h];
+          pieces++;
+        end
+      end
+      check(tiled == decoded[d], $sformatf(
+            "%s: header field masks {%s} do not tile the decoded field 0x%08h",
+            config_words[i].name,
+            mask_list(
+                declared
+            ),
+            decoded[d]
+            ));
+      if (pieces > 1)
+        $display(
+            "  %s: %0d header fields share the decoded field 0x%08h",
+            config_words[i].name,
+            pieces,
+            decoded[d]
+        );
+    end
+    config_fields += declared.size();
+  end
+  $display("  compared %0d configuration fields", config_fields);
+
+  // Check sizes and constants against the register document
+  check(tb_header_constant("CFG_WORDS", value) != 0 && value == NumConfigWords,
+        "QD_CFG_WORDS differs from the configuration words");
+  check(tb_header_constant("MATRIX_STORE_WORDS", value) != 0 && value == 1152,
+        "QD_MATRIX_STORE_WORDS is not 1,152");
+  check(tb_header_constant("OFFSET_STORE_WORDS", value) != 0 && value == 384,
+        "QD_OFFSET_STORE_WORDS is not 384");
+  check(tb_header_constant("MATRIX_WORDS_PER_BANK", value) != 0 && value == 18,
+        "QD_MATRIX_WORDS_PER_BANK is not 18");
+  check(tb_header_constant("OFFSET_WORDS_PER_BANK", value) != 0 && value == 6,
+        "QD_OFFSET_WORDS_PER_BANK is not 6");
+  check(tb_header_constant("TLM_FRAC_BITS", value) != 0 && value == 16,
+        "QD_TLM_FRAC_BITS is not 16");
+  check(tb_header_constant("CRC32_INIT", value) != 0 && value == 32'hFFFF_FFFF,
+        "QD_CRC32_INIT is not 0xFFFFFFFF");
+  check(tb_header_constant("CRC32_POLY", value) != 0 && value == 32'hEDB8_8320,
+        "QD_CRC32_POLY is not 0xEDB88320");
+  check(tb_header_constant("NO_SUCH_CONSTANT", value) == 0, "header lookup accepts any name");
+
+  // Report what the header does not state
+  $display("  not stated in the header: %0d items", unstated.size());
+  foreach (unstated[i]) $display("    %s", unstated[i]);
+
+  // Compare the header CRC with the testbench CRC on unmasked words
+  words = active_words;
+  void'(header_crc(words, "reset set"));
+  foreach (words[i]) words[i] = 32'hFFFF_FFFF;
+  void'(header_crc(words, "all ones"));
+  for (int n = 0; n < 20; n++) begin
+    foreach (words[i]) words[i] = $urandom;
+    void'(header_crc(words, $sformatf("random set %0d", n)));
+  end
+
+  // Commit a set with the header CRC and expect no mismatch
+  foreach (config_words[i])
+    if (config_words[i].name != "PWM_PERIOD" && config_words[i].name != "PWM_DITHER")
+      write_config(i, $urandom);
+  crc = header_crc(shadow_words, "committed set");
+  write_crc_expect(crc);
+  commit_and_wait("commit with the header CRC", CtrlCrcEn);
+  error_seen = 1'b0;
+  repeat (4 * 57 + 60) begin
+    @(posedge clk);
+    if (regs_crc_error !== 1'b0) error_seen = 1'b1;
+  end
+  check(!error_seen, "CRC error with the header CRC as the expected value");
+  apb.read_check(AddrStatus, 32'h0, 32'h8, "STATUS.CRC_ERR with the header CRC");
+  apb.read_check(AddrIrqStatus, 32'h0, 32'h4, "IRQ_STATUS.CRC_ERR with the header CRC");
+  apb.read_check(AddrCrcValue, crc, 32'hFFFF_FFFF, "CRC_VALUE against the header CRC");
+
+  // Commit the header CRC plus one and expect a mismatch
+  write_crc_expect(crc + 32'h1);
+  commit_and_wait("commit with the header CRC plus one", CtrlCrcEn);
+  clocks(60 + 57);
+  check(regs_crc_error === 1'b1, "no CRC error with the header CRC plus one");
+  apb.read_check(AddrStatus, 32'h8, 32'h8, "STATUS.CRC_ERR with the header CRC plus one");
+  apb.read_check(AddrIrqStatus, 32'h4, 32'h4, "IRQ_STATUS.CRC_ERR with the header CRC plus one");
+  apb.read_check(AddrCrcValue, crc, 32'hFFFF_FFFF, "CRC_VALUE with the header CRC plus one");
   case_end();
 endtask
