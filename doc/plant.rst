@@ -110,13 +110,15 @@ phase on 0.5 us after the step begins, the capacitor supplies 8 uC during the ra
 phases turn on and 3 uC while they catch up, so 15 uC or 19 mV, plus the ESR drop. A crossover of
 40 kHz corresponds to a time constant near 4 us, so settling within 30 us is reachable too.
 
-The floating-point loop of bank 0 (see Compensator banks) gives these figures.
+The floating-point loop of bank 0 (see Compensator banks), with the window error, gives these
+figures for the step from 10 A to 50 A at 100 A/us.
 
 ============================================================  ===========  =============
 Run                                                           Deviation    Within 1%
 ============================================================  ===========  =============
-Switched array model, clock steps (``comp_response.py``)      153 mV       11.4 us
-C plant, fine edges and dead times (``plant_loopcheck``)      166 mV       13.8 us
+Sampled linear loop, no ripple (``comp_response.py``)         178 mV       12.9 us
+Switched array model, clock steps (``comp_response.py``)      191 mV       13.4 us
+C plant, fine edges and dead times (``plant_loopcheck``)      192 mV       13.8 us
 ============================================================  ===========  =============
 
 How the plant is solved
@@ -266,71 +268,95 @@ Function                                    Use
 Compensator banks
 -----------------
 
-The compensator format is binding for the design:
+The compensator filters a window error. With S the sum of the newest 12 clean Vout codes (the new
+one and the 11 before it) and vref the 20-bit reference (Vout codes with 8 fraction bits), the
+error and the filter are
+
+    e[n] = sat_18((12 vref - 256 S) >>> 3)
 
     u[n] = b0 e[n] + b1 e[n-1] + b2 e[n-2] + b3 e[n-3] - a1 u[n-1] - a2 u[n-2] - a3 u[n-3]
 
-The error e is the reference minus the Vout code, 18 bits signed with 8 fraction bits, and u is the
-duty in 1/65536 of the period. Coefficients are 24-bit signed Q4.20, with b in duty LSB per error
-LSB. Every bank has its integrator pole exactly at z = 1, that is a1 + a2 + a3 = -2^20 in
-coefficient LSBs, and ``comp_design.py`` forces it by computing a3 from the rounded a1 and a2.
+so e is 1.5 times the reference minus the mean code of one master period, in 1/256 code. The first
+sample after reset fills the 11 older window entries with its own code. u is the duty in 1/65536
+of the period. Coefficients are 24-bit signed Q4.20, with b in duty LSB per error LSB. Every bank
+has its integrator pole exactly at z = 1, that is a1 + a2 + a3 = -2^20 in coefficient LSBs, and
+``comp_design.py`` forces it by computing a3 from the rounded a1 and a2.
 
-The design uses an averaged model of the array with every active phase at the same duty, sampled at
-4.8 MHz. The loop model assumes the following timing, and each phase takes the newest result at its
-own update point, which spreads a duty change over one period.
+The window has a zero at every multiple of 400 kHz. The grid samples the Vout ripple at the same
+12 points of every master period, and on this unequally coupled array the ripple has a strong
+400 kHz part, which would otherwise give each phase the duty of its own point of the ripple. The
+window adds 5.5 samples of delay, 16.5 degrees at 40 kHz.
 
-================================================  =================
+The design model is the averaged array with every active phase at the same duty, sampled at
+4.8 MHz. A duty change on a trailing edge adds its volt-seconds at the edge, so each duty sample
+enters the model as an impulse of one grid interval of duty, delayed from its Vout sample to the
+turn-off of the phase that takes it. Each phase takes the newest result due at its update point.
+
+================================================  ===================
 Loop timing of the model                          Clocks
-================================================  =================
+================================================  ===================
 ADC latency                                       40
 Sample valid to next-duty register                15
 First grid point after the master period start    50
-Update point ahead of the period start            32
+Update point ahead of the period start            48
+Grid sample to the period start that takes it     150 on average
+Period start to the turn-off                      1200 Vout / Vin
 Modulation                                        trailing edge
-================================================  =================
+================================================  ===================
+
+With six phases, every update lead from 32 to 95 clocks takes the same sample. Over the load step
+the sampled model stays within 3 mV of the switched array (``SwitchedLoop``, averaged over a
+period) at one, four and six phases and at 36 V, 48 V and 60 V.
 
 The prototype is an integrator with two zeros and two poles, mapped with the bilinear transform,
-which adds the third zero at z = -1. A grid search keeps the designs with at least 55 degrees of
-phase margin and 8 dB of gain margin at the design point and at least 30 degrees at every phase
-count at 48 V, and among those takes the one with the largest integral gain.
+which adds the third zero at z = -1. A grid search judges every candidate by its quantized
+coefficients. It keeps the designs with at least 55 degrees of phase margin and 10 dB of gain
+margin at the design point and at least 30 degrees and 6 dB at every phase count at 36 V, 48 V and
+60 V. For bank 0 the step from 10 A to 50 A on the sampled model must also stay within 300 mV and
+settle within 1% in 20 us. Among those designs it takes the one with the largest integral gain.
 
 ========================  ==================================  ==================================
 Bank                      0, regulate                         1, light load
 ========================  ==================================  ==================================
-Design point              six phases, 48 V, 25%               phases 0 and 3, 48 V, 25%
-Zeros                     3 kHz, 4 kHz, Nyquist               3 kHz, 3 kHz, Nyquist
-Poles                     0, 600 kHz, 1.6 MHz                 0, 250 kHz, 450 kHz
-Crossover                 39.9 kHz                            12.0 kHz
-Phase margin              60.9 degrees                        56.0 degrees
-Gain margin               10.8 dB                             21.3 dB
-b0, b1, b2, b3            735383, -728660, -735367, 728675    284856, -282624, -284852, 282628
-a1, a2, a3                -1481644, 422526, 10542             -2373700, 1735857, -410733
+Design point              six phases, 48 V                    phases 0 and 3, 48 V
+Zeros                     3 kHz, 4 kHz, Nyquist               1.5 kHz, 4 kHz, Nyquist
+Poles                     0, 600 kHz, 1.6 MHz                 0, 250 kHz, 600 kHz
+Crossover                 39.9 kHz                            9.9 kHz
+Phase margin              65.4 degrees                        57.5 degrees
+Gain margin               12.2 dB                             25.9 dB
+b0, b1, b2, b3            490237, -485755, -490227, 485765    166120, -164927, -166118, 164929
+a1, a2, a3                -1481644, 422526, 10542             -2259501, 1539576, -328651
+Integral gain, sum(b)     20                                  4
+Duty step per window code 21.3 LSB                            11.1 LSB
 ========================  ==================================  ==================================
 
+The duty step per window code is the largest duty change after S steps by one code, which is an
+error step of 32.
+
 The margins with the quantized coefficients at each phase count (phases 0 up to k-1) at 48 V are
-listed below. Every case at 36 V, 48 V and 60 V is stable.
+listed below.
 
 ======  ===============================  ===============================
 Phases  Bank 0: crossover, PM, GM        Bank 1: crossover, PM, GM
 ======  ===============================  ===============================
-1       5.9 kHz, 31.8 deg, 33.9 dB       7.1 kHz, 43.6 deg, 27.8 dB
-2       10.3 kHz, 52.1 deg, 26.0 dB      13.6 kHz, 57.8 deg, 20.0 dB
-3       16.0 kHz, 61.1 deg, 20.5 dB      22.7 kHz, 59.9 deg, 14.5 dB
-4       22.3 kHz, 63.9 deg, 16.8 dB      33.1 kHz, 55.9 deg, 10.7 dB
-5       30.9 kHz, 63.6 deg, 13.4 dB      47.8 kHz, 46.9 deg, 7.3 dB
-6       39.9 kHz, 60.9 deg, 10.8 dB      63.1 kHz, 35.7 deg, 4.7 dB
+1       5.9 kHz, 33.0 deg, 35.2 dB       6.1 kHz, 44.3 deg, 32.4 dB
+2       10.3 kHz, 53.4 deg, 27.4 dB      11.1 kHz, 59.9 deg, 24.5 dB
+3       16.0 kHz, 63.0 deg, 21.9 dB      17.9 kHz, 65.0 deg, 19.0 dB
+4       22.3 kHz, 66.5 deg, 18.2 dB      25.4 kHz, 64.8 deg, 15.3 dB
+5       30.9 kHz, 67.1 deg, 14.7 dB      35.9 kHz, 61.3 deg, 11.8 dB
+6       39.9 kHz, 65.4 deg, 12.2 dB      46.7 kHz, 55.8 deg, 9.3 dB
 ======  ===============================  ===============================
 
-Bank 1 is meant for up to four phases. With six phases at 60 V its phase margin falls to 24
-degrees.
+The crossover rises with Vin. From 36 V to 60 V the lowest margins of bank 0 are 30.9 degrees (one
+phase at 36 V) and 11.5 dB (six phases at 60 V), and those of bank 1 are 42.4 degrees (one phase
+at 36 V) and 8.4 dB (six phases at 60 V). Every case is stable. ``comp_coeffs.json`` holds the
+whole sweep.
 
-The integral gain of a bank is the sum of its b coefficients: 31 LSB for bank 0 and 8 LSB for
-bank 1. At a constant error of one Vout code (256 error LSB) the output moves by 31 x 256 / 2^20 =
-0.0076 duty LSB per sample in bank 0. The output history must therefore keep fraction bits. If it
-were rounded to whole duty LSBs, the integrator would stop for errors below 66 codes in bank 0 and
-256 codes in bank 1. With at least 10 fraction bits the dead band is below half a code in both
-banks. With a whole-LSB history, ``plant_loopcheck`` settled 13.5 duty LSB above the model and
-Vout 8.8 mV high.
+The integral gain of a bank is the sum of its b coefficients. A mean error of one Vout code is an
+error of 384, which moves the output of bank 0 by 20 x 384 / 2^20 = 0.0073 duty LSB per sample,
+so the output history must keep fraction bits for the integrator to act on small errors. From an
+empty history at 45 A, with the plant prebiased at 12 V, bank 0 brings Vout within 1 mV of 12 V
+after 2.0 ms.
 
 Steady-state duty
 -----------------
@@ -338,21 +364,62 @@ Steady-state duty
 ``comp_response.py`` gives the duty that the loop settles to at an operating point, from the exact
 periodic steady state of the switched array (winding and switch resistances, dead times with their
 diode drops, the output capacitor, and even offsets for the active mask). The loop regulates the
-mean of the 12 grid samples of a period, not the mean of Vout, because the grid samples the Vout
-ripple at fixed points. The model therefore solves for the mean grid sample equal to the reference.
-Dead times are given in clocks, and the duty is the high-side on-time as a fraction of the period,
-with the dead times taken from the low-side on-time.
+mean of the 12 grid samples of a master period, not the mean of Vout, so the model solves for the
+mean grid sample equal to the reference. Dead times are given in clocks, and the duty is the
+high-side on-time as a fraction of the period, with the dead times taken from the low-side on-time.
+
+In a dead time a winding conducts through the body diode that its current selects. When that
+current reaches zero the winding opens, and it conducts again only when the voltage induced by the
+other windings passes a diode clamp, as in the C plant. The model finds these instants inside each
+interval and solves for the periodic state by Newton steps on the map of one period. At 30 A with
+6 and 4 clocks of dead time the valley currents are negative, so the high-side diode carries them
+in the dead time before each turn-on. The duty is then 16077.96, 348 LSB below the 45 A value, and
+phase 5 opens for 0.04 clocks a period.
+
+``plant_loopcheck --open`` drives the C plant open loop at the model duty, with the on-time
+dithered over the periods so that its mean equals that duty, and checks that the mean grid sample
+lies within 0.5 mV of the reference.
+
+========================  ==========  =================  ==================
+Load, dead times          Duty        Mean grid sample   Phase currents
+========================  ==========  =================  ==================
+10 A, 1 and 1 clocks      16337.06    12.00000 V         1.48 A to 1.86 A
+30 A, 6 and 4 clocks      16077.96    11.99999 V         4.41 A to 5.27 A
+45 A, 6 and 4 clocks      16426.35    11.99998 V         7.18 A to 7.73 A
+========================  ==========  =================  ==================
 
 With balancing, the per-phase duties also make the mean of each phase's valley and peak samples
 equal (samples 8 clocks ahead of the high-side edges). On this array that midpoint is not the
 phase's mean current, because each phase current changes slope at the other phases' edges. At
 60 A the balanced mean currents still range from 9.34 A to 10.75 A.
 
-At 48 V one Vout code is worth 5.46 duty LSB, so a loop whose Vout samples sit on one code can rest
-anywhere within about plus or minus 2.7 duty LSB. The C plant under the floating-point bank 0
-settled 0.8 duty LSB above the model at 10 A with one clock of dead time on each edge (16337.87
-against 16337.06). The DPWM truncates the on-time to whole fine steps, so a settled duty code lies
-up to 3.41 duty LSB above the continuous value, 1.7 LSB on average.
+One fine step of on-time is 3.41 duty LSB and moves Vout by 2.5 mV at 48 V, while the window sum
+resolves 1/12 code (0.33 mV). No fine step in general puts the window sum exactly on the
+reference, so the loop moves the on-time between the two fine steps on either side of the model
+duty. The duty codes in use therefore gather at the lowest code that reaches the upper step
+(``code_in_use`` of ``steady_state``), and every change of S by one code moves the duty by up to
+the bank's duty step per window code. The phase that loads during such a swing takes a different
+duty from the others.
+
+``plant_loopcheck --steady`` closes the loop on the C plant with the floating-point bank 0, 12 grid
+samples per master period and each phase loading the newest result at its update point. After the
+settling time it records the duty of every phase at each of its period starts over 200 us.
+
+==================  ==========  ===========  ==========  =============  ==============
+Load, dead times    Model       Codes in     Mean code   Mean on-time   Spread of the
+                                use                      in duty LSB    phase duties
+==================  ==========  ===========  ==========  =============  ==============
+10 A, 1 and 1       16337.06    16339.63     16339.33    16337.38       43 LSB
+30 A, 6 and 4       16077.96    16080.21     16080.36    16078.14       42 LSB
+45 A, 6 and 4       16426.35    16428.37     16428.41    16426.64       50 LSB
+50 A, 6 and 4       16430.17    16431.79     16431.56    16430.42       50 LSB
+==================  ==========  ===========  ==========  =============  ==============
+
+The mean on-time lies within 0.4 LSB of the model and the mean code within 0.4 LSB of
+``code_in_use`` at every point, but the phase duties spread by 42 to 50 LSB, against 800 LSB
+without the window. The 2 LSB target is therefore not met on the noiseless plant with these banks.
+The spread follows the duty step per window code, which grows with the mid-band gain that the load
+step and the cold start need.
 
 Decoupling matrix banks
 -----------------------
@@ -504,6 +571,10 @@ SciPy. Put every output under your own build folder.
         dv/plant/plant_loopcheck.c dv/plant/qd_plant.c -lm
     build/plant/plant_loopcheck $(python3 dv/scripts/comp_response.py --load 10 \
         --dead-rise 1 --dead-fall 1 --no-balance --print-duty)
+    build/plant/plant_loopcheck --open 30 6 4 $(python3 dv/scripts/comp_response.py --load 30 \
+        --dead-rise 6 --dead-fall 4 --no-balance --print-duty)
+    build/plant/plant_loopcheck --steady 45 6 4 $(python3 dv/scripts/comp_response.py --load 45 \
+        --dead-rise 6 --dead-fall 4 --no-balance --print-duty)
     python3 dv/scripts/ripple_check.py
     python3 dv/scripts/offset_sweep.py --mask 0x0F --duty 0.25
     python3 dv/scripts/comp_response.py --vin 48 --load 30 --vref 12
@@ -516,7 +587,11 @@ run of six phases at 25% duty and 60 A with 6 and 10 fine steps of dead time. In
 Vout matches the DC solution (11.9657 V), the phase ripple is within 0.5% of the analytic coupled
 value, and the energy from the source equals the load energy, the losses and the change in stored
 energy to within 2e-9 of the input. It passes 49 checks. ``plant_loopcheck`` runs the floating-point
-bank 0 on the plant with one clock of dead time, checks the load step against the target and the
-settled duty against ``comp_response.py``, and passes 4 checks. ``plant_model.py --compare`` checks that
-the Python model uses the same parameters as the C plant. ``ripple_check.py`` exits with an error
-while the before mode misses the target (``--require`` selects another mode).
+bank 0 with the window error on the plant with one clock of dead time, checks the load step against
+the target and the settled duty against ``comp_response.py``, and passes 4 checks. With
+``--open`` it passes its 2 checks at 10 A, 30 A and 45 A. With ``--steady`` (load, dead times in
+clocks, model duty and an optional settling time in ms, 3 by default) the spread of the phase
+duties and the largest duty from the model fail against their 2 LSB limits, and the shoot-through
+check passes. ``plant_model.py --compare`` checks that the Python model uses the same parameters
+as the C plant. ``ripple_check.py`` exits with an error while the before mode misses the target
+(``--require`` selects another mode).

@@ -11,7 +11,6 @@ os.environ.setdefault('OPENBLAS_NUM_THREADS', '1')
 os.environ.setdefault('OMP_NUM_THREADS', '1')
 
 import numpy as np
-from scipy import signal
 from scipy.linalg import expm
 
 import plant_model as pm
@@ -21,16 +20,22 @@ TS = 1.0 / FS
 GRID_STEP = pm.PERIOD_CLOCKS // pm.GRID_POINTS
 PLANT_GAIN = (pm.ERR_FRAC / pm.VOUT_LSB) / pm.DUTY_ONE
 
+# Error of the compensator: the newest 12 clean codes summed, e = (12 vref - 256 S) >>> 3
+WINDOW = pm.GRID_POINTS
+ERR_SHIFT = 3
+ERR_SCALE = WINDOW / (1 << ERR_SHIFT)
+ERR_LIMIT = (1 << 17) - 1
+
 # Loop timing assumed by the model, in clocks
 TIMING = {
     'adc_latency': 40,
     'path': 15,
     'grid_pos': 50,
-    'update_lead': 32,
+    'update_lead': 48,
 }
 
-# Duty clamp of the model, in duty LSB
-DUTY_LIMITS = (0, 58982)
+# Duty clamp of the model, in duty LSB (PWM_DUTY_LIM reset value)
+DUTY_LIMITS = (0, 45875)
 
 GEN_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), 'gen')
 
@@ -43,26 +48,67 @@ def even_offsets(mask, period=pm.PERIOD_CLOCKS):
     return offsets
 
 
-def loop_delay(duty=0.25, timing=TIMING):
-    """Mean delay from a Vout sample to the modulated edge, in seconds, without the hold."""
-    ready = timing['grid_pos'] + timing['adc_latency'] + timing['path']
-    first_update = -timing['update_lead'] % GRID_STEP
-    wait = (first_update - ready) % (2 * GRID_STEP)
-    clocks = timing['adc_latency'] + timing['path'] + wait + timing['update_lead'] + duty * pm.PERIOD_CLOCKS
-    return clocks * pm.T_CLK
+def vref_code(volts):
+    """CMP_VREF value for a target voltage, Vout codes with 8 fraction bits."""
+    return int(np.floor(volts / pm.VOUT_LSB * pm.ERR_FRAC + 0.5))
 
 
-def plant_response(freq, mask=0x3F, vin=pm.VIN_NOM, duty=0.25, timing=TIMING):
-    """Vout over common duty in error LSB per duty LSB, with hold, delay and per-phase loading."""
+def window_error(vref, codes):
+    """Compensator error from the reference code and the newest 12 codes, as the block forms it."""
+    value = (WINDOW * vref - pm.ERR_FRAC * int(sum(codes))) >> ERR_SHIFT
+    return max(-ERR_LIMIT - 1, min(ERR_LIMIT, value))
+
+
+def update_sources(mask=0x3F, timing=TIMING):
+    """Clocks from its grid sample to each period start of a master period, with even offsets."""
+    ready = timing['adc_latency'] + timing['path']
+    count = len(pm.phases(mask))
+    delays = []
+    for rank in range(count):
+        start = rank * pm.PERIOD_CLOCKS // count + pm.PERIOD_CLOCKS
+        newest = (start - timing['update_lead'] - ready - timing['grid_pos']) // GRID_STEP
+        delays.append(start - timing['grid_pos'] - newest * GRID_STEP)
+    return np.array(delays, dtype=float)
+
+
+def loop_delay(duty=0.25, timing=TIMING, mask=0x3F):
+    """Mean delay from a Vout sample to the trailing edge it moves, in seconds."""
+    return (np.mean(update_sources(mask, timing)) + duty * pm.PERIOD_CLOCKS) * pm.T_CLK
+
+
+def sampled_plant(mask=0x3F, vin=pm.VIN_NOM, duty=None, timing=TIMING):
+    """Averaged array sampled on the grid, with each duty sample acting at its trailing edge.
+
+    A duty step on a trailing edge adds Vin dd T of volt-seconds at the edge, so each sample
+    enters as an impulse of one grid interval of common duty at the mean edge delay. Returns
+    Ad, the impulse input, the output row and the whole samples of delay.
+    """
+    duty = pm.VOUT_NOM / vin if duty is None else duty
     a, b, c, _ = pm.averaged_matrices(mask, vin, duty)
     count = len(pm.phases(mask))
     drive = b[:, :count].sum(axis=1)
-    s = 2j * np.pi * np.asarray(freq, dtype=float)
-    g = np.array([c[0] @ np.linalg.solve(x * np.eye(count + 1) - a, drive) for x in s])
-    hold = (1.0 - np.exp(-s * TS)) / (s * TS)
-    # Spread a duty change over one period, as each phase loads it at its own update point
-    spread = sum(np.exp(-s * TS * j) for j in range(pm.GRID_POINTS)) / pm.GRID_POINTS
-    return g * hold * spread * np.exp(-s * loop_delay(duty, timing)) * PLANT_GAIN
+    delay = loop_delay(duty, timing, mask) / TS
+    whole = int(np.floor(delay))
+    part = delay - whole
+    ad = expm(a * TS)
+    impulse = expm(a * (1.0 - part) * TS) @ drive * TS
+    return ad, impulse, c[0], whole
+
+
+def plant_response(freq, mask=0x3F, vin=pm.VIN_NOM, duty=None, timing=TIMING):
+    """Sampled Vout error over common duty, in error LSB per duty LSB, before the window."""
+    ad, impulse, out, whole = sampled_plant(mask, vin, duty, timing)
+    z = np.exp(2j * np.pi * np.asarray(freq, dtype=float) * TS)
+    size = ad.shape[0]
+    systems = z[:, None, None] * np.eye(size)[None] - ad[None]
+    states = np.linalg.solve(systems, np.broadcast_to(impulse, (len(z), size))[..., None])[..., 0]
+    return PLANT_GAIN * (states @ out) * z ** (-whole)
+
+
+def error_response(freq):
+    """Window sum and scale of the error, 1.5 times the mean of 12 samples."""
+    zinv = np.exp(-2j * np.pi * np.asarray(freq, dtype=float) * TS)
+    return ERR_SCALE * sum(zinv ** j for j in range(WINDOW)) / WINDOW
 
 
 def comp_response(b, a, freq):
@@ -70,15 +116,19 @@ def comp_response(b, a, freq):
     return np.polyval(np.asarray(b)[::-1], zinv) / np.polyval(np.asarray(a)[::-1], zinv)
 
 
+def loop_response(b, a, freq, mask=0x3F, vin=pm.VIN_NOM, duty=None, timing=TIMING):
+    return plant_response(freq, mask, vin, duty, timing) * error_response(freq) * comp_response(b, a, freq)
+
+
 MARGIN_FREQ = np.logspace(2, np.log10(0.4999 * FS), 6000)
 _plant_cache = {}
 
 
-def margins(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=0.25):
+def margins(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None):
     """Crossover (highest), phase margin (worst crossing) and gain margin in dB."""
     key = (mask, vin, duty)
     if key not in _plant_cache:
-        _plant_cache[key] = plant_response(MARGIN_FREQ, mask, vin, duty)
+        _plant_cache[key] = plant_response(MARGIN_FREQ, mask, vin, duty) * error_response(MARGIN_FREQ)
     freq = MARGIN_FREQ
     loop = _plant_cache[key] * comp_response(b, a, freq)
     mag = np.abs(loop)
@@ -92,36 +142,79 @@ def margins(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=0.25):
     return freq[cross[-1]], pmargin, (min(gains) if gains else 99.0)
 
 
-def closed_loop_radius(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=0.25, timing=TIMING):
-    """Largest closed-loop pole radius of the sampled loop, with the delay rounded to whole samples."""
-    am, bm, cm, _ = pm.averaged_matrices(mask, vin, duty)
-    count = len(pm.phases(mask))
-    drive = bm[:, :count].sum(axis=1, keepdims=True)
-    ad, bd, cd, _, _ = signal.cont2discrete((am, drive, cm, np.zeros((1, 1))), TS, 'zoh')
-    delay = int(round(loop_delay(duty, timing) / TS))
-    states = count + 1
-    depth = delay + pm.GRID_POINTS
-    size = states + depth + 3
-    err_row = -PLANT_GAIN * cd[0]
-    u_row = np.zeros(size)
-    u_row[:states] = b[0] * err_row
-    u_row[states + depth:] = b[1:4]
-    u_row[states:states + 3] -= a[1:4]
-    m = np.zeros((size, size))
-    m[:states, :states] = ad
-    for j in range(pm.GRID_POINTS):
-        lag = delay + j
-        if lag == 0:
-            m[:states] += bd @ u_row[None, :] / pm.GRID_POINTS
-        else:
-            m[:states, states + lag - 1] += bd[:, 0] / pm.GRID_POINTS
-    m[states] = u_row
-    for i in range(1, depth):
-        m[states + i, states + i - 1] = 1.0
-    m[states + depth, :states] = err_row
-    m[states + depth + 1, states + depth] = 1.0
-    m[states + depth + 2, states + depth + 1] = 1.0
-    return float(np.max(np.abs(np.linalg.eigvals(m))))
+def closed_loop(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None, timing=TIMING):
+    """Sampled closed loop x' = m x + n i_load, Vout deviation = out x + feed i_load.
+
+    The state holds the plant, the duty delay line, the 11 older window codes, three errors and
+    three duties. The load is held over each grid interval.
+    """
+    duty = pm.VOUT_NOM / vin if duty is None else duty
+    ad, impulse, out, whole = sampled_plant(mask, vin, duty, timing)
+    cont, inputs, _, _ = pm.averaged_matrices(mask, vin, duty)
+    plant = ad.shape[0]
+    aug = np.zeros((plant + 1, plant + 1))
+    aug[:plant, :plant] = cont
+    aug[:plant, plant] = inputs[:, -1]
+    held = expm(aug * TS)[:plant, plant]
+    start_window = plant + whole
+    start_err = start_window + WINDOW - 1
+    start_u = start_err + 3
+    size = start_u + 3
+
+    # Form the sensed error, the window error and the duty as rows of the state and the load
+    sensed = np.zeros(size + 1)
+    sensed[:plant] = -PLANT_GAIN * out
+    sensed[size] = PLANT_GAIN * pm.ESR
+    err = sensed.copy()
+    err[start_window:start_err] += 1.0
+    err *= ERR_SCALE / WINDOW
+    duty_row = b[0] * err
+    duty_row[start_err:start_err + 3] += b[1:4]
+    duty_row[start_u:start_u + 3] -= a[1:4]
+
+    m = np.zeros((size, size + 1))
+    m[:plant, :plant] = ad
+    m[:plant, size] = held
+    if whole == 0:
+        m[:plant] += np.outer(impulse, duty_row)
+    else:
+        m[:plant, plant + whole - 1] = impulse
+        m[plant] = duty_row
+        for i in range(1, whole):
+            m[plant + i, plant + i - 1] = 1.0
+    m[start_window] = sensed
+    for i in range(1, WINDOW - 1):
+        m[start_window + i, start_window + i - 1] = 1.0
+    m[start_err] = err
+    m[start_err + 1, start_err] = 1.0
+    m[start_err + 2, start_err + 1] = 1.0
+    m[start_u] = duty_row
+    m[start_u + 1, start_u] = 1.0
+    m[start_u + 2, start_u + 1] = 1.0
+    out_row = np.zeros(size)
+    out_row[:plant] = out
+    return m[:, :size], m[:, size], out_row, -pm.ESR
+
+
+def closed_loop_radius(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None, timing=TIMING):
+    """Largest closed-loop pole radius of the sampled loop."""
+    return float(np.max(np.abs(np.linalg.eigvals(closed_loop(b, a, mask, vin, duty, timing)[0]))))
+
+
+def linear_step(b, a, i0=10.0, i1=50.0, slew=100.0, vin=pm.VIN_NOM, vref=pm.VOUT_NOM, mask=0x3F,
+                after_us=60.0):
+    """Load step on the sampled linear loop: deviation and time to stay within 1%, without ripple."""
+    m, n, out, feed = closed_loop(b, a, mask, vin)
+    x = np.zeros(m.shape[0])
+    ramp = abs(i1 - i0) / (slew * 1e6)
+    dev = []
+    for k in range(int(after_us * 1e-6 / TS)):
+        load = (i1 - i0) * min(1.0, k * TS / ramp)
+        dev.append(out @ x + feed * load)
+        x = m @ x + n * load
+    dev = np.abs(np.array(dev))
+    outside = np.where(dev > 0.01 * vref)[0]
+    return {'deviation': float(dev.max()), 'settle': (outside[-1] + 1) * TS if len(outside) else 0.0}
 
 
 def load_banks(path=None):
@@ -150,11 +243,15 @@ def steady_state(vin=pm.VIN_NOM, iload=30.0, vref=pm.VOUT_NOM, mask=0x3F, offset
     offsets = even_offsets(mask) if offsets is None else offsets
     active = pm.phases(mask)
     grid = timing['grid_pos'] + GRID_STEP * np.arange(pm.GRID_POINTS)
+    guess = [None]
 
     def run(duties):
         full = np.zeros(pm.NUM_PHASES)
         full[active] = duties
-        return pm.PeriodicState(mask, full, offsets, vin, iload, dead_rise, dead_fall, temp)
+        state = pm.PeriodicState(mask, full, offsets, vin, iload, dead_rise, dead_fall, temp,
+                                 guess=guess[0])
+        guess[0] = state.x0
+        return state
 
     def sensed(state, duties):
         mids = []
@@ -167,35 +264,53 @@ def steady_state(vin=pm.VIN_NOM, iload=30.0, vref=pm.VOUT_NOM, mask=0x3F, offset
 
     def residual(duties):
         state = run(duties)
-        vgrid = np.mean([state.vout(t) for t in grid])
-        out = [vgrid - vref]
+        out = [np.mean([state.vout(t) for t in grid]) - vref]
         if balance:
             mids = sensed(state, duties)
             out.extend(list(mids[1:] - mids[0]))
-        else:
-            out.extend(list(duties[1:] - duties[0]))
         return np.array(out)
 
-    # Solve by Newton steps, the residual is close to linear in the duties
+    # Solve by Newton steps, halved while the residual grows. The residual bends where a winding
+    # starts to open in a dead time.
     duties = np.full(len(active), (vref + iload * 3e-3 / len(active)) / vin)
-    for _ in range(8):
-        base = residual(duties)
-        if np.max(np.abs(base)) < 1e-9:
+    base = residual(duties)
+    for _ in range(20):
+        if np.max(np.abs(base)) < 1e-7:
             break
-        jac = np.empty((len(active), len(active)))
-        for j in range(len(active)):
-            probe = duties.copy()
-            probe[j] += 1e-6
-            jac[:, j] = (residual(probe) - base) / 1e-6
-        duties = duties - np.linalg.solve(jac, base)
+        if balance:
+            jac = np.empty((len(active), len(active)))
+            for j in range(len(active)):
+                probe = duties.copy()
+                probe[j] += 1e-6
+                jac[:, j] = (residual(probe) - base) / 1e-6
+            delta = np.linalg.solve(jac, base)
+        else:
+            delta = base[0] / ((residual(duties + 1e-6)[0] - base[0]) / 1e-6)
+        scale = 1.0
+        while True:
+            trial = duties - scale * delta
+            trial_base = residual(trial)
+            if np.max(np.abs(trial_base)) < np.max(np.abs(base)) or scale < 1e-3:
+                break
+            scale *= 0.5
+        duties, base = trial, trial_base
+    if np.max(np.abs(base)) > 1e-6:
+        raise RuntimeError('steady state did not converge')
     state = run(duties)
     vgrid = np.array([state.vout(t) for t in grid])
+
+    # The loop moves the on-time between the fine steps on either side of the duty, so the duty
+    # codes in use gather at the lowest code that reaches the upper step
+    fine = pm.PERIOD_CLOCKS * pm.FINE_STEPS
+    in_use = np.ceil(np.mean(duties) * fine) * pm.DUTY_ONE / fine
     return {
         'phases': active,
         'duty': duties,
         'duty_code': duties * pm.DUTY_ONE,
         'mean_duty_code': float(np.mean(duties) * pm.DUTY_ONE),
+        'code_in_use': float(in_use),
         'currents': state.mean_currents(),
+        'open_clocks': state.open_clocks(),
         'vout_mean': state.mean_vout(),
         'vout_grid': vgrid,
         'lsb_per_code': pm.VOUT_LSB / vin * pm.DUTY_ONE,
@@ -216,13 +331,19 @@ class SwitchedLoop:
         self.quantize = quantize
         self.timing = timing
         count = len(self.active)
-        a, b, _, _ = pm.averaged_matrices(mask, vin, 0.25)
+        a, b, _, _ = pm.averaged_matrices(mask, vin, pm.VOUT_NOM / vin)
         aug = np.zeros((count + 1 + count + 1, count + 1 + count + 1))
         aug[:count + 1, :count + 1] = a
         aug[:count + 1, count + 1:] = b
         step = expm(aug * pm.T_CLK)
         self.ad = step[:count + 1, :count + 1]
         self.bd = step[:count + 1, count + 1:]
+
+    def error(self, window):
+        """Window error in 1/256 code, exact in the quantized run."""
+        if self.quantize:
+            return float(window_error(vref_code(self.vref), window))
+        return ERR_SCALE * pm.ERR_FRAC * (self.vref / pm.VOUT_LSB - np.mean(window))
 
     def run(self, load, clocks, start_duty, start_state):
         count = len(self.active)
@@ -231,22 +352,23 @@ class SwitchedLoop:
         b, a = self.bank['b'], self.bank['a']
         u_hist = [start_duty * pm.DUTY_ONE] * 3
         e_hist = [0.0] * 3
+        window = []
         ready = []
         newest = start_duty * pm.DUTY_ONE
         duty = np.full(count, start_duty)
         pending = duty.copy()
         vout = np.zeros(clocks)
         latency = self.timing['adc_latency'] + self.timing['path']
-        ref = self.vref / pm.VOUT_LSB
         for n in range(clocks):
             iload = load(n)
             v = x[count] + pm.ESR * (x[:count].sum() - iload)
             vout[n] = v
 
-            # Sample the grid
+            # Sample the grid and form the window error
             if (n - self.timing['grid_pos']) % GRID_STEP == 0:
                 code = np.clip(np.round(v / pm.VOUT_LSB), 0, 4095) if self.quantize else v / pm.VOUT_LSB
-                err = (ref - code) * pm.ERR_FRAC
+                window = [code] * WINDOW if not window else [code] + window[:WINDOW - 1]
+                err = self.error(window)
                 u = b[0] * err + sum(b[j + 1] * e_hist[j] for j in range(3))
                 u -= sum(a[j + 1] * u_hist[j] for j in range(3))
                 u = min(max(u, self.bank['duty_min']), self.bank['duty_max'])
@@ -331,13 +453,15 @@ def main():
         print(f'{result["mean_duty_code"]:.2f}')
         return 0
     print(f'operating point {args.vin:g} V, {args.load:g} A, {args.vref:g} V, mask 0x{args.mask:02X}')
-    for k, duty, code, amps in zip(result['phases'], result['duty'], result['duty_code'], result['currents']):
-        print(f'phase {k}: duty {duty:.6f} code {code:.2f} current {amps:.3f} A')
-    print(f'mean duty code {result["mean_duty_code"]:.2f}')
+    for k, duty, code, amps, idle in zip(result['phases'], result['duty'], result['duty_code'],
+                                         result['currents'], result['open_clocks']):
+        print(f'phase {k}: duty {duty:.6f} code {code:.2f} current {amps:.3f} A, open {idle:.2f} clocks')
+    print(f'mean duty code {result["mean_duty_code"]:.2f}, '
+          f'codes in use gather at {result["code_in_use"]:.2f}')
     print(f'mean vout {result["vout_mean"]:.5f} V, mean of grid samples {np.mean(result["vout_grid"]):.5f} V')
     print(f'one Vout code is {result["lsb_per_code"]:.2f} duty LSB at this Vin')
     step = pm.DUTY_ONE / (pm.PERIOD_CLOCKS * pm.FINE_STEPS)
-    print(f'the on-time is truncated to fine steps, so a settled duty code lies up to {step:.2f} LSB above')
+    print(f'the on-time is truncated to fine steps of {step:.2f} duty LSB')
     return 0
 
 

@@ -72,6 +72,13 @@ DUTY_ONE = 65536
 ERR_FRAC = 256
 COEF_ONE = 1 << 20
 
+# Winding conduction in a periodic state
+MODE_LS = 0
+MODE_HS = 1
+MODE_DIODE_LS = 2
+MODE_DIODE_HS = 3
+MODE_OPEN = 4
+
 
 def inductance():
     return L_NH * 1e-9
@@ -136,11 +143,16 @@ def averaged_matrices(mask, vin, duty, temp=T_AMBIENT):
 
 
 class PeriodicState:
-    """Exact periodic steady state of the switched array with Vout free (capacitor in the state)."""
+    """Exact periodic steady state of the switched array with Vout free (capacitor in the state).
+
+    A winding with both gates off conducts through the body diode that its current selects, opens
+    when that current reaches zero and conducts again when the voltage induced by the other
+    windings passes a diode clamp, as in the C plant.
+    """
 
     def __init__(self, mask, duties, offsets, vin=VIN_NOM, iload=IOUT_MAX, dead_rise=0.0,
-                 dead_fall=0.0, temp=T_AMBIENT, period=PERIOD_CLOCKS):
-        # Times are in clocks, duties are fractions of the period
+                 dead_fall=0.0, temp=T_AMBIENT, period=PERIOD_CLOCKS, guess=None):
+        # Times are in clocks, duties are fractions of the period, guess is a start state x0
         self.active = phases(mask)
         self.n = len(self.active)
         self.period = float(period)
@@ -150,12 +162,13 @@ class PeriodicState:
         self.start = np.array([offsets[k] for k in self.active], dtype=float) % self.period
         self.dead_rise = dead_rise
         self.dead_fall = dead_fall
-        self.inv_l = np.linalg.inv(inductance()[np.ix_(self.active, self.active)])
+        self.l_block = inductance()[np.ix_(self.active, self.active)]
         self.dcr = dcr(temp)[self.active]
-        self.solve()
+        self._inverses = {}
+        self.solve(guess)
 
     def states(self, t):
-        """Per phase: 0 low side, 1 high side, 2 dead."""
+        """Gates per phase: 0 low side, 1 high side, 2 dead."""
         rel = (t - self.start) % self.period
         hs = rel < self.on
         ls = (rel >= self.on + self.dead_fall) & (rel < self.period - self.dead_rise)
@@ -168,72 +181,193 @@ class PeriodicState:
             pts.extend(list(edge % self.period))
         return np.unique(np.round(np.array(pts), 9))
 
-    def segment(self, state, diode_sign):
+    def inverse(self, conducting):
+        key = conducting.tobytes()
+        if key not in self._inverses:
+            inv = np.zeros((self.n, self.n))
+            index = np.where(conducting)[0]
+            if len(index):
+                inv[np.ix_(index, index)] = np.linalg.inv(self.l_block[np.ix_(index, index)])
+            self._inverses[key] = inv
+        return self._inverses[key]
+
+    def segment(self, mode):
+        """Augmented system [i, vc, 1] for fixed winding modes, per clock."""
         n = self.n
         ones = np.ones(n)
-        r = self.dcr + np.where(state == 1, R_HS, np.where(state == 0, R_LS, 0.0))
-        src = np.where(state == 1, self.vin,
-                       np.where(state == 0, 0.0,
-                                np.where(diode_sign >= 0, -V_DIODE, self.vin + V_DIODE)))
+        inv = self.inverse(mode != MODE_OPEN)
+        r = self.dcr + np.where(mode == MODE_HS, R_HS, np.where(mode == MODE_LS, R_LS, 0.0))
+        src = np.select([mode == MODE_HS, mode == MODE_DIODE_LS, mode == MODE_DIODE_HS],
+                        [self.vin, -V_DIODE, self.vin + V_DIODE], 0.0)
         a = np.zeros((n + 2, n + 2))
-        a[:n, :n] = -self.inv_l @ (np.diag(r) + ESR * np.outer(ones, ones))
-        a[:n, n] = -self.inv_l @ ones
+        a[:n, :n] = -inv @ (np.diag(r) + ESR * np.outer(ones, ones))
+        a[:n, n] = -inv @ ones
         a[n, :n] = 1.0 / C_OUT
-        a[:n, n + 1] = self.inv_l @ (src + ESR * self.iload * ones)
+        a[:n, n + 1] = inv @ (src + ESR * self.iload * ones)
         a[n, n + 1] = -self.iload / C_OUT
         return a * T_CLK
 
-    def solve(self):
-        pts = self.breakpoints()
-        mids = 0.5 * (pts[:-1] + pts[1:])
-        lengths = np.diff(pts)
-        states = np.array([self.states(m) for m in mids])
-        dead = states == 2
-        sign = np.ones((len(mids), self.n))
-        for _ in range(6):
-            maps = [expm(self.segment(st, sg) * h) for st, sg, h in zip(states, sign, lengths)]
-            total = np.eye(self.n + 2)
-            for m in maps:
-                total = m @ total
-            phi = total[:self.n + 1, :self.n + 1]
-            g = total[:self.n + 1, self.n + 1]
-            x0 = np.linalg.solve(np.eye(self.n + 1) - phi, g)
-            xs = [np.append(x0, 1.0)]
-            for m in maps:
-                xs.append(m @ xs[-1])
-            xs = np.array(xs)
-            new_sign = np.where(dead & (xs[:-1, :self.n] + xs[1:, :self.n] < 0), -1.0, 1.0)
-            if np.array_equal(new_sign, sign):
+    def induced(self, mode, x):
+        """Switch node voltage that the conducting windings induce in every winding."""
+        di = (self.segment(mode) @ x)[:self.n] / T_CLK
+        vout = x[self.n] + ESR * (x[:self.n].sum() - self.iload)
+        return vout + self.l_block @ di
+
+    def modes(self, gates, x):
+        amps = x[:self.n]
+        mode = np.select([gates == 1, gates == 0, amps > 0.0, amps < 0.0],
+                         [MODE_HS, MODE_LS, MODE_DIODE_LS, MODE_DIODE_HS], MODE_OPEN)
+        for _ in range(self.n):
+            floating = np.where(mode == MODE_OPEN)[0]
+            if len(floating) == 0:
                 break
-            sign = new_sign
-        self.pts, self.maps, self.xs, self.sign = pts, maps, xs, sign
-        self.mids, self.lengths = mids, lengths
+            volts = self.induced(mode, x)
+            changed = False
+            for j in floating:
+                if volts[j] < -V_DIODE:
+                    mode[j], changed = MODE_DIODE_LS, True
+                elif volts[j] > self.vin + V_DIODE:
+                    mode[j], changed = MODE_DIODE_HS, True
+            if not changed:
+                break
+        return mode
+
+    def events(self, mode, x):
+        """Signed distances to the next conduction change, negative once it has happened."""
+        amps = x[:self.n]
+        dist = np.full(self.n, np.inf)
+        dist = np.where(mode == MODE_DIODE_LS, amps, dist)
+        dist = np.where(mode == MODE_DIODE_HS, -amps, dist)
+        if np.any(mode == MODE_OPEN):
+            volts = self.induced(mode, x)
+            margin = np.minimum(volts + V_DIODE, self.vin + V_DIODE - volts)
+            dist = np.where(mode == MODE_OPEN, margin, dist)
+        return dist
+
+    def advance(self, x, t0, t1, pieces=None):
+        """Carry x from t0 to t1 (one gate interval), splitting where a winding changes conduction."""
+        gates = self.states(0.5 * (t0 + t1))
+        t = t0
+        for _ in range(4 * self.n + 4):
+            if t1 - t <= 1e-12:
+                break
+            mode = self.modes(gates, x)
+            a = self.segment(mode)
+            end = expm(a * (t1 - t)) @ x
+            dist = self.events(mode, end)
+            if np.all(dist >= 0.0):
+                if pieces is not None:
+                    pieces.append((t, t1, a, x.copy()))
+                return end
+
+            # Find the first crossing by bisection, then pin that winding at zero
+            low, high = 0.0, t1 - t
+            for _ in range(60):
+                mid = 0.5 * (low + high)
+                if np.all(self.events(mode, expm(a * mid) @ x) >= 0.0):
+                    low = mid
+                else:
+                    high = mid
+                if high - low < 1e-10:
+                    break
+            if pieces is not None:
+                pieces.append((t, t + high, a, x.copy()))
+            x = expm(a * high) @ x
+            amps = x[:self.n]
+            amps[((mode == MODE_DIODE_LS) & (amps <= 0.0)) | ((mode == MODE_DIODE_HS) & (amps >= 0.0))] = 0.0
+            t += high
+        if pieces is not None and t1 - t > 1e-12:
+            mode = self.modes(gates, x)
+            a = self.segment(mode)
+            pieces.append((t, t1, a, x.copy()))
+            x = expm(a * (t1 - t)) @ x
+        return x
+
+    def cycle(self, x0, pieces=None):
+        x = np.append(x0, 1.0)
+        pts = self.breakpoints()
+        for t0, t1 in zip(pts[:-1], pts[1:]):
+            x = self.advance(x, t0, t1, pieces)
+        return x[:self.n + 1]
+
+    def linear_start(self):
+        """Periodic solution with every dead winding on its low-side diode."""
+        pts = self.breakpoints()
+        total = np.eye(self.n + 2)
+        for t0, t1 in zip(pts[:-1], pts[1:]):
+            gates = self.states(0.5 * (t0 + t1))
+            mode = np.where(gates == 2, MODE_DIODE_LS, gates)
+            total = expm(self.segment(mode) * (t1 - t0)) @ total
+        phi, g = total[:self.n + 1, :self.n + 1], total[:self.n + 1, self.n + 1]
+        return np.linalg.solve(np.eye(self.n + 1) - phi, g)
+
+    def solve(self, guess=None):
+        x0 = self.linear_start() if guess is None else np.array(guess, dtype=float)
+
+        # Newton steps on the period map, which is linear between conduction changes. The slow
+        # differential modes make a full step overshoot where a winding starts or stops opening,
+        # so the step is halved until the residual falls.
+        size = self.n + 1
+        residual = self.cycle(x0) - x0
+        for _ in range(60):
+            if np.max(np.abs(residual)) < 1e-10:
+                break
+            jac = np.empty((size, size))
+            for j in range(size):
+                probe = x0.copy()
+                step = 1e-6 * max(1.0, abs(x0[j]))
+                probe[j] += step
+                jac[:, j] = (self.cycle(probe) - probe - residual) / step
+            delta = np.linalg.solve(jac, residual)
+            scale = 1.0
+            while True:
+                trial = x0 - scale * delta
+                trial_residual = self.cycle(trial) - trial
+                if np.max(np.abs(trial_residual)) < np.max(np.abs(residual)) or scale < 1e-4:
+                    break
+                scale *= 0.5
+            x0, residual = trial, trial_residual
+        else:
+            raise RuntimeError('periodic state did not converge')
+        self.pieces = []
+        self.cycle(x0, self.pieces)
+        self.x0 = x0
 
     def at(self, t):
         """State [i_active..., vc] at time t in clocks."""
         t = t % self.period
-        j = min(np.searchsorted(self.pts, t, side='right') - 1, len(self.maps) - 1)
-        h = t - self.pts[j]
-        seg = self.segment(self.states(self.mids[j]), self.sign[j])
-        return (expm(seg * h) @ self.xs[j])[:self.n + 1]
+        starts = [piece[0] for piece in self.pieces]
+        j = max(0, min(int(np.searchsorted(starts, t, side='right')) - 1, len(self.pieces) - 1))
+        t0, _, a, x = self.pieces[j]
+        return (expm(a * (t - t0)) @ x)[:self.n + 1]
+
+    def output(self, x):
+        return x[self.n] + ESR * (x[:self.n].sum() - self.iload)
 
     def vout(self, t):
-        x = self.at(t)
-        return x[self.n] + ESR * (x[:self.n].sum() - self.iload)
+        return self.output(self.at(t))
+
+    def open_clocks(self):
+        """Clocks per period that each winding spends open."""
+        spent = np.zeros(self.n)
+        for t0, t1, a, _ in self.pieces:
+            spent += np.all(a[:self.n, :] == 0.0, axis=1) * (t1 - t0)
+        return spent
 
     def mean_currents(self):
         acc = np.zeros(self.n)
-        for j, h in enumerate(self.lengths):
-            acc += h / 6.0 * (self.xs[j, :self.n] + self.xs[j + 1, :self.n]
-                              + 4.0 * self.at(self.mids[j])[:self.n])
+        for t0, t1, a, x in self.pieces:
+            h = t1 - t0
+            i = [(expm(a * s) @ x)[:self.n] for s in (0.0, 0.5 * h, h)]
+            acc += h / 6.0 * (i[0] + 4.0 * i[1] + i[2])
         return acc / self.period
 
     def mean_vout(self):
         acc = 0.0
-        for j, h in enumerate(self.lengths):
-            ends = [self.xs[j], self.xs[j + 1]]
-            v = [x[self.n] + ESR * (x[:self.n].sum() - self.iload) for x in ends]
-            acc += h / 6.0 * (v[0] + v[1] + 4.0 * self.vout(self.mids[j]))
+        for t0, t1, a, x in self.pieces:
+            h = t1 - t0
+            v = [self.output(expm(a * s) @ x) for s in (0.0, 0.5 * h, h)]
+            acc += h / 6.0 * (v[0] + 4.0 * v[1] + v[2])
         return acc / self.period
 
 
