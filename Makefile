@@ -54,7 +54,7 @@ elab:
 
 # Tests: each has a build-NAME and a run-NAME rule, and run-NAME leaves
 # $(LOGS)/NAME.log and fails when its log shows a failing case.
-TESTS := model plant loopcheck comp_s1 comp_s2 sample_s1 sample_s3 dpwm top_models top_regs \
+TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dpwm top_models top_regs \
   top_latency top_missed top_spike top_reset top_loop
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
@@ -95,6 +95,12 @@ run-loopcheck: build-plant
 	duty=$$($(PYTHON) dv/scripts/comp_response.py --load 10 --dead-rise 1 --dead-fall 1 --no-balance \
 	  --print-duty) && $(BUILD)/plant/plant_loopcheck $$duty > $(LOGS)/loopcheck.log 2>&1; \
 	  $(TALLY) $(LOGS)/loopcheck.log
+
+run-loopsteady: build-plant
+	@mkdir -p $(LOGS)
+	duty=$$($(PYTHON) dv/scripts/comp_response.py --load 45 --dead-rise 6 --dead-fall 4 --no-balance \
+	  --print-duty) && $(BUILD)/plant/plant_loopcheck --steady 45 6 4 $$duty > $(LOGS)/loopsteady.log 2>&1; \
+	  $(TALLY) $(LOGS)/loopsteady.log
 
 # Compensator unit bench
 build-comp:
@@ -162,6 +168,13 @@ run-top_models: build-standin
 run-top_%: build-top $(BUILD)/tb/loop_expect.txt
 	@mkdir -p $(LOGS)
 	$(BUILD)/tb/top/tb_top +TEST=$* $(TOP_ARGS) > $(LOGS)/top_$*.log 2>&1; $(TALLY) $(LOGS)/top_$*.log
+
+# Mutants: each row of the table is applied to a copy of the tree and run
+# against its test, which must fail
+mutants:
+	@mkdir -p $(LOGS)
+	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants > $(LOGS)/mutants.log 2>&1; \
+	  cat $(LOGS)/mutants.log; $(TALLY) $(LOGS)/mutants.log
 
 ripple-check:
 	$(PYTHON) dv/scripts/ripple_check.py

@@ -10,21 +10,21 @@ through APB4 registers, which are shadowed and take effect together at a master 
 Units
 -----
 
-==============  ===============================================================  ===========
-Unit            Job                                                              State
-==============  ===============================================================  ===========
-``qd_sample``   Conversion scheduling, blanking, filters, predictor, ADC faults  built
-``qd_comp``     3-pole, 3-zero compensator with two banks                        built
-``qd_dpwm``     Timebase, six channels, dead times, clamps, dither, fine edges   built
-``qd_regs``     APB4 registers, commit, CRC, interrupts, bank stores             built
-``qd_telem``    Filtered values, minimum and maximum, energy, counters           built
-``qd_matrix``   Current balancing through the decoupling matrix                  not built
-``qd_offset``   Ripple-cancelling offset optimizer                               not built
-``qd_transient`` Load-step response and handback                                 not built
-``qd_phase``    Phase add and shed, bank selection, diode emulation              not built
-``qd_fault``    Fault detection, response table, safe state, fault log           not built
-``qd_seq``      Enable, soft start, soft stop, tracking, margining, power good   not built
-==============  ===============================================================  ===========
+================  ===============================================================  =========
+Unit              Job                                                              State
+================  ===============================================================  =========
+``qd_sample``     Conversion scheduling, blanking, filters, predictor, ADC faults  built
+``qd_comp``       3-pole, 3-zero compensator with two banks                        built
+``qd_dpwm``       Timebase, six channels, dead times, clamps, dither, fine edges   built
+``qd_regs``       APB4 registers, commit, CRC, interrupts, bank stores             built
+``qd_telem``      Filtered values, minimum and maximum, energy, counters           built
+``qd_matrix``     Current balancing through the decoupling matrix                  not built
+``qd_offset``     Ripple-cancelling offset optimizer                               not built
+``qd_transient``  Load-step response and handback                                  not built
+``qd_phase``      Phase add and shed, bank selection, diode emulation              not built
+``qd_fault``      Fault detection, response table, safe state, fault log           not built
+``qd_seq``        Enable, soft start, soft stop, tracking, margining, power good   not built
+================  ===============================================================  =========
 
 Until the units marked not built exist, ``qd_top`` drives their outputs as follows. The
 converter runs while ``en_i`` or ``CTRL.EN`` is set, with the reference taken from ``CMP_VREF``

@@ -327,10 +327,10 @@ Gain margin               12.2 dB                             25.9 dB
 b0, b1, b2, b3            490237, -485755, -490227, 485765    166120, -164927, -166118, 164929
 a1, a2, a3                -1481644, 422526, 10542             -2259501, 1539576, -328651
 Integral gain, sum(b)     20                                  4
-Duty step per window code 21.3 LSB                            11.1 LSB
+Duty step per code        21.3 LSB                            11.1 LSB
 ========================  ==================================  ==================================
 
-The duty step per window code is the largest duty change after S steps by one code, which is an
+The duty step per code is the largest duty change after S steps by one code, which is an
 error step of 32.
 
 The margins with the quantized coefficients at each phase count (phases 0 up to k-1) at 48 V are

@@ -58,6 +58,7 @@ The features listed here are built and run in the tests of `make test`.
 | Document | Contents |
 |---|---|
 | `doc/interface.rst` | Ports, timing, macro limits, reset and the register map |
+| `doc/overview.rst` | Units, what is built, and what `qd_top` drives in place of the rest |
 | `doc/dpwm.rst`, `doc/sample.rst`, `doc/comp.rst`, `doc/telem.rst`, `doc/lib.rst` | Units |
 | `doc/plant.rst` | Plant parameters used by the closed-loop tests |
 | `doc/verification.rst` | Test plan |
