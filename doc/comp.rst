@@ -3,9 +3,10 @@ Compensator
 
 ``qd_comp`` is the voltage compensator of the main control path. It is a direct-form 3-pole,
 3-zero filter that turns each clean Vout sample into a common duty word, clamped to the duty
-limits. Two coefficient banks are held in the configuration, and a swap between them is
-bumpless. A preload port lets the transient handler, the sequencer and the fault restart set the
-next duty.
+limits. The error is taken from a boxcar of one master period (the 12 newest samples), so
+output ripple that repeats every master period gives every grid sample the same error. Two
+coefficient banks are held in the configuration, and a swap between them is bumpless. A preload
+port lets the transient handler, the sequencer and the fault restart set the next duty.
 
 One two-stage 24 x 18 multiplier is shared by every product of the unit. Only the product of b0
 and the new error lies on the latency path. The history products (three for the error history
@@ -56,7 +57,9 @@ wrap) unless it is saturated explicitly.
 Quantity           Format      Meaning
 =================  ==========  ================================================================
 ``vref``           20 bits     Unsigned, Vout LSBs with 8 fraction bits
-``code``           12 bits     Unsigned clean Vout code
+``code``           12 bits     Unsigned clean Vout code of the sample
+``C1`` .. ``C11``  12 bits     Codes of the 11 samples accepted before it, ``C1`` the newest
+``W``              16 bits     Unsigned sum of the error window
 ``e``              18 bits     Signed error, integer in units of 1/256 Vout LSB
 ``b0`` .. ``b3``   24 bits     Signed Q4.20, duty LSBs per error LSB, active bank
 ``a1`` .. ``a3``   24 bits     Signed Q4.20, dimensionless, active bank
@@ -72,11 +75,13 @@ Quantity           Format      Meaning
 
 The unit holds this state: the error history ``E1``, ``E2``, ``E3`` (18-bit signed), the output
 history ``U1``, ``U2``, ``U3`` (34-bit signed, 16 fraction bits), the precomputed sum ``H`` and
-the active bank ``bank``. ``E1`` and ``U1`` are the newest.
+the active bank ``bank``. ``E1`` and ``U1`` are the newest. The error window (see Error
+window) is kept apart from this state.
 
 For each accepted sample the output is computed as follows::
 
-    e   = sat_18(vref - 256 * code)
+    W   = code + C1 + C2 + ... + C11
+    e   = sat_18(floor((12 * vref - 256 * W) / 2^3))
     acc = sat_40(b0 * e + H)
     y   = floor((acc + 2^19) / 2^20)
     u   = duty_max  if y > duty_max
@@ -115,10 +120,44 @@ Take a bank with the integrator pole (see Bumpless rewrite), a flat state (``U1 
 and ``E1 = E2 = E3 = e``) and a sample at the same error ``e``. Then ``acc`` is
 ``16 * U + sum(b) * e`` plus 0 to 2 LSBs from the truncation of the three ``T`` terms, and the
 history value grows by ``sum(b) * e / 16``, truncated, unless a clamp applies. A bank with
-``sum(b) = 31`` at an error of one code (``e = 256``) adds 496 to ``U``, which is 0.0076 duty
-LSB. With ``a1 = -2^20`` and ``a2 = a3 = 0`` every ``T`` is exact, so after a preload to ``D`` at
-``e_h = 256`` sample ``k`` gives ``acc = D * 2^20 + 7936 * k``. Its output first reaches
-``D + 1`` at ``k = 67``, the first ``k`` with ``7936 * k >= 2^19``, and ``D + 2`` at ``k = 199``.
+``sum(b) = 31`` at a mean error of one code (``e = 384``) adds 744 to ``U``, which is 0.0114
+duty LSB. With ``a1 = -2^20`` and ``a2 = a3 = 0`` every ``T`` is exact, so after a preload to
+``D`` at ``e_h = 384`` sample ``k`` gives ``acc = D * 2^20 + 11904 * k``. Its output first
+reaches ``D + 1`` at ``k = 45``, the first ``k`` with ``11904 * k >= 2^19``, and ``D + 2`` at
+``k = 133``.
+
+Error window
+------------
+
+The error window holds the newest 12 accepted clean codes, which is one master period of the
+grid of ``qd_sample``. These are the code of the sample itself and the codes ``C1`` to ``C11``
+of the 11 samples accepted before it. A ripple component that repeats every master period adds
+the same amount to ``W`` at every grid point, so each phase sees the same error whichever grid
+sample its update point takes. The factor 12 / 8 keeps the error at a resolution finer than
+1/256 code. ``e`` is 1.5 times the error of the window mean, so a mean error of one code gives
+``e = 384``, and the bank coefficients are designed for that scale and for the delay of the
+window.
+
+Every accepted sample shifts its code into the window once its error is formed (``C11`` is
+dropped and ``C1`` takes the code). The window is a measurement and not filter state, so it
+shifts while ``freeze_i`` is high and at a preload or a swap as well. A dropped sample does not
+enter it.
+
+After reset the window is empty. The first accepted sample fills ``C1`` to ``C11`` with its own
+code before its error is formed, so its ``W`` is 12 times its code. Each later sample replaces
+one of the copies, and the window holds 12 measured codes from the twelfth sample on. The
+following samples, all with ``vref = 768101`` (3000 codes and 101/256), show the fill and the
+rounding toward minus infinity.
+
+=============================================  ====  =====  ===============================
+Sample                                         Code  W      e
+=============================================  ====  =====  ===============================
+First after reset                              2990  35880  3991 (from 3991.5)
+Second                                         2978  35868  4375 (from 4375.5)
+Twelfth, 2978 from the second on               2978  35748  8215 (from 8215.5)
+Thirteenth                                     2978  35736  8599 (from 8599.5)
+First after reset                              3001  36012  -233 (from -232.5)
+=============================================  ====  =====  ===============================
 
 Timing of a sample
 ------------------
@@ -128,14 +167,18 @@ c - 31 to c - 1 (``MinSampleSpacing`` is 32). A sample that is not accepted is d
 no output and changes nothing, and an assertion flags it. The grid of ``qd_sample`` never comes
 closer than 55 clocks, so no sample is dropped in operation.
 
-``vref_i``, ``sample_i.code`` and b0 of the active bank are sampled in clock c. ``duty_min_i``
-and ``duty_max_i`` are sampled in clock c + 5. ``duty_o.valid`` is high in clock c + 7
+``sample_i.code`` and b0 of the active bank are sampled in clock c, and ``vref_i`` in clock
+c - 1. The reference is taken one clock early because it enters the part of the error that is
+formed before the sample arrives. This holds also when clock c - 1 is in reset, so a sample in
+the first clock after reset uses the reference of the last clock of reset. ``duty_min_i`` and
+``duty_max_i`` are sampled in clock c + 5. ``duty_o.valid`` is high in clock c + 7
 (``CompLatency``) and carries the tag of the sample.
 
 =======  ========================================================================
 Clock    Step
 =======  ========================================================================
-c        Sample accepted, error formed and loaded into the multiplier operands
+c        Sample accepted, error formed from the window and loaded into the multiplier
+         operands
 c + 1    First multiplier stage
 c + 2    Second multiplier stage
 c + 3    Low 20 bits of the sum with ``H``
@@ -186,7 +229,9 @@ A rewrite with duty ``D`` and error ``e_h`` uses the coefficients of the active 
 ``R`` is rounded to the nearest duty LSB with half rounded up, and the history is rewritten with
 a whole duty. ``H`` is then recomputed from the new state with the formula above, in which every
 ``Ul`` is 0. ``|R|`` can reach ``2^22`` with extreme coefficients, so ``Ur`` is saturated to the
-18 bits of the whole part.
+18 bits of the whole part. ``e_h`` is in the units of ``e``, so a handback at the present error
+passes the error of the newest window (384 per code of mean error) and not the error of one
+sample.
 
 Every bank must have an integrator pole at exactly z = 1, that is ``a1 + a2 + a3 = -2^20`` in
 coefficient LSBs. Then ``T(a, Ur * 2^16) = a * Ur`` and ``S = B - b0 * e_h + 2^20 * Ur``, and if
@@ -202,9 +247,10 @@ Freeze
 ------
 
 While ``freeze_i`` is high at a commit, the state does not advance and no swap is applied. The
-samples are still accepted and still produce a valid, tagged duty word, computed with the frozen
-``H`` from the new error and clamped as usual. A preload is applied while frozen, because the
-restart after a fault preloads the compensator before the gates are released. The outputs after
+samples are still accepted, still shift the error window and still produce a valid, tagged duty
+word, computed with the frozen ``H`` from the new error and clamped as usual. A preload is
+applied while frozen, because the restart after a fault preloads the compensator before the
+gates are released. The outputs after
 such a preload follow the preloaded state.
 
 Preload
@@ -277,9 +323,9 @@ Precompute in a shift run              s + 3 to s + 8 (b1, b2, b3, a1, a2, a3 wi
 Reset
 -----
 
-Reset clears the histories, ``H``, ``bank``, any pending preload and the sample spacing, so the
-first sample after reset is accepted and its output is ``sat_40(b0 * e)`` rounded and
-clamped.
+Reset clears the histories, ``H``, ``bank``, any pending preload, the sample spacing and the
+error window. The first sample after reset is therefore accepted, fills the window, and gives
+``sat_40(b0 * e)`` rounded and clamped, with ``W`` equal to 12 times its code.
 
 Implementation notes
 --------------------
@@ -297,6 +343,18 @@ rounding constant, and forms ``y``. In clock c + 5, ``acc > duty_max * 2^20`` is
 ``floor(acc / 2^20)`` alone. The unsaturated sum is used throughout, which gives the same ``u``
 and ``U`` as the saturated ``acc`` because both clamp limits lie inside ``[0, 2^16)``. The history
 value from the sample path is therefore never negative and fits in 32 bits.
+
+The error window is 11 code registers and a running sum ``V = C1 + ... + C11``. At an accepted
+sample the registers shift, and ``code - C11`` is registered and added to ``V`` in the next
+clock. The first sample after reset loads its code into all 11 registers, sets ``V`` to 10 times
+its code and registers the code itself as the difference, so ``V`` holds 11 times the code one
+clock later. Because ``256 * W`` is a multiple of 8, the error equals
+``floor(3 * vref / 2) - 32 * W``. In every clock, in reset too, the unit registers
+``F = vref + floor(vref / 2) - 32 * V`` from the reference of that clock. The accept stage then
+forms ``F - 32 * code``, or ``F - 256 * code - 128 * code`` for the first sample after reset
+(when ``V`` is 0). Each of these stages is one compressor level and one 22-bit carry chain, and
+the saturation follows. ``V`` and ``F`` are settled from clock a + 3 after a sample accepted in
+clock a, long before the next sample can be accepted.
 
 The run sequencer accumulates its terms in 44 bits with the carry registered between two 22-bit
 halves, one term per clock, and saturates once at the end. A fraction product is shifted right
@@ -326,4 +384,7 @@ Assertion                   Property
 ``CompRunQuiet_A``          No run is active while a sample is in flight
 ``CompSumStable_A``         ``H`` is never written while a sample reads it
 ``CompKnown_A``             ``duty_o`` is never unknown
+``CompWindowSum_A``         ``V`` equals the sum of the stored codes when no update is pending
+``CompWindowSettled_A``     No sample is accepted while ``V`` or ``F`` is settling
+``CompWindowEmpty_A``       ``V`` is 0 while the window is empty
 ==========================  ===================================================================

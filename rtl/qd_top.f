@@ -32,6 +32,7 @@ rtl/sample/qd_sample_sched.sv
 rtl/sample/qd_sample_iph.sv
 rtl/sample/qd_sample_aux.sv
 rtl/sample/qd_sample.sv
+rtl/comp/qd_comp_window.sv
 rtl/comp/qd_comp_acc.sv
 rtl/comp/qd_comp_run.sv
 rtl/comp/qd_comp_out.sv

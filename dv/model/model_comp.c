@@ -20,8 +20,30 @@ static int64_t floor_shift(int64_t value, int shift) {
 /* Arithmetic                                                                */
 /* ------------------------------------------------------------------------ */
 
-int64_t qd_comp_error(int64_t vref, int64_t code) {
-  return qd_saturate_signed(vref - 256 * code, ERROR_BITS);
+/* sum of the window with the new code, which fills an empty window */
+int64_t qd_comp_window_sum(const qd_comp_window_t *window, int64_t code) {
+  int64_t sum = code;
+  int i;
+
+  if (!window->filled) return QD_COMP_WINDOW * code;
+  for (i = 0; i < QD_COMP_WINDOW - 1; i++) sum += window->code[i];
+  return sum;
+}
+
+void qd_comp_window_push(qd_comp_window_t *window, int64_t code) {
+  int i;
+
+  if (!window->filled) {
+    for (i = 0; i < QD_COMP_WINDOW - 1; i++) window->code[i] = code;
+    window->filled = 1;
+    return;
+  }
+  for (i = QD_COMP_WINDOW - 2; i > 0; i--) window->code[i] = window->code[i - 1];
+  window->code[0] = code;
+}
+
+int64_t qd_comp_error(int64_t vref, int64_t sum) {
+  return qd_saturate_signed(floor_shift(QD_COMP_WINDOW * vref - 256 * sum, 3), ERROR_BITS);
 }
 
 int64_t qd_comp_accumulate(const qd_comp_core_t *core, int64_t b0, int64_t error) {
@@ -200,10 +222,17 @@ static void step_run(qd_comp_t *comp, long long clock) {
 
 void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
   long long clock = comp->clock;
+  int64_t vref;
   int accept;
 
   comp->out.valid = 0;
   comp->out.preload = 0;
+
+  /* the reference of the clock before; the caller does not step the model in reset, so the
+     first clock after reset stands in for the last clock of reset */
+  vref = comp->have_vref ? comp->vref_previous : in->vref;
+  comp->vref_previous = in->vref;
+  comp->have_vref = 1;
 
   /* accept a sample */
   accept = in->sample_valid &&
@@ -228,7 +257,8 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
 
     comp->in_flight = 1;
     comp->flight_clock = clock;
-    comp->flight_error = qd_comp_error(in->vref, in->code);
+    comp->flight_error = qd_comp_error(vref, qd_comp_window_sum(&comp->window, in->code));
+    qd_comp_window_push(&comp->window, in->code);
     comp->flight_acc = qd_comp_accumulate(&comp->core, b0, comp->flight_error);
     comp->flight_y = qd_comp_unclamped(&comp->core, b0, comp->flight_error);
     comp->flight_tag = in->tag;

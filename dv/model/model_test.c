@@ -827,8 +827,8 @@ static qd_comp_in_t comp_idle(void) {
 /* Integrator bank: b0 = 31, a1 = -2^20 */
 static const int comp_integrator[7] = {31, 0, 0, 0, -1048576, 0, 0};
 
-/* Preload 20000 at e_h = 256 in clock 0, then samples of one code error every 40 clocks from
-   clock 40; a1 reads 0 in clock zero_clock */
+/* Preload 20000 at e_h = 384 in clock 0, then samples of one code error every 40 clocks from
+   clock 40, whose window is full of that code from the first; a1 reads 0 in clock zero_clock */
 static void comp_integrator_run(qd_comp_t *comp, int samples, int code, int zero_clock,
                                 int duty[]) {
   qd_comp_in_t in;
@@ -842,7 +842,7 @@ static void comp_integrator_run(qd_comp_t *comp, int samples, int code, int zero
     in = comp_idle();
     in.preload_valid = clock == 0;
     in.preload_duty = 20000;
-    in.preload_error = 256;
+    in.preload_error = code < 3000 ? 384 : -384;
     in.sample_valid = clock >= 40 && clock % 40 == 0;
     in.code = code;
     qd_comp_set_coef(comp, 0, 4, clock == zero_clock ? 0 : -1048576 & 0xFFFFFF);
@@ -860,6 +860,69 @@ static int comp_first_change(const int duty[], int samples, int from) {
   return 0;
 }
 
+/* One sample in clock 20 of 60, with vref_early up to clock 18, vref_before in clock 19 and
+   vref_at in clock 20; returns its duty word */
+static int comp_window_sample(qd_comp_t *comp, int code, int vref_early, int vref_before,
+                              int vref_at, int freeze) {
+  qd_comp_in_t in;
+  int word = -1;
+  int clock;
+
+  for (clock = 0; clock < 60; clock++) {
+    in = comp_idle();
+    in.vref = clock < 19 ? vref_early : clock == 19 ? vref_before : vref_at;
+    in.sample_valid = clock == 20;
+    in.code = code;
+    in.freeze = freeze;
+    qd_comp_clock(comp, &in);
+    if (comp->out.valid) word = comp->out.duty;
+  }
+  return word;
+}
+
+/* Window cases of the compensator document on a bank with y = 4 e: b0 = -b1 = 4.0 and
+   a1 = -2^20 leave H = 0 after every shift */
+static void comp_window_clock_cases(qd_comp_t *comp) {
+  static const int memoryless[7] = {4 << 20, -(4 << 20), 0, 0, -1048576, 0, 0};
+  int word = -1;
+  int n;
+
+  printf("compensator error window\n");
+  comp_set_bank(comp, 0, memoryless);
+  qd_comp_reset(comp);
+
+  /* vref = 768101: e = 3991, 4375, then 8215 at the twelfth and 8599 at the thirteenth */
+  word = comp_window_sample(comp, 2990, 768101, 768101, 768101, 0);
+  CHECK_EQ("window first sample", word, 15964);
+  word = comp_window_sample(comp, 2978, 768101, 768101, 768101, 0);
+  CHECK_EQ("window second sample", word, 17500);
+  for (n = 3; n <= 12; n++) word = comp_window_sample(comp, 2978, 768101, 768101, 768101, 0);
+  CHECK_EQ("window twelfth sample", word, 32860);
+  word = comp_window_sample(comp, 2978, 768101, 768101, 768101, 0);
+  CHECK_EQ("window thirteenth sample", word, 34396);
+
+  /* vref is sampled in clock c - 1: 768000 gives e = (9216000 - 9148416) / 8 = 8448 */
+  word = comp_window_sample(comp, 2978, 768000, 768000, 768101, 0);
+  CHECK_EQ("vref of clock c not used", word, 33792);
+  word = comp_window_sample(comp, 2978, 768000, 768101, 768000, 0);
+  CHECK_EQ("vref of clock c - 1 used", word, 34396);
+  word = comp_window_sample(comp, 2978, 768101, 768000, 768000, 0);
+  CHECK_EQ("vref settled", word, 33792);
+
+  /* the window shifts while frozen: k codes of 2990 give e = 8448 - 384 k */
+  for (n = 1; n <= 6; n++) {
+    word = comp_window_sample(comp, 2990, 768000, 768000, 768000, 1);
+    CHECK_EQ("window shifts while frozen", word, 33792 - 1536 * n);
+  }
+  word = comp_window_sample(comp, 2990, 768000, 768000, 768000, 0);
+  CHECK_EQ("window after the freeze", word, 23040);
+
+  /* reset empties the window */
+  qd_comp_reset(comp);
+  word = comp_window_sample(comp, 2990, 768101, 768101, 768101, 0);
+  CHECK_EQ("window refilled after reset", word, 15964);
+}
+
 static void test_comp(void) {
   /* integrator pole at z = 1: a1 + a2 + a3 = -2^20 */
   static const int bank_a[7] = {4 << 20, -(3 << 20), 1 << 19, 0, -1835008, 917504, -131072};
@@ -871,6 +934,7 @@ static void test_comp(void) {
   static const int64_t extreme_coef[6] = {(1 << 23) - 1, (1 << 23) - 1, (1 << 23) - 1, -(1 << 20),
                                           0, 0};
   qd_comp_core_t core;
+  qd_comp_window_t window;
   qd_comp_t comp;
   qd_comp_in_t in;
   int clock;
@@ -884,9 +948,29 @@ static void test_comp(void) {
   comp_set_bank(&comp, 1, bank_a);
   qd_comp_reset(&comp);
 
-  /* error of one code: b0 * e = 4 * 2^20 * 256 = 1024 * 2^20 */
-  CHECK_EQ("error sign", qd_comp_error(3000 * 256, 2999), 256);
-  CHECK_EQ("error saturates", qd_comp_error(0, 4095), -131072);
+  /* window error: (12 * 768000 - 256 * 12 * 2999) / 8 = 3072 / 8 */
+  CHECK_EQ("error of one code", qd_comp_error(3000 * 256, 12 * 2999), 384);
+  CHECK_EQ("error saturates low", qd_comp_error(0, 12 * 4095), -131072);
+  CHECK_EQ("error saturates high", qd_comp_error((1 << 20) - 1, 0), 131071);
+  /* 12 * 768101 = 9217212; 256 * 35880 = 9185280, 31932 / 8 = 3991.5 */
+  CHECK_EQ("error rounds down", qd_comp_error(768101, 35880), 3991);
+  /* 256 * 36012 = 9219072, -1860 / 8 = -232.5 */
+  CHECK_EQ("error rounds down negative", qd_comp_error(768101, 36012), -233);
+  /* 12 * 87380 / 8 = 131070 and 12 * 87381 / 8 = 131071.5, both inside the 18 bits */
+  CHECK_EQ("error below the limit", qd_comp_error(87380, 0), 131070);
+  CHECK_EQ("error at the limit", qd_comp_error(87381, 0), 131071);
+
+  /* window fill and shift */
+  memset(&window, 0, sizeof(window));
+  CHECK_EQ("empty window counts the code 12 times", qd_comp_window_sum(&window, 2990), 35880);
+  qd_comp_window_push(&window, 2990);
+  CHECK_EQ("filled window", qd_comp_window_sum(&window, 2978), 35868);
+  for (n = 0; n < 10; n++) qd_comp_window_push(&window, 2978);
+  CHECK_EQ("one copy left", qd_comp_window_sum(&window, 2978), 35748);
+  qd_comp_window_push(&window, 2978);
+  CHECK_EQ("copies gone", qd_comp_window_sum(&window, 2978), 35736);
+
+  /* error of one code from the first sample: b0 * e = 4 * 2^20 * 384 = 1536 * 2^20 */
   in = comp_idle();
   in.sample_valid = 1;
   in.code = 2999;
@@ -907,7 +991,7 @@ static void test_comp(void) {
     in.sample_valid = 0;
   }
   CHECK_EQ("valid at c + 7", comp.out.valid, 1);
-  CHECK_EQ("first output", comp.out.duty, 1024);
+  CHECK_EQ("first output", comp.out.duty, 1536);
   CHECK_EQ("tag carried", comp.out.tag, 77);
 
   /* clamp at the minimum with a negative error */
@@ -1030,7 +1114,8 @@ static void test_comp(void) {
   }
   CHECK_EQ("bumpless rewrite", bump_errors, 0);
 
-  /* preload in flight: applied at the commit, next word flagged and equal to D */
+  /* preload in flight: applied at the commit, next word flagged and equal to D. The sample at
+     clock 120 has W = 2 * 2998 + 10 * 2990 = 35896, e = (9216000 - 9189376) / 8 = 3328 */
   qd_comp_reset(&comp);
   for (clock = 0; clock < 200; clock++) {
     in = comp_idle();
@@ -1038,7 +1123,7 @@ static void test_comp(void) {
     in.code = (clock < 60) ? 2990 : 2998;
     in.preload_valid = clock == 63;
     in.preload_duty = 20000;
-    in.preload_error = 512;
+    in.preload_error = 3328;
     qd_comp_clock(&comp, &in);
     if (comp.out.valid && clock == 126) {
       CHECK_EQ("preload output", comp.out.duty, 20000);
@@ -1047,35 +1132,38 @@ static void test_comp(void) {
     if (comp.out.valid && clock == 66) CHECK_EQ("in-flight word not flagged", comp.out.preload, 0);
   }
 
-  /* one code of error on b0 = 31, a1 = -2^20 after a preload to 20000: H = 16 U, so
-     acc(k) = 20000 * 2^20 + 7936 k and U(k) = 20000 * 2^16 + 496 k (0.0076 LSB per sample).
-     y first moves when 7936 k >= 2^19, at k = 67, and again when 7936 k >= 3 * 2^19, at
-     k = 199 */
+  /* one code of mean error (e = 384) on b0 = 31, a1 = -2^20 after a preload to 20000: H = 16 U,
+     so acc(k) = 20000 * 2^20 + 11904 k and U(k) = 20000 * 2^16 + 744 k (0.0114 LSB per sample).
+     y first moves when 11904 k >= 2^19, at k = 45, and again when 11904 k >= 3 * 2^19, at
+     k = 133 */
   comp_integrator_run(&comp, 200, 2999, -1, duty);
-  CHECK_EQ("integrator first change", comp_first_change(duty, 200, 20000), 67);
-  CHECK_EQ("integrator one LSB up", duty[66], 20001);
-  CHECK_EQ("integrator before second step", duty[197], 20001);
-  CHECK_EQ("integrator two LSB up", duty[198], 20002);
-  CHECK_EQ("integrator history", comp.core.output[0], 1310819200LL);
+  CHECK_EQ("integrator first change", comp_first_change(duty, 200, 20000), 45);
+  CHECK_EQ("integrator one LSB up", duty[44], 20001);
+  CHECK_EQ("integrator before second step", duty[131], 20001);
+  CHECK_EQ("integrator two LSB up", duty[132], 20002);
+  CHECK_EQ("integrator history", comp.core.output[0], 1310868800LL);
 
-  /* the same downwards: y = 20000 + floor((2^19 - 7936 k) / 2^20) leaves 20000 at k = 67 */
+  /* the same downwards: y = 20000 + floor((2^19 - 11904 k) / 2^20) leaves 20000 at k = 45 */
   comp_integrator_run(&comp, 200, 3001, -1, duty);
-  CHECK_EQ("integrator first change down", comp_first_change(duty, 200, 20000), 67);
-  CHECK_EQ("integrator one LSB down", duty[66], 19999);
-  CHECK_EQ("integrator history down", comp.core.output[0], 1310620800LL);
+  CHECK_EQ("integrator first change down", comp_first_change(duty, 200, 20000), 45);
+  CHECK_EQ("integrator one LSB down", duty[44], 19999);
+  CHECK_EQ("integrator two LSB down", duty[132], 19998);
+  CHECK_EQ("integrator history down", comp.core.output[0], 1310571200LL);
 
   /* shift run of the sample at clock 40 starts in s = 48: a1 is read for the fraction product
-     in s and for the whole product in s + 6; U1 = 20000 * 2^16 + 496 */
+     in s and for the whole product in s + 6; U1 = 20000 * 2^16 + 744 */
   comp_integrator_run(&comp, 2, 2999, 48, duty);
   CHECK_EQ("fraction read in s, duty", duty[1], 20000);
-  CHECK_EQ("fraction read in s, history", comp.core.output[0], 1310720496LL);
-  /* H = -floor(-2^20 * 496 / 2^16) = 7936, acc = 15872 rounds to 0 */
+  CHECK_EQ("fraction read in s, history", comp.core.output[0], 1310720744LL);
+  /* H = -floor(-2^20 * 744 / 2^16) = 11904, acc = 23808 rounds to 0 */
   comp_integrator_run(&comp, 2, 2999, 54, duty);
   CHECK_EQ("whole read in s + 6, duty", duty[1], 0);
-  CHECK_EQ("whole read in s + 6, history", comp.core.output[0], 992);
+  CHECK_EQ("whole read in s + 6, history", comp.core.output[0], 1488);
   comp_integrator_run(&comp, 2, 2999, 57, duty);
   CHECK_EQ("no read in s + 9, duty", duty[1], 20000);
-  CHECK_EQ("no read in s + 9, history", comp.core.output[0], 1310720992LL);
+  CHECK_EQ("no read in s + 9, history", comp.core.output[0], 1310721488LL);
+
+  comp_window_clock_cases(&comp);
 }
 
 int main(void) {

@@ -341,6 +341,7 @@ long long qd_sched_after_clock(int rise, long long coarse, int fine, int own_aft
 #define QD_COMP_SPACING 32
 #define QD_COMP_SHIFT_RUN 14
 #define QD_COMP_REWRITE_RUN 20
+#define QD_COMP_WINDOW 12
 
 /* Coefficients, sign-extended from 24 bits */
 typedef struct {
@@ -357,8 +358,19 @@ typedef struct {
   int bank;
 } qd_comp_core_t;
 
+/* Error window: the codes of the accepted samples before the newest one, newest first.
+   It is a measurement, not filter state, so it shifts at every accepted sample. */
+typedef struct {
+  int filled;
+  int64_t code[QD_COMP_WINDOW - 1];
+} qd_comp_window_t;
+
 /* Transaction-level arithmetic */
-int64_t qd_comp_error(int64_t vref, int64_t code);
+int64_t qd_comp_window_sum(const qd_comp_window_t *window, int64_t code);
+void qd_comp_window_push(qd_comp_window_t *window, int64_t code);
+/* Error from the reference and the sum of the 12 newest codes, 1/256 LSB, 1.5 times the
+   error of the window mean */
+int64_t qd_comp_error(int64_t vref, int64_t sum);
 int64_t qd_comp_accumulate(const qd_comp_core_t *core, int64_t b0, int64_t error);
 int64_t qd_comp_unclamped(const qd_comp_core_t *core, int64_t b0, int64_t error);
 int64_t qd_comp_clamp(int64_t y, int64_t duty_min, int64_t duty_max);
@@ -413,6 +425,10 @@ typedef struct {
   qd_comp_core_t core;
   qd_comp_bank_t banks[2];
   long long clock;
+
+  qd_comp_window_t window;
+  int have_vref;
+  int64_t vref_previous;
 
   int have_accept;
   long long last_accept;

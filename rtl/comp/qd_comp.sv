@@ -23,14 +23,12 @@ module qd_comp
   localparam int unsigned MinSampleSpacing = 32;
   localparam int unsigned GapW = $clog2(MinSampleSpacing + 1);
   localparam int unsigned ProductW = CoefW + ErrorW;
-  localparam int unsigned DiffW = RefW + 1;
   localparam int unsigned FlightW = CompLatency;
   localparam int unsigned HistoryFracW = 16;
   localparam int unsigned HistoryW = ErrorW + HistoryFracW;
 
   logic        [    GapW-1:0] gap_q;
   logic                       accept;
-  logic signed [   DiffW-1:0] diff;
   error_t                     error_d;
   error_t                     error_q;
   tag_t                       tag_q;
@@ -67,18 +65,15 @@ module qd_comp
     end
   end
 
-  // Form the saturated error
-  assign diff = $signed({1'b0, vref_i}) - $signed({1'b0, sample_i.code, {RefFracW{1'b0}}});
-
-  always_comb begin
-    if (diff[DiffW-1:ErrorW-1] == '0 || diff[DiffW-1:ErrorW-1] == '1) begin
-      error_d = diff[ErrorW-1:0];
-    end else if (diff[DiffW-1]) begin
-      error_d = {1'b1, {(ErrorW - 1) {1'b0}}};
-    end else begin
-      error_d = {1'b0, {(ErrorW - 1) {1'b1}}};
-    end
-  end
+  // Form the error from the window of the newest codes
+  qd_comp_window u_window (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .vref_i  (vref_i),
+      .accept_i(accept),
+      .code_i  (sample_i.code),
+      .error_o (error_d)
+  );
 
   // Keep the sample context while it is in flight
   always_ff @(posedge clk_i or negedge rst_ni) begin

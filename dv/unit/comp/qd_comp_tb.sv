@@ -102,6 +102,13 @@ module qd_comp_tb;
   longint accept_queue[$];
   longint last_sent = -1000;
 
+  // Error window rebuilt from the rules of the compensator document, newest code first
+  int window_codes[$];
+  longint window_last_accept = -1000;
+  int vref_before = 0;
+  logic error_pending = 1'b0;
+  int error_expected = 0;
+
   // Latest duty words seen, for the property checks
   int word_count = 0;
   int last_word = 0;
@@ -117,6 +124,33 @@ module qd_comp_tb;
   function automatic void check(bit condition, string what);
     checks++;
     if (!condition) fail(what);
+  endfunction
+
+  // Error of a sample with this code and the reference of the clock before
+  function automatic int window_error(int code, int vref_value);
+    longint total;
+    longint scaled;
+    total = (window_codes.size() == 0) ? 12 * longint'(code) : longint'(code);
+    foreach (window_codes[i]) total += longint'(window_codes[i]);
+    scaled = (12 * longint'(vref_value) - 256 * total) >>> 3;
+    if (scaled > 131071) return 131071;
+    if (scaled < -131072) return -131072;
+    return int'(scaled);
+  endfunction
+
+  // Shift a code in, the first one after reset fills the window
+  function automatic void window_push(int code);
+    if (window_codes.size() == 0) begin
+      repeat (11) window_codes.push_front(code);
+    end else begin
+      window_codes.push_front(code);
+      void'(window_codes.pop_back());
+    end
+  endfunction
+
+  // Error that the next sample with this code will get at the present reference
+  function automatic int next_error(int code);
+    return window_error(code, int'(vref));
   endfunction
 
   function automatic int coef_value(comp_bank_t values, int index);
@@ -147,6 +181,9 @@ module qd_comp_tb;
         check(duty == '0 && duty_preload == 1'b0 && bank == 1'b0, "outputs not 0 in reset");
       end
       reset_seen <= 1'b1;
+      window_codes.delete();
+      window_last_accept = -1000;
+      error_pending = 1'b0;
       exp_valid <= 1'b0;
       exp_preload <= 1'b0;
       exp_bank <= 1'b0;
@@ -170,6 +207,19 @@ module qd_comp_tb;
         check(!duty.valid, "duty word without a sample 7 clocks earlier");
       end
       if (sample.valid) accept_queue.push_back(cycle);
+
+      // check the error of the sample accepted one clock earlier against the window
+      if (error_pending) begin
+        check(int'(dut.error_q) == error_expected, $sformatf(
+              "window error %0d expected %0d", dut.error_q, error_expected));
+      end
+      error_pending = 1'b0;
+      if (sample.valid && cycle - window_last_accept >= longint'(Spacing)) begin
+        error_expected = window_error(int'(sample.code), vref_before);
+        window_push(int'(sample.code));
+        window_last_accept = cycle;
+        error_pending = 1'b1;
+      end
 
       if (duty.valid) begin
         word_count++;
@@ -228,6 +278,7 @@ module qd_comp_tb;
       shadow_bank  <= shadow_result[2];
       shadow_duty  <= int'(shadow_result[31:16]);
     end
+    vref_before = int'(vref);
   end
 
   // ---------------------------------------------------------------------------
@@ -372,7 +423,7 @@ module qd_comp_tb;
     end_test();
   endtask
 
-  // One code of error on a bank with sum(b) = 31 after a preload to 20000
+  // One code of mean error on a bank with sum(b) = 31 after a preload to 20000
   task automatic integrator_run(int direction);
     comp_bank_t values;
     int duty_expected;
@@ -390,17 +441,21 @@ module qd_comp_tb;
     cfg.bank0 <= values;
     cfg.bank1 <= values;
     wait_clocks(2);
-    send_preload(20000, direction * 256);
+
+    // fill the window with the code of this run, so that e = 384 direction from here on
+    repeat (12) sample_and_wait(code_for_error(direction), 40);
+    check(next_error(code_for_error(direction)) == direction * 384, "window error of one code");
+    send_preload(20000, direction * 384);
     wait_clocks(30);
 
     // With the error history at e and U(0) = 20000 * 2^16, H = 21 e + 16 U, so
-    // acc(k) = 20000 * 2^20 + 7936 k direction and U grows by 496 (0.0076 LSB) per sample.
-    // The rounded duty first moves when 7936 k passes 2^19, at k = 67, and again at k = 199.
+    // acc(k) = 20000 * 2^20 + 11904 k direction and U grows by 744 (0.0114 LSB) per sample.
+    // The rounded duty first moves when 11904 k passes 2^19, at k = 45, and again at k = 133.
     first_change = 0;
     for (int k = 1; k <= 200; k++) begin
       sample_and_wait(code_for_error(direction), 40);
-      duty_expected = 20000 + direction * ((k >= 199) ? 2 : (k >= 67) ? 1 : 0);
-      history_expected = 64'd20000 * 65536 + longint'(direction * 496 * k);
+      duty_expected = 20000 + direction * ((k >= 133) ? 2 : (k >= 45) ? 1 : 0);
+      history_expected = 64'd20000 * 65536 + longint'(direction * 744 * k);
       history_seen = longint'(dut.u_run.output_history_q[0]);
       check(last_word == duty_expected, $sformatf(
             "sample %0d gave %0d expected %0d", k, last_word, duty_expected));
@@ -446,7 +501,10 @@ module qd_comp_tb;
     // settle at zero error
     repeat (40) sample_and_wait(code_for_error(0), 60);
     repeat (20) sample_and_wait(code_for_error(2), 60);
-    repeat (10) sample_and_wait(code_for_error(0), 60);
+
+    // zero error over two windows, so that the error is constant and bank 0 has settled at
+    // the swap
+    repeat (24) sample_and_wait(code_for_error(0), 60);
 
     // swap at the commit of the next sample while the second model instance stays on bank 0
     shadow_bank_sel <= bank;
@@ -504,7 +562,7 @@ module qd_comp_tb;
     for (int n = 0; n < 40; n++) begin
       int preload_duty = random_range(1000, 40000);
       int error_codes = random_range(-6, 6);
-      send_preload(preload_duty, error_codes * 256);
+      send_preload(preload_duty, next_error(code_for_error(error_codes)));
       wait_clocks(random_range(20, 40));
       sample_and_wait(code_for_error(error_codes), 40);
       wait_clocks(8);
@@ -544,7 +602,7 @@ module qd_comp_tb;
     send_sample(code_for_error(0));
     wait_clocks(5);
     cfg.bank_sel <= ~cfg.bank_sel;
-    send_preload(30000, 0);
+    send_preload(30000, next_error(code_for_error(0)));
     wait_clocks(50);
     sample_and_wait(code_for_error(0), 60);
     check(last_word == 30000, "preload with swap");
@@ -555,6 +613,7 @@ module qd_comp_tb;
   // Clamps and anti-windup
   task automatic test_clamp();
     int recovered;
+    int reversal;
     begin_test("clamp");
     duty_max <= duty_t'(30000);
     duty_min <= duty_t'(2000);
@@ -563,23 +622,30 @@ module qd_comp_tb;
     repeat (400) sample_and_wait(code_for_error(500), 40);
     check(last_word == 30000, "upper clamp reached");
 
-    // reverse the error: without windup the output leaves the clamp within a few samples
+    // reverse the error: without windup the output leaves the clamp within a few samples of
+    // the window error changing sign
     recovered = 0;
-    for (int n = 0; n < 6; n++) begin
+    reversal  = 0;
+    for (int n = 0; n < 12; n++) begin
+      if (reversal == 0 && next_error(code_for_error(-500)) < 0) reversal = n + 1;
       sample_and_wait(code_for_error(-500), 40);
       if (last_word < 30000 && recovered == 0) recovered = n + 1;
     end
-    check(recovered != 0 && recovered <= 3, $sformatf("left the upper clamp after %0d", recovered));
+    check(reversal != 0 && recovered != 0 && recovered <= reversal + 2, $sformatf(
+          "left the upper clamp after %0d, error reversed at %0d", recovered, reversal));
 
     // lower clamp and recovery
     repeat (400) sample_and_wait(code_for_error(-500), 40);
     check(last_word == 2000, "lower clamp reached");
     recovered = 0;
-    for (int n = 0; n < 6; n++) begin
+    reversal  = 0;
+    for (int n = 0; n < 12; n++) begin
+      if (reversal == 0 && next_error(code_for_error(500)) > 0) reversal = n + 1;
       sample_and_wait(code_for_error(500), 40);
       if (last_word > 2000 && recovered == 0) recovered = n + 1;
     end
-    check(recovered != 0 && recovered <= 3, $sformatf("left the lower clamp after %0d", recovered));
+    check(reversal != 0 && recovered != 0 && recovered <= reversal + 2, $sformatf(
+          "left the lower clamp after %0d, error reversed at %0d", recovered, reversal));
 
     // limits that cross, and limits changed around clock c + 5
     duty_min <= duty_t'(40000);
@@ -605,6 +671,9 @@ module qd_comp_tb;
     int frozen_word;
     begin_test("freeze");
     repeat (20) sample_and_wait(code_for_error(random_range(-3, 3)), 40);
+
+    // fill the window so that every frozen sample has the same error
+    repeat (12) sample_and_wait(code_for_error(2), 40);
     freeze <= 1'b1;
     sample_and_wait(code_for_error(2), 40);
     frozen_word = last_word;
@@ -617,7 +686,7 @@ module qd_comp_tb;
     cfg.bank_sel <= ~cfg.bank_sel;
     repeat (3) sample_and_wait(code_for_error(2), 40);
     check(bank == 1'b0, "swap applied while frozen");
-    send_preload(25000, 512);
+    send_preload(25000, next_error(code_for_error(2)));
     wait_clocks(30);
     sample_and_wait(code_for_error(2), 40);
     check(last_word == 25000, "preload while frozen");
@@ -658,6 +727,103 @@ module qd_comp_tb;
         @(posedge clk_i);
         sample_and_wait(code_for_error(random_range(-5, 5)), 40);
       end
+    end
+    end_test();
+  endtask
+
+  // Bank with y = 4 e: b0 = -b1 = 4.0 and a1 = -1 leave H = 0 after every shift
+  function automatic comp_bank_t proportional_bank();
+    comp_bank_t values;
+    values    = '0;
+    values.b0 = coef_t'(4 << 20);
+    values.b1 = coef_t'(-(4 << 20));
+    values.a1 = coef_t'(-1048576);
+    return values;
+  endfunction
+
+  // First sample after reset fills the window, reference timing, window shift while frozen
+  task automatic test_window();
+    begin_test("window");
+    cfg.bank0 <= proportional_bank();
+    cfg.bank1 <= proportional_bank();
+    vref <= ref_t'(768101);
+    wait_clocks(2);
+
+    // a sample in the first clock after reset sees W = 12 * 2990, e = 31932 / 8 = 3991.5
+    rst_ni <= 1'b0;
+    wait_clocks(2);
+    rst_ni <= 1'b1;
+    send_sample(2990);
+    wait_clocks(39);
+    check(last_word == 15964, $sformatf("first sample gave %0d expected 15964", last_word));
+
+    // one copy leaves per sample: e = 4375, then 8215 at the twelfth and 8599 at the thirteenth
+    sample_and_wait(2978, 40);
+    check(last_word == 17500, $sformatf("second sample gave %0d expected 17500", last_word));
+    repeat (10) sample_and_wait(2978, 40);
+    check(last_word == 32860, $sformatf("twelfth sample gave %0d expected 32860", last_word));
+    sample_and_wait(2978, 40);
+    check(last_word == 34396, $sformatf("thirteenth sample gave %0d expected 34396", last_word));
+
+    // vref is sampled in clock c - 1, and 768000 gives e = 8448
+    vref <= ref_t'(768000);
+    sample_and_wait(2978, 40);
+    check(last_word == 34396, $sformatf("vref of clock c used, gave %0d", last_word));
+    sample_and_wait(2978, 40);
+    check(last_word == 33792, $sformatf("settled vref gave %0d expected 33792", last_word));
+    vref <= ref_t'(768101);
+    @(posedge clk_i);
+    vref <= ref_t'(768000);
+    sample_and_wait(2978, 40);
+    check(last_word == 34396, $sformatf("vref of clock c - 1 not used, gave %0d", last_word));
+
+    // the window shifts while frozen: k codes of 2990 give e = 8448 - 384 k
+    freeze <= 1'b1;
+    for (int k = 1; k <= 6; k++) begin
+      sample_and_wait(2990, 40);
+      check(last_word == 33792 - 1536 * k, $sformatf(
+            "frozen sample %0d gave %0d expected %0d", k, last_word, 33792 - 1536 * k));
+    end
+    freeze <= 1'b0;
+    sample_and_wait(2990, 40);
+    check(last_word == 23040, $sformatf("sample after the freeze gave %0d", last_word));
+    end_test();
+  endtask
+
+  // A ripple that repeats every 12 samples gives one duty once the window is full
+  task automatic test_ripple();
+    int ripple[12] = '{-8, -6, -3, 0, 3, 6, 8, 6, 3, 0, -3, -6};
+    int fill_low = 65535;
+    int fill_high = 0;
+    begin_test("ripple");
+
+    // 10 codes below the reference: e = 12 * 256 * 10 / 8 = 3840 and y = 4 e = 15360
+    cfg.bank0 <= proportional_bank();
+    cfg.bank1 <= proportional_bank();
+    wait_clocks(2);
+    for (int n = 0; n < 60; n++) begin
+      sample_and_wait(2990 + ripple[n%12], 100);
+      if (n < 11) begin
+        fill_low  = (last_word < fill_low) ? last_word : fill_low;
+        fill_high = (last_word > fill_high) ? last_word : fill_high;
+      end else begin
+        check(last_word == 15360, $sformatf(
+              "ripple sample %0d gave %0d expected 15360", n + 1, last_word));
+      end
+    end
+    $display("  words %0d to %0d while the window fills, then 15360", fill_low, fill_high);
+
+    // around the reference on bank 0: e = 0, so after a preload to 21000 at e_h = 0 the state
+    // stays flat and every word is 21000
+    cfg.bank0 <= bank_from_real(3.0, -4.5, 1.0, 0.6, -1.75, 0.875);
+    cfg.bank1 <= bank_from_real(3.0, -4.5, 1.0, 0.6, -1.75, 0.875);
+    for (int n = 0; n < 24; n++) sample_and_wait(3000 + ripple[n%12], 100);
+    send_preload(21000, 0);
+    wait_clocks(30);
+    for (int n = 0; n < 48; n++) begin
+      sample_and_wait(3000 + ripple[n%12], 100);
+      check(last_word == 21000, $sformatf(
+            "ripple sample %0d on bank 0 gave %0d expected 21000", n + 1, last_word));
     end
     end_test();
   endtask
@@ -710,6 +876,8 @@ module qd_comp_tb;
     if (only == "all" || only == "freeze") test_freeze();
     if (only == "all" || only == "reset") test_reset();
     if (only == "all" || only == "mixed") test_mixed();
+    if (only == "all" || only == "window") test_window();
+    if (only == "all" || only == "ripple") test_ripple();
 
     if (tests_passed + tests_failed == 0) begin
       $display("no test named %s", only);
