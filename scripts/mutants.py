@@ -147,7 +147,8 @@ def run_one(row, files, build_root, timeout):
     build = subprocess.run(["make", "-C", work, f"build-{row['test']}"], env=env,
                            capture_output=True, text=True)
     if build.returncode != 0:
-        return False, "does not build"
+        tail = " | ".join((build.stdout + build.stderr).strip().splitlines()[-3:])
+        return False, f"does not build: {tail}"
     try:
         result = subprocess.run(["make", "-C", work, f"run-{row['test']}"], env=env,
                                 capture_output=True, text=True, timeout=timeout)
