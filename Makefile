@@ -169,6 +169,16 @@ run-top_%: build-top $(BUILD)/tb/loop_expect.txt
 	@mkdir -p $(LOGS)
 	$(BUILD)/tb/top/tb_top +TEST=$* $(TOP_ARGS) > $(LOGS)/top_$*.log 2>&1; $(TALLY) $(LOGS)/top_$*.log
 
+# Build steps named after each run, for the mutant runs
+build-comp_s%: build-comp
+	@:
+build-sample_s%: build-sample
+	@:
+build-top_models: build-standin
+	@:
+build-top_%: build-top
+	@:
+
 # Mutants: each row of the table is applied to a copy of the tree and run
 # against its test, which must fail
 mutants:
