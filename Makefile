@@ -104,6 +104,7 @@ run-loopsteady: build-plant
 
 # Compensator unit bench
 build-comp:
+	@mkdir -p $(BUILD)
 	$(VBIN) --top-module qd_comp_tb -Mdir $(BUILD)/comp_tb -o qd_comp_tb -f rtl/comp/qd_comp.f \
 	  dv/unit/comp/qd_comp_tb.sv dv/model/model_comp.c > $(BUILD)/comp_tb.build.log 2>&1 || \
 	  { tail -30 $(BUILD)/comp_tb.build.log; exit 1; }
@@ -115,6 +116,7 @@ run-comp_s%: build-comp
 
 # Sampling unit bench
 build-sample:
+	@mkdir -p $(BUILD)
 	$(VBIN) --top-module qd_sample_tb -Mdir $(BUILD)/sample_tb -o qd_sample_tb \
 	  -f rtl/sample/qd_sample.f dv/unit/sample/qd_sample_tb.sv dv/model/model_sample.c \
 	  > $(BUILD)/sample_tb.build.log 2>&1 || { tail -30 $(BUILD)/sample_tb.build.log; exit 1; }
