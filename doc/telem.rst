@@ -21,9 +21,10 @@ state S becomes
 
 with the floor taken toward minus infinity for signed channels. The first
 sample a channel accepts after reset loads S = x * 2^16 instead. Each update
-uses the shift as it is in the clock of the update. For a constant input x the
-state settles to a value between x * 2^16 and x * 2^16 + 2^s - 1, and with
-s = 0 the state is simply the latest sample.
+uses the shift as it is in the clock in which its sample is accepted (for the
+total current, the clock in which the sample is formed). For a constant input
+x the state settles to a value between x * 2^16 and x * 2^16 + 2^s - 1, and
+with s = 0 the state is simply the latest sample.
 
 ==============  =====================================================  ===========================
 Channel         Accepted sample x                                      x format
@@ -76,7 +77,8 @@ code is that of the last ``vout_i.valid`` in clock t - 1 or earlier, and the
 latest total current is the last total sample formed in clock t - 1 or
 earlier (phase samples accepted in clock t - 2 or earlier). Both are 0 until
 their first sample. The sum appears on ``telem_o`` from clock t + 3, both
-halves in the same clock, and wraps at 2^64.
+halves in the same clock, and wraps at 2^64. ``master_start`` pulses must be
+at least three clocks apart, as they always are from ``qd_dpwm``.
 
 Counters
 --------

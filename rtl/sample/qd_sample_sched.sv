@@ -32,6 +32,7 @@ module qd_sample_sched
   localparam int unsigned ExtraW = 5;
   localparam int unsigned SinceW = 5;
   localparam int unsigned NumCands = 3;
+  localparam int unsigned NumPairs = (NumPhases + 1) / 2;
   localparam dead_t DeadMin = 8'd16;
   localparam logic [SinceW-1:0] SinceMax = '1;
 
@@ -42,13 +43,16 @@ module qd_sample_sched
     phase_mask_t peak;
   } plan_t;
 
-  qd_time_t                                                target;
+  qd_time_t                                                due_offset;
   dead_t                                                   dead_fall;
   logic          [NumPhases-1:0][NumCands-1:0]             rise_valid;
   qd_fine_time_t [NumPhases-1:0][NumCands-1:0]             rise_time;
   logic          [NumPhases-1:0][NumCands-1:0]             fall_valid;
   qd_fine_time_t [NumPhases-1:0][NumCands-1:0]             fall_time;
   logic          [NumPhases-1:0][NumCands-1:0][ExtraW-1:0] fall_extra;
+  logic          [NumPhases-1:0][NumCands-1:0]             rise_due;
+  logic          [NumPhases-1:0][NumCands-1:0]             fall_due;
+  logic          [NumPhases-1:0][NumCands-1:0][ExtraW-1:0] fall_due_extra;
   phase_mask_t                                             rise_hit;
   phase_mask_t                                             fall_hit;
   logic          [NumPhases-1:0][  ExtraW-1:0]             extra;
@@ -56,11 +60,20 @@ module qd_sample_sched
   phase_mask_t                                             rise_hit_q;
   phase_mask_t                                             fall_hit_q;
   logic          [NumPhases-1:0][  ExtraW-1:0]             extra_q;
-  logic          [          7:0]                           lead_q;
-  logic          [          7:0]                           after_q;
+  logic          [     RelW-1:0]                           end_base_q;
+
+  logic                                                    any_hit;
+  logic          [          3:0]                           hit_count;
+  logic          [ NumPairs-1:0][  ExtraW-1:0]             extra_pair;
+  logic          [   ExtraW-1:0]                           extra_max;
+  phase_mask_t                                             rise_hit_2q;
+  phase_mask_t                                             fall_hit_2q;
+  logic                                                    any_hit_q;
+  logic                                                    many_hits_q;
+  logic          [     RelW-1:0]                           end_off_q;
 
   logic                                                    exists_q;
-  logic          [     RelW-1:0]                           count_q;
+  logic          [     RelW-1:0]                           rel_q;
   phase_mask_t                                             valley_q;
   phase_mask_t                                             peak_q;
   logic                                                    multi_q;
@@ -68,12 +81,9 @@ module qd_sample_sched
   logic                                                    after_pending_q;
   logic          [     RelW-1:0]                           after_rel_q;
 
-  logic                                                    any_hit;
-  logic          [          3:0]                           hit_count;
-  logic                                                    many_hits;
-  logic          [   ExtraW-1:0]                           extra_max;
-  logic          [     RelW-1:0]                           end_off;
-  logic          [     RelW-1:0]                           rel;
+  logic          [     RelW-1:0]                           rel_next;
+  logic          [     RelW-1:0]                           after_start;
+  logic          [     RelW-1:0]                           end_joined;
   logic                                                    joinable;
   logic                                                    opening;
   phase_mask_t                                             valley_all;
@@ -86,7 +96,6 @@ module qd_sample_sched
 
   plan_t                                                   plan_q;
   plan_t                                                   plan_2q;
-  plan_t                                                   plan_3q;
   logic                                                    req_q;
   phase_mask_t                                             req_mask_q;
   phase_mask_t                                             valley_out_q;
@@ -95,8 +104,8 @@ module qd_sample_sched
   logic          [   SinceW-1:0]                           since_q;
 
   // Find instants that fall on the planned clock
-  assign target    = now_i + qd_time_t'(Lookahead) + qd_time_t'(iph_lead_i);
-  assign dead_fall = (dead_fall_i < DeadMin) ? DeadMin : dead_fall_i;
+  assign due_offset = qd_time_t'(Lookahead) + qd_time_t'(iph_lead_i);
+  assign dead_fall  = (dead_fall_i < DeadMin) ? DeadMin : dead_fall_i;
 
   always_comb begin
     for (int k = 0; k < NumPhases; k++) begin
@@ -107,21 +116,38 @@ module qd_sample_sched
     end
   end
 
+  // An edge is due when its clock equals now + due_offset. Each candidate is
+  // compared with the sum directly, which needs no carry chain: a + b == c
+  // exactly when a ^ b ^ c equals the carries (a & b) | ((a | b) & ~c)
+  // moved up one bit.
+  function automatic logic due_at(qd_time_t edge_clock, qd_time_t now, qd_time_t ahead);
+    logic [TimeW-2:0] carry;
+    carry = (now[TimeW-2:0] & ahead[TimeW-2:0]) |
+        ((now[TimeW-2:0] | ahead[TimeW-2:0]) & ~edge_clock[TimeW-2:0]);
+    return (now ^ ahead ^ edge_clock) == {carry, 1'b0};
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < NumPhases; k++) begin
+      for (int c = 0; c < NumCands; c++) begin
+        rise_due[k][c] = active_i[k] && rise_valid[k][c] &&
+            due_at(rise_time[k][c][FineTimeW-1:FineW], now_i, due_offset);
+        fall_due[k][c] = active_i[k] && fall_valid[k][c] &&
+            due_at(fall_time[k][c][FineTimeW-1:FineW], now_i, due_offset);
+        fall_due_extra[k][c] = fall_due[k][c] ? fall_extra[k][c] : '0;
+      end
+    end
+  end
+
   // Duplicate hits on one edge merge into its phase bit.
   always_comb begin
     for (int k = 0; k < NumPhases; k++) begin
-      rise_hit[k] = 1'b0;
-      fall_hit[k] = 1'b0;
-      extra[k]    = '0;
-      for (int c = 0; c < NumCands; c++) begin
-        if (active_i[k] && rise_valid[k][c] && (rise_time[k][c][FineTimeW-1:FineW] == target)) begin
-          rise_hit[k] = 1'b1;
-        end
-        if (active_i[k] && fall_valid[k][c] && (fall_time[k][c][FineTimeW-1:FineW] == target)) begin
-          fall_hit[k] = 1'b1;
-          if (fall_extra[k][c] > extra[k]) begin
-            extra[k] = fall_extra[k][c];
-          end
+      rise_hit[k] = |rise_due[k];
+      fall_hit[k] = |fall_due[k];
+      extra[k]    = fall_due_extra[k][0];
+      for (int c = 1; c < NumCands; c++) begin
+        if (fall_due_extra[k][c] > extra[k]) begin
+          extra[k] = fall_due_extra[k][c];
         end
       end
     end
@@ -141,46 +167,71 @@ module qd_sample_sched
       rise_hit_q <= '0;
       fall_hit_q <= '0;
       extra_q    <= '0;
-      lead_q     <= '0;
-      after_q    <= '0;
+      end_base_q <= '0;
     end else begin
       rise_hit_q <= rise_hit;
       fall_hit_q <= fall_hit;
       extra_q    <= extra;
-      lead_q     <= iph_lead_i;
-      after_q    <= own_after_i;
+      end_base_q <= RelW'(iph_lead_i) + RelW'(own_after_i) + RelW'(1);
     end
   end
 
-  // Group the instants into clusters
+  // Summarize the hits of one clock, the largest extension as a tree
   always_comb begin
-    any_hit   = |{rise_hit_q, fall_hit_q};
-    extra_max = '0;
-    for (int k = 0; k < NumPhases; k++) begin
-      if (fall_hit_q[k] && (extra_q[k] > extra_max)) begin
-        extra_max = extra_q[k];
+    any_hit = |{rise_hit_q, fall_hit_q};
+    for (int p = 0; p < NumPairs; p++) begin
+      extra_pair[p] = extra_q[2*p];
+      if ((2 * p + 1 < NumPhases) && (extra_q[2*p+1] > extra_pair[p])) begin
+        extra_pair[p] = extra_q[2*p+1];
+      end
+    end
+    extra_max = extra_pair[0];
+    for (int p = 1; p < NumPairs; p++) begin
+      if (extra_pair[p] > extra_max) begin
+        extra_max = extra_pair[p];
       end
     end
     hit_count = '0;
     for (int k = 0; k < NumPhases; k++) begin
       hit_count = hit_count + 4'(rise_hit_q[k]) + 4'(fall_hit_q[k]);
     end
-    many_hits   = hit_count >= 4'd2;
-    end_off     = RelW'(lead_q) + RelW'(after_q) + RelW'(extra_max) + RelW'(1);
-    rel         = (count_q == RelMax) ? RelMax : count_q + RelW'(1);
-    joinable    = exists_q && (rel <= RelW'(Span));
-    opening     = any_hit && !joinable;
+  end
 
-    valley_all  = valley_q | rise_hit_q;
-    peak_all    = peak_q | fall_hit_q;
-    multi_all   = multi_q || (any_hit && joinable);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rise_hit_2q <= '0;
+      fall_hit_2q <= '0;
+      any_hit_q   <= 1'b0;
+      many_hits_q <= 1'b0;
+      end_off_q   <= '0;
+    end else begin
+      rise_hit_2q <= rise_hit_q;
+      fall_hit_2q <= fall_hit_q;
+      any_hit_q   <= any_hit;
+      many_hits_q <= hit_count >= 4'd2;
+      end_off_q   <= end_base_q + RelW'(extra_max);
+    end
+  end
+
+  // Group the instants into clusters. The register rel_q counts the clocks
+  // since the cluster opened, from 1 in the clock after, and stops at RelMax.
+  always_comb begin
+    joinable    = exists_q && (rel_q <= RelW'(Span));
+    opening     = any_hit_q && !joinable;
+    rel_next    = opening ? RelW'(1) : (rel_q == RelMax) ? RelMax : rel_q + RelW'(1);
+
+    valley_all  = valley_q | rise_hit_2q;
+    peak_all    = peak_q | fall_hit_2q;
+    multi_all   = multi_q || (any_hit_q && joinable);
+    end_joined  = rel_q + end_off_q;
     end_rel_all = end_rel_q;
-    if (any_hit && joinable && ((rel + end_off) > end_rel_q)) begin
-      end_rel_all = rel + end_off;
+    if (any_hit_q && joinable && (end_joined > end_rel_q)) begin
+      end_rel_all = end_joined;
     end
 
-    emit_before = joinable && (rel == RelW'(Span));
-    emit_after = after_pending_q && !opening && (rel == after_rel_q + RelW'(Span));
+    after_start = rel_q - RelW'(Span);
+    emit_before = joinable && (rel_q == RelW'(Span));
+    emit_after = after_pending_q && !opening && (after_start == after_rel_q);
 
     plan_d = '0;
     if (emit_before) begin
@@ -193,7 +244,7 @@ module qd_sample_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       exists_q        <= 1'b0;
-      count_q         <= '0;
+      rel_q           <= RelW'(1);
       valley_q        <= '0;
       peak_q          <= '0;
       multi_q         <= 1'b0;
@@ -201,16 +252,15 @@ module qd_sample_sched
       after_pending_q <= 1'b0;
       after_rel_q     <= '0;
     end else begin
+      rel_q <= rel_next;
       if (opening) begin
         exists_q        <= 1'b1;
-        count_q         <= '0;
-        valley_q        <= rise_hit_q;
-        peak_q          <= fall_hit_q;
-        multi_q         <= many_hits;
-        end_rel_q       <= end_off;
+        valley_q        <= rise_hit_2q;
+        peak_q          <= fall_hit_2q;
+        multi_q         <= many_hits_q;
+        end_rel_q       <= end_off_q;
         after_pending_q <= 1'b0;
       end else begin
-        count_q <= rel;
         if (joinable) begin
           valley_q  <= valley_all;
           peak_q    <= peak_all;
@@ -232,7 +282,6 @@ module qd_sample_sched
     if (!rst_ni) begin
       plan_q       <= '0;
       plan_2q      <= '0;
-      plan_3q      <= '0;
       req_q        <= 1'b0;
       req_mask_q   <= '0;
       valley_out_q <= '0;
@@ -242,12 +291,11 @@ module qd_sample_sched
     end else begin
       plan_q       <= plan_d;
       plan_2q      <= plan_q;
-      plan_3q      <= plan_2q;
-      req_q        <= plan_3q.valid && (active_i != '0);
-      req_mask_q   <= plan_3q.valid ? active_i : '0;
-      valley_out_q <= plan_3q.valley;
-      peak_out_q   <= plan_3q.peak;
-      after_out_q  <= plan_3q.after;
+      req_q        <= plan_2q.valid && (active_i != '0);
+      req_mask_q   <= plan_2q.valid ? active_i : '0;
+      valley_out_q <= plan_2q.valley;
+      peak_out_q   <= plan_2q.peak;
+      after_out_q  <= plan_2q.after;
       if (req_q) begin
         since_q <= SinceW'(1);
       end else if (since_q != SinceMax) begin

@@ -25,6 +25,10 @@ module qd_telem
   localparam int unsigned IncW = 3;
   localparam int unsigned ProductW = VoutCodeW + 1 + TelemItotW;
   localparam int unsigned HalfEnergyW = TelemEnergyW / 2;
+  localparam int unsigned QuarterEnergyW = TelemEnergyW / 4;
+  localparam int unsigned SplitW = TelemItotW / 2;
+  localparam int unsigned LowPartW = VoutCodeW + SplitW;
+  localparam int unsigned HighPartW = VoutCodeW + 1 + TelemItotW - SplitW;
   localparam logic [TelemItotW-1:0] ItotMin = {1'b1, {(TelemItotW - 1) {1'b0}}};
   localparam logic [TelemItotW-1:0] ItotMax = {1'b0, {(TelemItotW - 1) {1'b1}}};
 
@@ -121,6 +125,24 @@ module qd_telem
   end
 
   // Total over the active phases, one clock after acceptance
+  typedef struct packed {
+    logic [TelemItotW-1:0] sum;
+    logic [TelemItotW-1:0] carry;
+  } carry_save_t;
+
+  function automatic carry_save_t compress(logic [TelemItotW-1:0] a, logic [TelemItotW-1:0] b,
+                                           logic [TelemItotW-1:0] c);
+    logic [TelemItotW-2:0] majority;
+    majority = (a[TelemItotW-2:0] & b[TelemItotW-2:0]) | (a[TelemItotW-2:0] & c[TelemItotW-2:0]) |
+        (b[TelemItotW-2:0] & c[TelemItotW-2:0]);
+    return '{sum: a ^ b ^ c, carry: {majority, 1'b0}};
+  endfunction
+
+  logic        [TelemItotW-1:0] total_term   [NumPhases];
+  carry_save_t                  total_first;
+  carry_save_t                  total_second;
+  carry_save_t                  total_third;
+  carry_save_t                  total_fourth;
   logic signed [TelemItotW-1:0] total;
   logic        [TelemItotW-1:0] total_last_q;
   logic                         total_upd_q;
@@ -137,14 +159,23 @@ module qd_telem
     end
   end
 
+  // Reduce the six terms in carry-save form and add once at the end, so
+  // that one carry chain is left in the clock
+  if (NumPhases != 6) begin : gen_phase_count_error
+    $error("qd_telem sums exactly six phases");
+  end
+
   always_comb begin
-    total = '0;
     for (int phase = 0; phase < NumPhases; phase++) begin
-      if (total_mask_q[phase]) begin
-        total = total + TelemItotW'($signed(phase_last[phase]));
-      end
+      total_term[phase] = total_mask_q[phase] ? TelemItotW'($signed(phase_last[phase])) : '0;
     end
   end
+
+  assign total_first  = compress(total_term[0], total_term[1], total_term[2]);
+  assign total_second = compress(total_term[3], total_term[4], total_term[5]);
+  assign total_third  = compress(total_first.sum, total_first.carry, total_second.sum);
+  assign total_fourth = compress(total_third.sum, total_third.carry, total_second.carry);
+  assign total        = total_fourth.sum + total_fourth.carry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,51 +260,118 @@ module qd_telem
   assign telem_o.itot_min = itot_min_q;
   assign telem_o.itot_max = itot_max_q;
 
-  // Energy, one term per master period, carry registered between halves
-  logic signed [    ProductW-1:0] product_q;
-  logic                           product_valid_q;
-  logic        [ HalfEnergyW-1:0] energy_lo_q;
-  logic        [ HalfEnergyW-1:0] energy_hi_q;
-  logic        [ HalfEnergyW-1:0] lo_sum_q;
-  logic        [ HalfEnergyW-1:0] hi_term_q;
-  logic                           carry_q;
-  logic                           sum_valid_q;
-  logic        [TelemEnergyW-1:0] product_wide;
-  logic        [   HalfEnergyW:0] lo_sum;
+  // Energy, one term per master period. The product is formed as partial
+  // products of the two halves of the total current. The next clock adds
+  // both to the low word, with the upper half of the sum kept for both
+  // carries out of the lower half, and the last clock picks the upper half
+  // and steps the high word. No stage then carries across a whole word.
+  // This relies on master_start pulses being at least three clocks apart.
+  logic        [         LowPartW-1:0]                     low_part_q;
+  logic signed [        HighPartW-1:0]                     high_part_q;
+  logic signed [          VoutCodeW:0]                     vout_signed;
+  logic        [           SplitW-1:0]                     total_low;
+  logic signed [TelemItotW-SplitW-1:0]                     total_high;
+  logic                                                    product_valid_q;
+  logic        [      HalfEnergyW-1:0]                     energy_lo_q;
+  logic        [      HalfEnergyW-1:0]                     energy_hi_q;
+  logic        [      HalfEnergyW-1:0]                     low_term;
+  logic        [      HalfEnergyW-1:0]                     high_term;
+  logic        [      HalfEnergyW-1:0]                     partial_sum;
+  logic        [      HalfEnergyW-1:0]                     partial_carry;
+  logic                                                    top_carry;
+  logic        [     QuarterEnergyW:0]                     lower_sum;
+  logic        [                  1:0][  QuarterEnergyW:0] upper_sum;
+  logic        [   QuarterEnergyW-1:0]                     lower_q;
+  logic                                                    lower_carry_q;
+  logic        [                  1:0][QuarterEnergyW-1:0] upper_q;
+  logic        [                  1:0]                     upper_carry_q;
+  logic                                                    top_carry_q;
+  logic                                                    negative_q;
+  logic                                                    sum_valid_q;
+  logic                                                    word_carry;
+  logic                                                    hi_increment;
+  logic                                                    hi_decrement;
+
+  // Plain product for the check below
+  logic signed [         ProductW-1:0]                     product_check;
+  assign product_check = ProductW'(vout_signed) * ProductW'($signed(total_last_q));
+
+  assign vout_signed = {1'b0, vout_last_q};
+  assign total_low = total_last_q[SplitW-1:0];
+  assign total_high = total_last_q[TelemItotW-1:SplitW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      product_q       <= '0;
+      low_part_q      <= '0;
+      high_part_q     <= '0;
       product_valid_q <= 1'b0;
     end else begin
       product_valid_q <= timebase_i.master_start;
       if (timebase_i.master_start) begin
-        product_q <= $signed({1'b0, vout_last_q}) * $signed(total_last_q);
+        low_part_q  <= LowPartW'(vout_last_q) * LowPartW'(total_low);
+        high_part_q <= HighPartW'(vout_signed) * HighPartW'(total_high);
       end
     end
   end
 
-  assign product_wide = TelemEnergyW'(product_q);
-  assign lo_sum       = {1'b0, energy_lo_q} + {1'b0, product_wide[HalfEnergyW-1:0]};
+  // Reduce the low word and both partial products to two terms
+  assign low_term = HalfEnergyW'(low_part_q);
+  assign high_term = HalfEnergyW'(high_part_q) << SplitW;
+  assign partial_sum = energy_lo_q ^ low_term ^ high_term;
+  assign partial_carry = {
+    (energy_lo_q[HalfEnergyW-2:0] & low_term[HalfEnergyW-2:0]) |
+    (energy_lo_q[HalfEnergyW-2:0] & high_term[HalfEnergyW-2:0]) |
+    (low_term[HalfEnergyW-2:0] & high_term[HalfEnergyW-2:0]),
+    1'b0
+  };
+  assign top_carry = (energy_lo_q[HalfEnergyW-1] & low_term[HalfEnergyW-1]) |
+      (energy_lo_q[HalfEnergyW-1] & high_term[HalfEnergyW-1]) |
+      (low_term[HalfEnergyW-1] & high_term[HalfEnergyW-1]);
+
+  // Add the lower half, and the upper half for both carries
+  assign lower_sum = {1'b0, partial_sum[QuarterEnergyW-1:0]} +
+      {1'b0, partial_carry[QuarterEnergyW-1:0]};
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      upper_sum[c] = {1'b0, partial_sum[HalfEnergyW-1:QuarterEnergyW]} +
+          {1'b0, partial_carry[HalfEnergyW-1:QuarterEnergyW]} + (QuarterEnergyW + 1)'(c);
+    end
+  end
+
+  // Carry into the high word, and the sign extension of a negative product
+  assign word_carry   = upper_carry_q[lower_carry_q] | top_carry_q;
+  assign hi_increment = word_carry && !negative_q;
+  assign hi_decrement = negative_q && !word_carry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lo_sum_q    <= '0;
-      hi_term_q   <= '0;
-      carry_q     <= 1'b0;
-      sum_valid_q <= 1'b0;
-      energy_lo_q <= '0;
-      energy_hi_q <= '0;
+      lower_q       <= '0;
+      lower_carry_q <= 1'b0;
+      upper_q       <= '0;
+      upper_carry_q <= '0;
+      top_carry_q   <= 1'b0;
+      negative_q    <= 1'b0;
+      sum_valid_q   <= 1'b0;
+      energy_lo_q   <= '0;
+      energy_hi_q   <= '0;
     end else begin
       sum_valid_q <= product_valid_q;
       if (product_valid_q) begin
-        lo_sum_q  <= lo_sum[HalfEnergyW-1:0];
-        carry_q   <= lo_sum[HalfEnergyW];
-        hi_term_q <= product_wide[TelemEnergyW-1:HalfEnergyW];
+        {lower_carry_q, lower_q} <= lower_sum;
+        for (int c = 0; c < 2; c++) begin
+          {upper_carry_q[c], upper_q[c]} <= upper_sum[c];
+        end
+        top_carry_q <= top_carry;
+        negative_q  <= high_part_q[HighPartW-1];
       end
       if (sum_valid_q) begin
-        energy_lo_q <= lo_sum_q;
-        energy_hi_q <= energy_hi_q + hi_term_q + HalfEnergyW'(carry_q);
+        energy_lo_q <= {upper_q[lower_carry_q], lower_q};
+        if (hi_increment) begin
+          energy_hi_q <= energy_hi_q + HalfEnergyW'(1);
+        end else if (hi_decrement) begin
+          energy_hi_q <= energy_hi_q - HalfEnergyW'(1);
+        end
       end
     end
   end
@@ -363,6 +461,9 @@ module qd_telem
 
   `QD_ASSERT_IMPL(VoutMinBelowMax_A, vout_max_q != '0 || vout_min_q != '1, vout_min_q <= vout_max_q)
   `QD_ASSERT_NEXT(EnergyOnlyAtMasterStart_A, !sum_valid_q, $stable(telem_o.energy))
-  `QD_ASSERT_KNOWN(MasterStartKnown_A, timebase_i.master_start)
+  `QD_ASSERT_IMPL(MasterStartApart_A, product_valid_q || sum_valid_q, !timebase_i.master_start)
+  `QD_ASSERT_IMPL(SingleWordCarry_A, sum_valid_q, !(upper_carry_q[lower_carry_q] && top_carry_q))
+  `QD_ASSERT(EnergyExact_A, timebase_i.master_start |-> ##3 (telem_o.energy == $past
+                            (telem_o.energy, 3) + TelemEnergyW'($past(product_check, 3))))
 
 endmodule
