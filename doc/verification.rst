@@ -16,6 +16,44 @@ Every case starts from a random state of every register that reset does not set
 its figures, and ends with ``PASS`` or ``FAIL`` and its wall time. Each run ends with the line
 ``N passed, N failed``. An assertion that fires inside a case fails that case.
 
+Suites
+------
+
+``make test`` builds and runs every suite below and closes with one ``N passed, N failed`` line
+over all of them. A case listed in ``dv/known_issues.txt`` still runs and is reported as a known
+failing case. Every other failing case, a missing closing line, a crash or a time-out fails the
+run.
+
+==============  ===========================================================================
+Suite           Contents
+==============  ===========================================================================
+model           Hand-computed cases of the C reference model, from the unit documents
+plant           Physics of the C plant at a fixed duty, against figures computed apart
+loopcheck       Floating-point loop on the C plant, 10 A to 50 A step at 100 A/us
+loopsteady      Floating-point loop on the C plant, phase duties in steady state at 45 A
+comp_s1, s2     ``qd_comp`` unit bench, every output clock-exact against the model
+sample_s1, s3   ``qd_sample`` unit bench, every output clock-exact against the model
+dpwm            ``qd_dpwm`` unit bench, edge cells, invariants and the model, 26 tests
+top_*           Top-level testbench below
+==============  ===========================================================================
+
+The unit benches of ``qd_comp``, ``qd_sample`` and ``qd_dpwm`` drive the unit's ports with
+directed and random stimulus on fixed seeds, with reset asserted in mid-operation, and compare
+every output in every clock with the C reference model (``dv/model``). The DPWM bench rebuilds
+every gate edge in fine steps and checks the gate invariants at that resolution.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults drawn with ``shuf`` from
+the lines of the built units by ``scripts/mutants.py``, each with the fault operator from a fixed
+list and the test run that must catch it. The table is committed before it is run. ``make
+mutants`` applies each row to a copy of the tree, builds the row's test and runs it. A row is
+killed when its test fails. A build error or a wall-clock time-out is not a kill. Row 10 was
+drawn on a line where its fault does not build, so it left the table. The table holds 16 rows
+for the five built units (``qd_dpwm`` 4, ``qd_sample`` 4, ``qd_comp`` 3, ``qd_regs`` 3,
+``qd_telem`` 2), and the rest of the 30 are drawn as the other units land.
+
 Building and running
 --------------------
 
@@ -159,43 +197,37 @@ push against pop and clear, store access against a load port) are not reachable 
 Results
 -------
 
-Measured on seed 1 with bank 0 of the compensator script, with the six runs in parallel on one
-machine. The wall time does not include the builds (about 2 minutes for the top-level build and
-1 minute for the stand-in build).
+Measured by ``make test`` on seed 1, with every suite run in parallel on one machine. The wall
+time does not include the builds.
 
 =====================  ============================================================  ======  =========
 Case                   Figure                                                        Result  Wall time
 =====================  ============================================================  ======  =========
-models (5 cases)       every scheduled edge rebuilt at its fine time, ADC codes      pass    0.9 s
+models (5 cases)       every scheduled edge rebuilt at its fine time, ADC codes      pass    1 s
                        and latencies exact, comparators follow the plant
-regs (8 cases)         44,300 clocks                                                 pass    2.6 s
-latency_sweep          15 to 15 clocks over 2,397 samples (limit 48), 17 missing     pass    7.5 s
-                       conversions among them
-missed_late_valids     139 late conversions, CNT_MISSING 139, 0 missed updates of    pass    9.2 s
-                       1,441 observed, CNT_MISSED 0
-spike_inverter         10.1% of 9,602 Vout samples spiked, every one tainted, Vout   pass    35.7 s
-                       11.954 to 12.038 V (largest deviation 0.38%, limit 0.5%)
-loop_steady            Vout mean 11.9999 V, phase duties 15,702 to 17,218 against    fail    65.6 s
-                       16,426.35 (largest deviation 792 LSB, limit 2)                        (loop)
-loop_reference_step    12.1 V reached, largest deviation 830 LSB                     fail    (loop)
-loop_load_step         45 A to 50 A at 10 A/us, Vout 11.923 to 12.008 V in the       fail    (loop)
-                       first 50 us, largest deviation 804 LSB
-reset_closed_loop      outputs at their reset values in reset, a read in the first   pass    40.4 s
-                       clock after reset completes, Vout 11.986 to 12.013 V after
+regs (9 cases)         register header agrees with the register map, CRC of the     pass    3 s
+                       header helper accepted
+latency_sweep          15 to 15 clocks over 2,397 samples (limit 48), 1,200 update   pass    8 s
+                       points, 0 missed
+missed_late_valids     late conversions counted in CNT_MISSING, 0 missed updates,    pass    9 s
+                       CNT_MISSED 0
+spike_inverter         9.8% of 9,602 Vout samples spiked, every one tainted, Vout    pass    40 s
+                       11.986 to 12.013 V (largest deviation 0.11%, limit 0.5%)
+loop_steady            Vout 11.987 to 12.012 V, mean duty 16,428.46 against          fail    (loop)
+                       16,426.35, largest single duty 74.65 LSB away (limit 2)
+loop_reference_step    after the step to 12.1 V and back, largest deviation 78.92    fail    (loop)
+                       and 81.65 LSB
+loop_load_step         45 A to 50 A at 10 A/us, Vout 11.965 to 12.012 V in the       fail    (loop)
+                       first 50 us, largest deviation 73.83 LSB at 50 A
+reset_closed_loop      outputs at their reset values in reset, a read in the first   pass    (reset)
+                       clock after reset completes, regulation again
 =====================  ============================================================  ======  =========
 
-The three closed-loop cases regulate Vout and fail only the duty target. Each phase loads the
-newest compensator result at its own update point, which is always the same grid point of the
-master period for that phase. Bank 0 gives about 180 duty LSB per Vout code at high frequency,
-so each phase keeps the duty of its own point of the output ripple. The duties in use differ by
-up to 840 LSB between phases (phase means 16,036 to 16,873 at 45 A), the phase currents split
-from -1.6 A to 12.2 A, and three phases reach the overcurrent comparator every period. The
-floating-point response uses the averaged array, which has no switching ripple, so it does not
-show this. The compensator also keeps its output history in whole duty LSBs, so a steady error
-below about 66 codes does not move its integrator, which a bring-up bank with a plain integrator
-shows. Both are known issues.
-
-The closed-loop cases run at 45 A because the floating-point steady state at 30 A with the reset
-dead times is not a solution (one phase current comes out at -96 A), and the plant driven at that
-duty settles 100 mV low. At 45 A every phase current stays positive and the two agree within
-1 mV.
+The three closed-loop cases regulate Vout and fail only the 2 LSB duty target. The compensator
+takes its error from the mean of the last 12 grid samples, so the master-period ripple no longer
+sets the duty of each phase, and the phase currents stay within 7.2 A to 7.8 A at 45 A. The mean
+duty agrees with the floating-point response within 2.1 LSB. One fine step of on-time is 3.4
+duty LSB, however, and the loop moves between two fine steps, so the duty that each phase loads
+at its update point moves by up to 75 LSB. The floating-point loop on the plant shows the same
+effect (``loopsteady``, 50 LSB spread), so it comes from the loop and not from the RTL. These
+cases stay in the suite as known issues.

@@ -66,6 +66,20 @@ The features listed here are built and run in the tests of `make test`.
 
 ## Measured results
 
+Figures from `make test` on seed 1, unless another target is named. The targets are those of the
+requirements.
+
+| Target | Figure | Measured by |
+|---|---|---|
+| Vout sample to next-duty register, at most 48 clocks | 15 clocks on every one of 2,397 samples | `make test` (top_latency) |
+| No missed update in fault-free tests | 0 in every top-level run | `make test` (top_*) |
+| 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms | 9.8% of 9,602 samples spiked, Vout 11.986 to 12.013 V (largest deviation 0.11%), no spike in the clean stream | `make test` (top_spike) |
+| Steady-state duty within 2 LSB of the floating-point model | missed: mean duty 16,428.5 against 16,426.4, but single phase duties up to 74.7 LSB away at 45 A; 50 LSB phase spread in the floating-point loop on the plant | `make test` (top_loop, loopsteady) |
+| 10 A to 50 A step, at most 360 mV and within 1% in 30 us | 192 mV and 13.8 us with the floating-point compensator on the C plant; not measured on the RTL, which lacks the transient unit | `make test` (loopcheck) |
+| Kill to safe state, at most 8 clocks from the pin | 16 to 31 fine steps inside `qd_dpwm`, so at most 5.94 clocks with the 4 clocks before it | `make test` (dpwm) |
+| Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum | estimate of the plan 1.531 times, with samples after merged clusters 1.222 times, with linear extension 1.000 times | `make ripple-check` |
+| 480 MHz at the slow ASAP7 corner | 103,263 cells, 18,676 um2; setup slack +669 ps at the slow corner and +1,181 ps at the fast corner, before placement with an ideal clock (hold -69 ps, not yet meaningful) | `make synth` |
+
 ## Known issues
 
 Units not built yet, and the values that `qd_top` drives in their place:
@@ -84,3 +98,31 @@ Units not built yet, and the values that `qd_top` drives in their place:
 - `qd_offset`: every phase uses the evenly spaced offset k/6 of the period, and the offset store
   is not read by any unit.
 - `track_code_i` and `track_valid_i` are not used.
+
+Missed targets and open cases:
+
+- Steady-state duty within 2 LSB of the floating-point model is missed (cases `loop_steady`,
+  `loop_reference_step`, `loop_load_step` and the two phase-duty checks of `loopsteady`, all kept
+  in `dv/known_issues.txt`). The mean duty agrees within 2.1 LSB, but each phase loads the newest
+  result, and one fine step of on-time is 3.4 duty LSB, so the loop moves between two fine steps
+  and single duties spread by up to 75 LSB. Two attempts were made: a one-master-period window on
+  the error took the spread from about 800 LSB to 75 LSB.
+- The ripple estimate of the plan misses the shed-to-four ripple target on the plant (1.531 times
+  the brute-force minimum, and 1.222 times with the second sample after each merged cluster).
+  Sampling before and after every cluster with a linear extension to the edges meets it (1.000
+  times). `make ripple-check` exits with an error while the plan's estimate misses. The offset
+  optimizer that would use the estimate is not built.
+- The 10 A to 50 A step target is not measured on the RTL, because the transient unit is not
+  built. The compensator alone in floating point on the plant gives 192 mV and 13.8 us.
+- Missed-update counting is shown at zero only at the top level. A missing Vout conversion is
+  replaced before its result is due, so no port stimulus makes an update late. The DPWM bench
+  shows exact counting of late results at the unit.
+- `qd_dpwm` raises a dead time below 16 fine steps to 16, while `qd_sample` places its blanking
+  windows from the programmed value, so a dead time below 16 gives a window up to one clock short.
+- The register header has no access types and no reset values for the telemetry registers.
+- The same-clock rules for the fault log and for a store access against a bank load are not
+  reachable from the ports until the fault, matrix and offset units exist, and are not tested.
+- `make pnr` has not been run. `make synth` times the netlist before placement with an ideal
+  clock, so its hold figures say nothing yet.
+- Coverage and formal proofs are not in CI yet. 16 of the 30 mutant rows are drawn, for the
+  units that exist.
