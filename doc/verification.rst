@@ -205,7 +205,7 @@ Case                   Figure                                                   
 =====================  ============================================================  ======  =========
 models (5 cases)       every scheduled edge rebuilt at its fine time, ADC codes      pass    1 s
                        and latencies exact, comparators follow the plant
-regs (9 cases)         register header agrees with the register map, CRC of the     pass    3 s
+regs (9 cases)         register header agrees with the register map, CRC of the      pass    3 s
                        header helper accepted
 latency_sweep          15 to 15 clocks over 2,397 samples (limit 48), 1,200 update   pass    8 s
                        points, 0 missed
