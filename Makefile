@@ -31,7 +31,7 @@ telem_TOP := qd_telem
 telem_F := rtl/telem/qd_telem.f
 
 .PHONY: lint lint-verilator lint-slang elab test ripple-check mutants synth pnr clean \
-  $(addprefix build-,model plant comp sample dpwm top standin) $(addprefix run-,$(TESTS))
+  $(addprefix build-,model plant comp sample dpwm top standin macro) $(addprefix run-,$(TESTS))
 
 lint: lint-verilator lint-slang
 
@@ -55,7 +55,7 @@ elab:
 # Tests: each has a build-NAME and a run-NAME rule, and run-NAME leaves
 # $(LOGS)/NAME.log and fails when its log shows a failing case.
 TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dpwm top_models top_regs \
-  top_latency top_missed top_spike top_reset top_loop
+  top_latency top_missed top_spike top_reset top_loop macro_regs
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
 VBIN = $(VERILATOR) --binary -j 0 --timing --assert --x-assign unique --x-initial unique \
@@ -149,6 +149,16 @@ build-top:
 	@mkdir -p $(BUILD)/tb
 	$(VTOP) -DQD_TB_HOOKS -CFLAGS -I$(CURDIR)/dv/model --Mdir $(BUILD)/tb/top -o tb_top \
 	  -f dv/tb/tb_top.f > $(BUILD)/tb/top.build.log 2>&1 || { tail -30 $(BUILD)/tb/top.build.log; exit 1; }
+
+# The same block with the bank stores on the ASAP7 macro models
+build-macro:
+	@mkdir -p $(BUILD)/tb
+	$(VTOP) -DQD_TB_HOOKS -DQD_ASAP7 -CFLAGS -I$(CURDIR)/dv/model --Mdir $(BUILD)/tb/macro -o tb_top \
+	  -f dv/tb/tb_top.f > $(BUILD)/tb/macro.build.log 2>&1 || { tail -30 $(BUILD)/tb/macro.build.log; exit 1; }
+
+run-macro_regs: build-macro $(BUILD)/tb/loop_expect.txt
+	@mkdir -p $(LOGS)
+	$(BUILD)/tb/macro/tb_top +TEST=regs $(TOP_ARGS) > $(LOGS)/macro_regs.log 2>&1; $(TALLY) $(LOGS)/macro_regs.log
 
 build-standin:
 	@mkdir -p $(BUILD)/tb

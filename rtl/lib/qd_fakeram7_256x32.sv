@@ -5,8 +5,6 @@
 // liberty file instead.
 `ifndef SYNTHESIS
 
-`include "qd_assert.svh"
-
 // verilator lint_off DECLFILENAME
 // verilog_lint: waive module-filename
 module fakeram7_256x32 (
@@ -18,26 +16,17 @@ module fakeram7_256x32 (
     output logic [31:0] rd_out
 );
 
-  localparam int unsigned Depth = 256;
-  localparam int unsigned Width = 32;
-
-  logic [Width-1:0] mem_q[Depth];
-
-  // Write a word
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem_q[addr_in] <= wd_in;
-    end
-  end
-
-  // Read a word, output holds otherwise
-  always_ff @(posedge clk) begin
-    if (ce_in && !we_in) begin
-      rd_out <= mem_q[addr_in];
-    end
-  end
-
-  `QD_ASSERT(MacroCtrlKnown_A, !ce_in || !$isunknown({we_in, addr_in}), clk, 1'b1)
+  qd_fakeram_model #(
+      .Depth(256),
+      .Width(32)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule
 

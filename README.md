@@ -47,6 +47,8 @@ The features listed here are built and run in the tests of `make test`.
 | Command | What it does |
 |---|---|
 | `make test` | Unit and top-level tests, closing with `N passed, N failed` |
+| `make mutants` | Runs every row of the mutant table against its test |
+| `make synth` | Synthesis in the OpenROAD flow and timing at both corners |
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make elab` | Yosys elaboration of `qd_top`, failing on latches, loops and bad nets |
 | `make ripple-check` | Ripple-estimate check against the plant's brute-force minimum |
