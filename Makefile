@@ -195,8 +195,8 @@ build-top_%: build-top
 # against its test, which must fail
 mutants:
 	@mkdir -p $(LOGS)
-	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants > $(LOGS)/mutants.log 2>&1; \
-	  cat $(LOGS)/mutants.log; $(TALLY) $(LOGS)/mutants.log
+	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants 2>&1 | tee $(LOGS)/mutants.log; \
+	  $(TALLY) $(LOGS)/mutants.log
 
 ripple-check:
 	$(PYTHON) dv/scripts/ripple_check.py

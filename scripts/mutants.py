@@ -168,6 +168,7 @@ def run(args):
     files = subprocess.run(["git", "ls-files"], capture_output=True, text=True,
                            check=True).stdout.split()
     waived = {row["id"] for row in rows if row.get("waiver")}
+    print(f"running {len(rows)} mutant rows, {args.jobs} at a time", flush=True)
     killed = survived = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, row, files, args.build, args.timeout): row for row in rows}
@@ -176,12 +177,12 @@ def run(args):
             was_killed, message = future.result()
             label = f"mutant_{row['id']} ({row['file']}:{row['line']})"
             if was_killed:
-                print(f"PASS {label}: {message}")
+                print(f"PASS {label}: {message}", flush=True)
                 killed += 1
             elif row["id"] in waived:
-                print(f"waived {label}: {message}: {row['waiver']}")
+                print(f"waived {label}: {message}: {row['waiver']}", flush=True)
             else:
-                print(f"FAIL {label}: {message}")
+                print(f"FAIL {label}: {message}", flush=True)
                 survived += 1
     print(f"{killed} passed, {survived} failed")
     return 1 if survived else 0
