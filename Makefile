@@ -156,7 +156,7 @@ build-macro:
 	$(VTOP) -DQD_TB_HOOKS -DQD_ASAP7 -CFLAGS -I$(CURDIR)/dv/model --Mdir $(BUILD)/tb/macro -o tb_top \
 	  -f dv/tb/tb_top.f > $(BUILD)/tb/macro.build.log 2>&1 || { tail -30 $(BUILD)/tb/macro.build.log; exit 1; }
 
-run-macro_regs: build-macro $(BUILD)/tb/loop_expect.txt
+run-macro_regs: build-macro
 	@mkdir -p $(LOGS)
 	$(BUILD)/tb/macro/tb_top +TEST=regs $(TOP_ARGS) > $(LOGS)/macro_regs.log 2>&1; $(TALLY) $(LOGS)/macro_regs.log
 
@@ -177,7 +177,9 @@ run-top_models: build-standin
 	$(BUILD)/tb/standin/tb_standin +TEST=models $(TOP_ARGS) > $(LOGS)/top_models.log 2>&1; \
 	  $(TALLY) $(LOGS)/top_models.log
 
-run-top_%: build-top $(BUILD)/tb/loop_expect.txt
+run-top_loop: $(BUILD)/tb/loop_expect.txt
+
+run-top_%: build-top
 	@mkdir -p $(LOGS)
 	$(BUILD)/tb/top/tb_top +TEST=$* $(TOP_ARGS) > $(LOGS)/top_$*.log 2>&1; $(TALLY) $(LOGS)/top_$*.log
 

@@ -52,7 +52,10 @@ mutants`` applies each row to a copy of the tree, builds the row's test and runs
 killed when its test fails. A build error or a wall-clock time-out is not a kill. Row 10 was
 drawn on a line where its fault does not build, so it left the table. The table holds 16 rows
 for the five built units (``qd_dpwm`` 4, ``qd_sample`` 4, ``qd_comp`` 3, ``qd_regs`` 3,
-``qd_telem`` 2), and the rest of the 30 are drawn as the other units land.
+``qd_telem`` 2), and the rest of the 30 are drawn as the other units land. Row 16 survives and is
+waived with the reason given in its row. Row 17 survived the register test until the
+``regs_telemetry`` case was added. A run step that fails before its test writes a log is not
+counted as a kill.
 
 Building and running
 --------------------

@@ -149,11 +149,16 @@ def run_one(row, files, build_root, timeout):
     if build.returncode != 0:
         tail = " | ".join((build.stdout + build.stderr).strip().splitlines()[-3:])
         return False, f"does not build: {tail}"
+    log = os.path.join(env["BUILD"], "logs", f"{row['test']}.log")
     try:
         result = subprocess.run(["make", "-C", work, f"run-{row['test']}"], env=env,
                                 capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return False, "wall-clock time-out, not a kill"
+    # A run step that fails before its test writes a log is no kill.
+    if not os.path.exists(log):
+        tail = " | ".join((result.stdout + result.stderr).strip().splitlines()[-3:])
+        return False, f"test did not run: {tail}"
     shutil.rmtree(work, ignore_errors=True)
     if result.returncode != 0:
         return True, f"killed by {row['test']}"
