@@ -37,7 +37,8 @@ The features listed here are built and run in the tests of `make test`.
 - Vout, current and auxiliary conversion scheduling aligned to the PWM edges, blanking around the
   converter's own edges and the inverter strobe, median and slew filters, a periodic predictor and
   stuck and missing detection.
-- 3-pole, 3-zero compensator with two coefficient banks, bumpless swap, preload and anti-windup.
+- 3-pole, 3-zero compensator on the mean of the last master period's Vout samples, with two
+  coefficient banks, bumpless swap, preload and anti-windup.
 - Six-channel DPWM with trailing, leading and dual-edge modulation, dead times, minimum on and off
   times, spread-spectrum dither and 1/16-clock edge placement.
 - Telemetry counters and filtered values.
@@ -53,7 +54,7 @@ The features listed here are built and run in the tests of `make test`.
 | `make elab` | Yosys elaboration of `qd_top`, failing on latches, loops and bad nets |
 | `make ripple-check` | Ripple-estimate check against the plant's brute-force minimum |
 
-`bash .ci/run` installs what the checks need and runs lint, elab and test.
+`bash .ci/run` installs what the checks need and runs lint, elab, mutants and test.
 
 ## Documents
 
@@ -127,4 +128,4 @@ Missed targets and open cases:
 - `make pnr` has not been run. `make synth` times the netlist before placement with an ideal
   clock, so its hold figures say nothing yet.
 - Coverage and formal proofs are not in CI yet. 16 of the 30 mutant rows are drawn, for the
-  units that exist.
+  units that exist, and row 16 is waived as equivalent by argument, not by an eqy proof.
