@@ -50,3 +50,15 @@ forced-on interval by charge balance, once about Vout/Vin of the dip has been re
 holds the phases off until the measured total current matches the load estimate, and only then
 preloads ``qd_comp`` and hands the loop back. An overshoot is handled the same way with the roles
 of on and off exchanged.
+
+Ripple estimate
+~~~~~~~~~~~~~~~
+
+With merged edge clusters sampled only before their first edge, the estimate misses the excursions
+inside the clusters. A second sample after the last edge of each merged cluster removes most of
+that error but still misses the shed-to-four ripple target on the plant, because the sampling lead
+and the blanking bias every sample by the current slope times that distance. ``qd_offset``
+therefore takes samples before and after every cluster and extends each straight run of the
+total current from its two samples to the edges that bound it. ``qd_sample`` will then take the
+after-sample of every cluster, not only of the merged ones. ``make ripple-check`` shows the three
+variants against the brute-force minimum (``doc/plant.rst``).

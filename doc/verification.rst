@@ -193,6 +193,28 @@ reset_closed_loop      Reset during APB traffic with the loop running,         R
                        after reset, regulation again
 =====================  ======================================================  =====================  ==============
 
+Cases for the units that are not built yet are fixed now and are added with their units.
+
+========================  ======================================================  =================
+Planned case              What it checks                                          Finding
+========================  ======================================================  =================
+handback_charge_balance   After a 10 A to 50 A step, force-on ends by charge       Review 15
+                          balance, the phases stay off until the current meets
+                          the load, and the rail settles within 1% in 30 us
+                          without a second transient
+handback_first_duty       The first duty after handback equals the handback duty  Review 5
+shed_to_four_ripple       Ripple within 10% of the brute-force minimum within     Review 10 and 14
+                          300 periods after shedding to four phases at 25% duty
+step_from_two_phases      10 A to 50 A from two active phases, every allowed      Review 8
+                          phase joins the force-on at once
+hiccup_restart            Hiccup release off a boundary with the duty at its      Review 6
+                          clamp, no short pulse, clean restart
+pin_to_gate               Pin to safe state for every fault class, at most 8      Review 7
+                          clocks, fine-resolved
+saturation_per_bank       No trip at six and four phases without saturation, a    Review 11
+                          trip with a saturating inductor
+========================  ======================================================  =================
+
 The same-clock rules of the register document that need a fault event or a bank load (fault log
 push against pop and clear, store access against a load port) are not reachable until
 ``qd_fault``, ``qd_matrix`` and ``qd_offset`` exist, and the energy read rule is not covered yet.
