@@ -178,6 +178,10 @@ regs_crc               Back-to-back commits with checking on never mismatch,   R
 regs_minmax_read       A min/max read and a sample in one clock                Same-clock rules       top-regs
 regs_reset_traffic     Reset during an access and during a held write, an      Reset                  top-regs
                        access in the first clock after reset
+regs_header            Register header against the register map, header CRC    Registers              top-regs
+                       accepted by the block
+regs_telemetry         Filtered Vin and temperature against the documented     Telemetry              top-regs
+                       recurrence, also after a Vin step
 loop_steady            Regulation at 45 A, duty in use of every phase within   Acceptance, closed     top-loop
                        2 LSB of the floating-point response                    loop
 loop_reference_step    Steps to 12.1 V and back                                Closed loop            top-loop
@@ -230,8 +234,9 @@ Case                   Figure                                                   
 =====================  ============================================================  ======  =========
 models (5 cases)       every scheduled edge rebuilt at its fine time, ADC codes      pass    1 s
                        and latencies exact, comparators follow the plant
-regs (9 cases)         register header agrees with the register map, CRC of the      pass    3 s
-                       header helper accepted
+regs (10 cases)        register header agrees with the register map, CRC of the      pass    7 s
+                       header helper accepted, TLM_VIN and TLM_TEMP on the filter
+                       recurrence, also after a Vin step
 latency_sweep          15 to 15 clocks over 2,397 samples (limit 48), 1,200 update   pass    8 s
                        points, 0 missed
 missed_late_valids     late conversions counted in CNT_MISSING, 0 missed updates,    pass    9 s

@@ -131,6 +131,7 @@ task automatic test_regs();
   run_case("regs_minmax_read");
   run_case("regs_reset_traffic");
   run_case("regs_header");
+  run_case("regs_telemetry");
 endtask
 
 `TB_CASE_PROCESS(regs_reset_values)
@@ -142,6 +143,7 @@ endtask
 `TB_CASE_PROCESS(regs_minmax_read)
 `TB_CASE_PROCESS(regs_reset_traffic)
 `TB_CASE_PROCESS(regs_header)
+`TB_CASE_PROCESS(regs_telemetry)
 
 
 // Every register reads its reset value
@@ -730,6 +732,242 @@ task automatic regs_reset_traffic();
       end
     endcase
   end
+  case_end();
+endtask
+
+// Telemetry registers outside the register-map localparams
+localparam logic [11:0] AddrTlmVin = 12'h304;
+localparam logic [11:0] AddrTlmTemp = 12'h308;
+
+// Longest wait for the telemetry samples, 3 ms at 480 MHz
+localparam longint TelemetryWaitLimit = 1_440_000;
+
+// Vin after the step, 1,875 codes, below code 2048 where bit 11 of the code clears
+localparam real TelemetryStepVolts = 30.0;
+
+// Samples of the Vin step that the filter takes before the read
+localparam longint TelemetryStepSamples = 20;
+
+// State of a telemetry filter after the first samples of a code sequence, by the recurrence of
+// the telemetry document
+function automatic longint telem_filter_state(input longint codes[$], input int shift,
+                                              input longint samples);
+  longint state;
+
+  // Seed from the first sample
+  if (samples == 0) return 0;
+  state = codes[0] <<< 16;
+
+  // Apply every later sample
+  for (longint n = 1; n < samples; n++)
+  state = state - (state >>> shift) + (codes[n] <<< (16 - shift));
+  return state;
+endfunction
+
+// Samples of one code after which the recurrence stays in its settled band of x * 2^16 to
+// x * 2^16 + 2^s - 1
+function automatic longint telem_settle_samples(longint code, int shift);
+  longint state;
+  longint low;
+  longint high;
+  longint samples;
+  low     = code <<< 16;
+  high    = low + (64'sd1 <<< shift) - 1;
+  samples = 1;
+  state   = low;
+  while (state < low || state > high) begin
+    state = state - (state >>> shift) + (code <<< (16 - shift));
+    samples++;
+  end
+  return samples;
+endfunction
+
+// Compare a filtered register with the recurrence over the delivered codes, for any sample count
+// in a range
+function automatic void check_filtered(string name, logic [31:0] seen, input longint codes[$],
+                                       input int shift, input longint fewest, input longint most);
+  longint expected;
+  bit     matched;
+  matched  = 1'b0;
+  expected = telem_filter_state(codes, shift, most);
+  for (longint n = fewest; n <= most; n++) begin
+    if (seen == 32'(telem_filter_state(codes, shift, n))) begin
+      matched  = 1'b1;
+      expected = telem_filter_state(codes, shift, n);
+    end
+  end
+  check(matched, $sformatf(
+        "%s: seen 0x%08h, expected 0x%08h (last code %0d, shift %0d, %0d to %0d samples)",
+        name,
+        seen,
+        32'(expected),
+        codes[most-1],
+        shift,
+        fewest,
+        most
+        ));
+  $display("  %s 0x%08h, expected 0x%08h, last code %0d, %0d to %0d samples", name, seen,
+           32'(expected), codes[most-1], fewest, most);
+endfunction
+
+// Check that every delivered code of a channel is one of the plant's codes
+function automatic void check_codes(string name, input longint codes[$], input int first,
+                                    input int second);
+  int others;
+  others = 0;
+  foreach (codes[i]) if (codes[i] != first && codes[i] != second) others++;
+  check_eq(others, 0, {name, " codes off the plant's codes"});
+endfunction
+
+// Plant codes by the ADC scales of the plant document
+function automatic int plant_vin_code();
+  return quantize(vin_volts / 0.016, 0, 4095);
+endfunction
+
+function automatic int plant_temp_code();
+  return quantize((temp_celsius + 64.0) * 16.0, 0, 4095);
+endfunction
+
+function automatic int plant_vout_code();
+  return quantize(vout_volts / 0.004, 0, 4095);
+endfunction
+
+// Filtered Vin, temperature and Vout on the plant's steady codes with the converter off, then
+// part of a Vin step across code 2048
+task automatic regs_telemetry();
+  logic      [31:0] data;
+  aux_chan_e        requested    [$];
+  longint           vin_codes    [$];
+  longint           temp_codes   [$];
+  longint           vout_codes   [$];
+  longint           counts_before[3];
+  longint           counts_after [3];
+  longint           settle       [3];
+  longint           limit;
+  int               codes        [3];
+  int               step_code;
+  int               shift;
+  int               temp_every;
+  case_begin("regs_telemetry");
+
+  // Reset between auxiliary conversions, so that no stale valid answers a new request
+  limit = cycle + 5000;
+  @(negedge clk);
+  while (cycle < limit && !(u_aux_adc.pending.size() == 0 && u_aux_adc.last_request >= 0 &&
+                            cycle - u_aux_adc.last_request <= 30))
+    @(negedge clk);
+  reset_dut();
+  regs_model_reset();
+
+  // Record the codes each channel delivers
+  fork
+    begin : record_codes
+      forever begin
+        @(negedge clk);
+        if (aux_valid === 1'b1 && requested.size() > 0) begin
+          if (requested.pop_front() == AuxTemp) temp_codes.push_back(longint'(aux_data));
+          else vin_codes.push_back(longint'(aux_data));
+        end
+        if (aux_req === 1'b1) requested.push_back(aux_chan);
+        if (vout_valid === 1'b1) vout_codes.push_back(longint'(vout_data));
+      end
+    end
+    begin
+      // Read the filter shift and the temperature rate
+      apb.read(config_words[config_index("TLM_CTRL")].addr, data);
+      shift = int'(data[3:0]);
+      check_eq(longint'(shift), longint'(config_words[config_index("TLM_CTRL")].reset & 32'hF),
+               "TLM_CTRL.FILTER_SHIFT after reset");
+      apb.read(config_words[config_index("SMP_STUCK_ON")].addr, data);
+      temp_every = int'(data[19:16]);
+      check_eq(longint'(temp_every), 15, "SMP_STUCK_ON.TEMP_EVERY after reset");
+
+      // Take the plant's codes at its default operating point
+      codes[0] = plant_vin_code();
+      codes[1] = plant_temp_code();
+      codes[2] = plant_vout_code();
+      check_eq(longint'(codes[0]), 3000, "plant Vin code at 48 V");
+      check_eq(longint'(codes[1]), 1424, "plant temperature code at 25 C");
+      $display("  plant codes: Vin %0d, temperature %0d, Vout %0d, filter shift %0d", codes[0],
+               codes[1], codes[2], shift);
+
+      // Wait until the recurrence has settled and one more time constant of 2^s samples has
+      // passed, so that a wrong seed or gain would still show
+      foreach (codes[i])
+      settle[i] = telem_settle_samples(longint'(codes[i]), shift) + (64'sd1 <<< shift);
+      $display("  settle samples: Vin %0d, temperature %0d, Vout %0d", settle[0], settle[1],
+               settle[2]);
+      limit = cycle + TelemetryWaitLimit;
+      while (cycle < limit && (vin_codes.size() < settle[0] || temp_codes.size() < settle[1] ||
+                               vout_codes.size() < settle[2]))
+      @(negedge clk);
+      check(cycle < limit, $sformatf(
+            "samples after %0d clocks: Vin %0d, temperature %0d, Vout %0d",
+            TelemetryWaitLimit,
+            vin_codes.size(),
+            temp_codes.size(),
+            vout_codes.size()
+            ));
+      $display("  waited %0d clocks after reset: %0d Vin, %0d temperature, %0d Vout samples",
+               cycle - reset_release, vin_codes.size(), temp_codes.size(), vout_codes.size());
+
+      // Check the temperature rate against the Vin rate
+      check(
+          temp_codes.size() * (temp_every + 1) >= vin_codes.size() - (temp_every + 1) &&
+                temp_codes.size() * (temp_every + 1) <= vin_codes.size() + (temp_every + 1),
+          $sformatf(
+          "%0d temperature samples for %0d Vin samples, one in %0d expected",
+          temp_codes.size(),
+          vin_codes.size(),
+          temp_every + 1
+          ));
+
+      // Read the filtered values. A sample whose valid came up to 8 clocks before a read may not
+      // be in the register yet, so each count may be one short.
+      counts_before[0] = vin_codes.size();
+      apb.read(AddrTlmVin, data);
+      counts_after[0] = vin_codes.size();
+      check_filtered("TLM_VIN", data, vin_codes, shift, counts_before[0] - 1, counts_after[0]);
+      counts_before[1] = temp_codes.size();
+      apb.read(AddrTlmTemp, data);
+      counts_after[1] = temp_codes.size();
+      check_filtered("TLM_TEMP", data, temp_codes, shift, counts_before[1] - 1, counts_after[1]);
+      counts_before[2] = vout_codes.size();
+      apb.read(AddrTlmVout, data);
+      counts_after[2] = vout_codes.size();
+      check_filtered("TLM_VOUT", data, vout_codes, shift, counts_before[2] - 1, counts_after[2]);
+
+      // Step Vin below code 2048 and read the filter part of the way down. A filter that takes
+      // the code as signed tracks a steady code of either range, so only a crossing shows it.
+      tb_plant_vin(TelemetryStepVolts);
+      clocks(2);
+      step_code = plant_vin_code();
+      check(step_code < 2048, $sformatf("Vin code %0d after the step", step_code));
+      counts_before[0] = vin_codes.size();
+      limit = cycle + TelemetryWaitLimit;
+      while (cycle < limit && vin_codes.size() < counts_before[0] + TelemetryStepSamples)
+      @(negedge clk);
+      counts_before[0] = vin_codes.size();
+      apb.read(AddrTlmVin, data);
+      counts_after[0] = vin_codes.size();
+      check_filtered("TLM_VIN after the step", data, vin_codes, shift, counts_before[0] - 1,
+                     counts_after[0]);
+
+      // Check the delivered codes, that the plant stayed put and that no sample was tainted
+      check_codes("Vin", vin_codes, codes[0], step_code);
+      check_codes("temperature", temp_codes, codes[1], codes[1]);
+      check_codes("Vout", vout_codes, codes[2], codes[2]);
+      check_eq(longint'(plant_temp_code()), longint'(codes[1]),
+               "plant temperature code at the end");
+      check_eq(longint'(plant_vout_code()), longint'(codes[2]), "plant Vout code at the end");
+      apb.read_check(AddrCntReject, 32'h0, 32'hFFFF_FFFF, "CNT_REJECT");
+
+      // Restore the default Vin
+      tb_plant_vin(48.0);
+      clocks(2);
+    end
+  join_any
+  disable fork;
   case_end();
 endtask
 
