@@ -79,6 +79,7 @@ package qd_pkg;
   typedef logic [DeadW-1:0] dead_t;
   typedef logic [MinTimeW-1:0] min_time_t;
   typedef logic signed [MatrixCoefW-1:0] matrix_coef_t;
+  typedef logic [15:0] slope_t;
 
   // Modulation
   typedef enum logic [1:0] {
@@ -390,6 +391,49 @@ package qd_pkg;
     phase_mask_t zero_cross;
     logic        rearm;
   } gate_ctrl_t;
+
+  // Bank load request from qd_phase to qd_matrix and qd_offset
+  typedef struct packed {
+    logic        valid;
+    phase_mask_t bank;
+  } bank_load_t;
+
+  // Fault manager controls
+  typedef struct packed {
+    phase_mask_t kill;
+    phase_mask_t allowed;
+    logic        hiccup;
+    logic        restart;
+    logic        latched;
+    logic        fault;
+  } fault_ctrl_t;
+
+  // Sequencer controls
+  typedef struct packed {
+    seq_state_e state;
+    logic       run;
+    ref_t       vref;
+    logic       rearm;
+    logic       soft_start;
+    logic       regulate;
+    logic       pgood;
+  } seq_ctrl_t;
+
+  // Transient controls
+  typedef struct packed {
+    logic        active;
+    phase_mask_t force_on;
+    phase_mask_t force_off;
+    logic        add_all;
+    logic        hold_swap;
+  } transient_ctrl_t;
+
+  // Phase manager controls
+  typedef struct packed {
+    phase_mask_t active;
+    phase_mask_t diode_emulation;
+    logic        de_on;
+  } phase_ctrl_t;
 
   // Fault events into the log
   typedef struct packed {
