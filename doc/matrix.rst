@@ -1,0 +1,277 @@
+Balancing matrix
+================
+
+``qd_matrix`` balances the phase currents of the coupled array. On a coupled array a duty trim on
+one phase moves the current of every other phase, so each trim is driven by one row of a
+decoupling matrix times the whole current-error vector rather than by the phase's own error. Each
+phase current is the mean of its latest peak and valley samples, and the error of an active phase
+is its current minus the mean of the active phases. When the peak sample of phase k arrives, row k
+of the working bank is multiplied by the error vector in six multiply-accumulates and the result
+is integrated into trim k with a programmable gain and clamp. Every active phase therefore gets a
+new trim once per period. The trims go to ``qd_dpwm``, which adds them to the common duty.
+
+The matrix store in ``qd_regs`` holds one bank of 36 Q1.15 coefficients for each of the 64 active
+masks. The unit copies the bank of the requested mask into 36 working registers through the
+matrix load port, on a request from ``qd_phase`` or after a configuration commit. The rows only
+ever read the working registers, so a software write to the store never changes the running bank.
+
+Everything runs on ``clk_i``, and every register is reset by ``rst_ni``. This document gives every
+rule that a bit-exact, clock-exact model of the unit needs. Clock t is the cycle that ends with a
+rising edge of ``clk_i``. An input "seen in clock t" is its value during clock t, captured by the
+edge that ends clock t, and a register "in clock t" holds its value during clock t.
+
+Ports
+-----
+
+==================  ===  ======================  ===============================================
+Port                Dir  Type or width           Description
+==================  ===  ======================  ===============================================
+``clk_i``           in   1                       Clock, 480 MHz
+``rst_ni``          in   1                       Asynchronous active-low reset
+``cfg_i``           in   ``cfg_matrix_t``        ``enable``, ``gain``, ``gain_shift``
+                                                 (``MTX_CTRL``)
+``trim_limit_i``    in   15                      Trim clamp (``cfg.dpwm.trim_limit``,
+                                                 ``PWM_TRIM_LIM``)
+``timing_i``        in   ``phase_timing_t`` x6   Timing bus of ``qd_dpwm``, ``update`` used
+``active_i``        in   ``phase_mask_t``        Active phases, from ``qd_phase``
+``current_i``       in   ``phase_current_t`` x6  Peak and valley per phase, from ``qd_sample``
+``load_i``          in   ``bank_load_t``         Bank load request from ``qd_phase``
+``reload_i``        in   1                       Reload of the requested bank (``cfg_commit``)
+``pause_i``         in   1                       Balancing paused
+``store_i``         in   ``store_rsp_t``         Matrix load port answer (``matrix_load_o``)
+``store_o``         out  ``store_req_t``         Matrix load port request (``matrix_load_i``)
+``trim_o``          out  ``trim_t`` x6           Duty trim per phase, signed duty LSBs
+``ready_o``         out  1                       Working bank holds the requested bank
+``late_o``          out  ``phase_mask_t``        One-clock pulse per row late for its update
+                                                 point
+==================  ===  ======================  ===============================================
+
+Arrays are packed, and element k belongs to phase k. ``qd_top`` drives ``pause_i`` high while
+``qd_transient`` owns the gates, while diode emulation is on and while the converter does not
+regulate, and ORs ``late_o`` into the missed-update pulses that go to ``CNT_MISSED`` and
+``IRQ_STATUS.MISSED_UPDATE``. ``trim_o`` and ``store_o`` are registers. ``ready_o`` and
+``late_o`` are decoded from registers.
+
+Arithmetic
+----------
+
+All values are two's complement integers, ``floor(x / 2^n)`` is an arithmetic right shift by n,
+and every sum and product below is exact.
+
+======================  ==========  =============================================================
+Quantity                Format      Meaning
+======================  ==========  =============================================================
+``s_k``                 11 bits     Unsigned sum ``peak + valley`` of phase k, in half codes
+``N``                   3 bits      Number of phases in the row's active mask
+``S``                   14 bits     Unsigned sum of ``s_k`` over the row's active mask
+``R_N``                 17 bits     Reciprocal table, ``round(2^16 / N)``
+``d_j``                 15 bits     Signed ``N * s_j - S``
+``e_j``                 12 bits     Signed current error of phase j, in half codes
+``M[k][j]``             16 bits     Signed Q1.15 coefficient, row k, column j of the working bank
+``a_k``                 31 bits     Signed row sum ``sum_j M[k][j] * e_j``
+``u_k``                 16 bits     Signed row result ``floor(a_k / 2^15)``
+``G``, ``sh``           16, 4 bits  ``cfg_i.gain`` (unsigned) and ``cfg_i.gain_shift``
+``L``                   15 bits     ``trim_limit_i`` (unsigned)
+``trim_k``              16 bits     Signed trim of phase k
+======================  ==========  =============================================================
+
+The reciprocal table is:
+
+===  ========
+N    R_N
+===  ========
+1    65536
+2    32768
+3    21845
+4    16384
+5    13107
+6    10923
+===  ========
+
+For a row of phase k with active mask A (N phases):
+
+#. ``S = sum of s_j for j in A``.
+#. ``e_j = floor((N * s_j - S) * R_N / 2^16)`` for j in A, and ``e_j = 0`` for j not in A.
+#. ``u_k = floor((sum over j = 0..5 of M[k][j] * e_j) / 2^15)``.
+#. ``trim_k = clamp(trim_k - floor(u_k * G / 2^sh), -L, +L)``.
+
+``e_j`` is the error of phase j in half codes, close to ``s_j - S / N``. A phase whose current is
+above the mean has a positive error, and with a positive diagonal the row lowers its trim. Note
+that the clamp applies only when a row is written. A trim stays as it is when ``L`` is lowered,
+and ``qd_dpwm`` clamps every trim it uses to its own ``trim_limit`` in any case.
+
+Current sums
+------------
+
+``s_k`` is 0 after reset. When ``current_i[k].valid`` is seen in clock t with ``valley_tainted``
+and ``peak_tainted`` both clear (a clean sample), ``s_k`` holds ``peak + valley`` of that sample
+from clock t + 1. A tainted or missing sample leaves ``s_k`` unchanged. The sums are kept for
+every phase, active or not, and whatever the enable and pause inputs.
+
+Rows
+----
+
+Acceptance
+~~~~~~~~~~
+
+A clean sample of phase k seen in clock t requests row k. The row is accepted when, in clock t,
+``cfg_i.enable`` is 1, ``pause_i`` is 0 and ``active_i[k]`` is 1. An accepted row takes a
+snapshot of the six sums as they are in clock t + 1 (so every clean sample seen in clock t,
+including its own, is in it) and of ``active_i`` seen in clock t, which is the mask A of the row.
+Rows of several phases accepted in one clock share the same sums.
+
+An accepted row is pending from clock t + 1 until it issues. If row k is accepted again while it
+is still pending, the new snapshot replaces the old one and only one row is computed. If row k is
+accepted while an earlier row k is in the pipeline, the new row stays pending until the earlier
+one is written back or discarded.
+
+Issue
+~~~~~
+
+At most one row issues per clock. A row issues in clock t when all of the following hold:
+
+* it is pending in clock t and no row of the same phase is in the pipeline,
+* no row issued in clocks t - 5 to t - 1,
+* no bank load is waiting or in progress in clock t (see `Bank loads`_),
+* ``cfg_i.enable`` is 1, ``pause_i`` is 0 and ``active_i[k]`` is 1 in clock t.
+
+Among the rows that meet these conditions the lowest phase number issues. The row is no longer
+pending from clock t + 1. A row issued in clock i is computed with the working bank as it is in
+clocks i + 6 to i + 11, which a bank load never changes (see `Bank loads`_). If the working bank
+is not valid or was loaded for a mask other than A in clock i, the row runs through the pipeline
+but is not written back.
+
+Pipeline
+~~~~~~~~
+
+For a row issued in clock i:
+
+==============  ==================================================================================
+Clock           Step
+==============  ==================================================================================
+i               Row selected, snapshot moved into the row registers
+i + 1, i + 2    ``N``, ``R_N`` and ``S`` formed
+i + 3 + j       ``d_j`` formed for column j = 0 to 5, one column per clock
+i + 4 + j       ``d_j * R_N`` in the two-stage multiplier (clocks i + 4 + j and i + 5 + j)
+i + 6 + j       ``e_j`` taken from the product, multiplied by ``M[k][j]``
+i + 7 + j       Product added to the row sum (column 0 starts a new sum)
+i + 13          ``u_k`` taken from the row sum, multiplied by ``G`` seen in this clock (two
+                stages, clocks i + 13 and i + 14)
+i + 15          Product shifted by ``sh`` seen in this clock
+i + 16          Shifted product subtracted from ``trim_k`` as it is in this clock
+i + 17          Clamp with ``L`` seen in this clock, write-back
+i + 18          New ``trim_k`` on ``trim_o[k]``
+==============  ==================================================================================
+
+A row accepted in clock t and issued at once therefore changes ``trim_o[k]`` in clock t + 19.
+When rows of several phases are accepted together they issue six clocks apart, in phase order.
+
+Write-back and discard
+~~~~~~~~~~~~~~~~~~~~~~
+
+The row of phase k is written in clock i + 17 unless it is discarded. A row is discarded, pending
+or in the pipeline, in the first clock from its acceptance to its write-back in which
+``cfg_i.enable`` is 0, ``pause_i`` is 1 or ``active_i[k]`` is 0. A row issued on a bank that does
+not belong to its mask is discarded in its write-back clock.
+
+Trims
+-----
+
+Every trim is 0 after reset. In every clock t in which ``active_i[k]`` is 0 or ``cfg_i.enable``
+is 0, ``trim_k`` becomes 0 from clock t + 1. While ``pause_i`` is 1 the trims of the active phases
+hold their values. Otherwise a trim changes only at the write-back of its own row.
+
+Late rows
+---------
+
+Row k is outstanding from the clock after its acceptance through its write-back clock, or through
+the clock in which it is discarded. When ``timing_i[k].update`` is seen in clock u while row k is
+outstanding, ``late_o[k]`` is high in clock u + 1 for one clock. The row is still written back,
+because the trim serves every later duty write. ``qd_top`` counts the pulse as a missed update.
+
+With a row latency of 19 clocks and one row every six clocks, all six rows of a period are written
+back within 49 clocks of their peak samples. A late row can only occur when a peak sample arrives
+less than about 50 clocks before its own phase's update point.
+
+Bank loads
+----------
+
+Working bank
+~~~~~~~~~~~~
+
+The working bank is 36 signed 16-bit registers, 0 after reset, with a valid flag and the mask it
+was loaded for. The flag is clear after reset, so no row is written until the first load has
+completed. Bank b of the store is the bank of active mask b. Its word ``18 b + n`` (n = 0 to 17)
+holds row ``floor(n / 3)``: columns ``2 (n mod 3)`` in bits 15:0 and ``2 (n mod 3) + 1`` in bits
+31:16.
+
+Requests
+~~~~~~~~
+
+``load_i.valid`` seen in clock t makes ``load_i.bank`` the requested bank from clock t + 1 and
+sets a waiting load. ``reload_i`` seen in clock t sets a waiting load of the requested bank,
+provided that a bank has been requested since reset. A request or a reload that arrives while a
+load waits merges into it, the latest bank winning. One that arrives while a load is in progress
+waits for it to end.
+
+A waiting load starts in clock s when no load is in progress in clock s and no row issued in
+clocks s - 7 to s - 1. Rows do not issue while a load waits or is in progress, so the last bank
+read of the previous row (clock i + 11) always comes before the first write of the load. The load
+of bank b started in clock s then runs as follows.
+
+==================  ========================================================================
+Clock               Event
+==================  ========================================================================
+s                   Load starts, bank b taken from the requested bank
+s + 1 to s + 20     Load in progress. The working bank is not valid
+s + 1 + n           ``store_o`` reads word ``18 b + n``, n = 0 to 17 (18 consecutive clocks)
+s + 3 + n           ``store_i`` returns the word, written into the working bank
+s + 21              Working bank valid for mask b
+==================  ========================================================================
+
+``store_o.write`` is always 0, and ``store_o.valid`` is high only in the 18 request clocks. The
+load port is served in every clock in which it requests, so the load always takes exactly 20
+clocks. A response that arrives outside clocks s + 3 to s + 20 is ignored.
+
+Ready
+~~~~~
+
+``ready_o`` is high in clock c when, in clock c, the working bank is valid, its mask equals the
+requested bank, and no load waits or is in progress. After ``load_i.valid`` in clock t,
+``ready_o`` is therefore low from clock t + 1, and with no row in the way the load starts in clock
+t + 1 and ``ready_o`` rises in clock t + 22.
+
+Same-clock rules
+----------------
+
+=================================================  ==================================================
+Meeting in one clock                               Outcome
+=================================================  ==================================================
+Clean samples of several phases                    Every row is accepted with the same sums and they
+                                                   issue in phase order, six clocks apart
+Acceptance of row k and write-back of row k        The new row waits for the write-back and uses the
+                                                   trim it wrote
+Sample of phase k and a pending row k              The snapshot is replaced
+``load_i`` and ``reload_i``                        One load, of the bank of ``load_i``
+``load_i`` and a load starting                     The starting load keeps its bank, the new request
+                                                   waits for it to end
+Update point of phase k and write-back of row k    ``late_o[k]`` pulses, the row is written
+Update point of phase k and acceptance of row k    No ``late_o[k]``, the row is not yet outstanding
+Pause or disable and write-back                    The row is discarded
+``active_i[k]`` low and write-back of row k        The row is discarded and ``trim_k`` becomes 0
+APB store access and a load request                The load port is served and the APB access waits
+=================================================  ==================================================
+
+Assertions
+----------
+
+The unit carries concurrent assertions that check:
+
+* the load port requests in at most 18 consecutive clocks, never writes, and stays below word
+  1,152,
+* every load port answer arrives in a clock in which the unit expects one,
+* no working bank register changes while a row reads the bank,
+* every trim stays within ``-L`` to ``+L`` after its write-back and is 0 while its phase is
+  inactive,
+* rows issue at least six clocks apart and never for a phase with a row in the pipeline,
+* ``ready_o`` is never high while a load waits or is in progress.
