@@ -1,0 +1,411 @@
+// Matrix row pipeline
+
+`include "qd_assert.svh"
+
+module qd_matrix_row
+  import qd_pkg::*;
+#(
+    parameter int unsigned SumW = IphCodeW + 1
+) (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        issue_i,
+    input  logic         [PhaseIdxW-1:0]                issue_phase_i,
+    input  logic         [NumPhases-1:0][     SumW-1:0] issue_sums_i,
+    input  phase_mask_t                                 issue_mask_i,
+    input  logic                                        issue_good_i,
+    input  phase_mask_t                                 keep_i,
+    input  matrix_coef_t [NumPhases-1:0][NumPhases-1:0] bank_i,
+    input  logic         [         15:0]                gain_i,
+    input  logic         [          3:0]                shift_i,
+    input  logic         [    TrimW-2:0]                limit_i,
+    input  trim_t        [NumPhases-1:0]                trim_i,
+    output logic                                        bank_read_o,
+    output logic                                        done_o,
+    output logic         [PhaseIdxW-1:0]                done_phase_o,
+    output logic                                        write_o,
+    output trim_t                                       write_value_o
+);
+
+  localparam int unsigned CountW = 3;
+  localparam int unsigned PairW = SumW + 1;
+  localparam int unsigned TotalW = SumW + 3;
+  localparam int unsigned ScaledW = SumW + 3;
+  localparam int unsigned DiffW = SumW + 4;
+  localparam int unsigned RecipW = 17;
+  localparam int unsigned RecipSignedW = RecipW + 1;
+  localparam int unsigned ErrorProductW = DiffW + RecipSignedW;
+  localparam int unsigned ErrW = 12;
+  localparam int unsigned ErrShift = 16;
+  localparam int unsigned TermW = MatrixCoefW + ErrW;
+  localparam int unsigned RowSumW = 31;
+  localparam int unsigned RowShift = 15;
+  localparam int unsigned RowW = RowSumW - RowShift;
+  localparam int unsigned GainSignedW = 17;
+  localparam int unsigned StepProductW = RowW + GainSignedW;
+  localparam int unsigned NewTrimW = StepProductW + 1;
+  localparam int unsigned ColumnW = 3;
+
+  typedef logic [PhaseIdxW-1:0] phase_idx_t;
+  typedef logic [ColumnW-1:0] column_t;
+
+  // Reciprocal of the active count, round(2^16 / N)
+  localparam logic [7:0][RecipW-1:0] Reciprocal = {
+    17'd0, 17'd10923, 17'd13107, 17'd16384, 17'd21845, 17'd32768, 17'd65536, 17'd0
+  };
+
+  // Row tag that travels with each stage
+  typedef struct packed {
+    logic       valid;
+    phase_idx_t phase;
+    logic       good;
+  } row_tag_t;
+
+  // Column tag that travels with each column
+  typedef struct packed {
+    logic       valid;
+    phase_idx_t phase;
+    logic       good;
+    column_t    column;
+  } column_tag_t;
+
+  function automatic row_tag_t keep_row(row_tag_t tag, phase_mask_t keep);
+    row_tag_t result;
+    result       = tag;
+    result.valid = tag.valid && keep[tag.phase];
+    return result;
+  endfunction
+
+  function automatic column_tag_t keep_column(column_tag_t tag, phase_mask_t keep);
+    column_tag_t result;
+    result       = tag;
+    result.valid = tag.valid && keep[tag.phase];
+    return result;
+  endfunction
+
+  // Snapshot registers
+  row_tag_t                              snap_tag_q;
+  logic        [NumPhases-1:0][SumW-1:0] snap_sums_q;
+  phase_mask_t                           snap_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_tag_q  <= '0;
+      snap_sums_q <= '0;
+      snap_mask_q <= '0;
+    end else begin
+      snap_tag_q <= '{
+          valid: issue_i && keep_i[issue_phase_i],
+          phase: issue_phase_i,
+          good: issue_good_i
+      };
+      if (issue_i) begin
+        snap_sums_q <= issue_sums_i;
+        snap_mask_q <= issue_mask_i;
+      end
+    end
+  end
+
+  // Pair sums, count and reciprocal
+  logic        [          2:0][PairW-1:0] pair_d;
+  logic        [          2:0][PairW-1:0] pair_q;
+  logic        [NumPhases-1:0][ SumW-1:0] masked_sums;
+  logic        [   CountW-1:0]            count_d;
+  row_tag_t                               pair_tag_q;
+  logic        [NumPhases-1:0][ SumW-1:0] pair_sums_q;
+  phase_mask_t                            pair_mask_q;
+  logic        [   CountW-1:0]            pair_count_q;
+
+  always_comb begin
+    for (int j = 0; j < NumPhases; j++) begin
+      masked_sums[j] = snap_mask_q[j] ? snap_sums_q[j] : '0;
+    end
+    for (int p = 0; p < 3; p++) begin
+      pair_d[p] = PairW'(masked_sums[2*p]) + PairW'(masked_sums[2*p+1]);
+    end
+    count_d = CountW'($countones(snap_mask_q));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_tag_q   <= '0;
+      pair_q       <= '0;
+      pair_sums_q  <= '0;
+      pair_mask_q  <= '0;
+      pair_count_q <= '0;
+    end else begin
+      pair_tag_q <= keep_row(snap_tag_q, keep_i);
+      if (snap_tag_q.valid) begin
+        pair_q       <= pair_d;
+        pair_sums_q  <= snap_sums_q;
+        pair_mask_q  <= snap_mask_q;
+        pair_count_q <= count_d;
+      end
+    end
+  end
+
+  // Active sum, then the row context for the column loop
+  row_tag_t                              row_tag_q;
+  logic        [NumPhases-1:0][SumW-1:0] row_sums_q;
+  phase_mask_t                           row_mask_q;
+  logic        [   CountW-1:0]           row_count_q;
+  logic        [   TotalW-1:0]           row_total_q;
+  logic        [   RecipW-1:0]           row_recip_q;
+  column_t                               column_q;
+  logic                                  column_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_tag_q     <= '0;
+      row_sums_q    <= '0;
+      row_mask_q    <= '0;
+      row_count_q   <= '0;
+      row_total_q   <= '0;
+      row_recip_q   <= '0;
+      column_q      <= '0;
+      column_busy_q <= 1'b0;
+    end else begin
+      if (pair_tag_q.valid) begin
+        row_tag_q     <= pair_tag_q;
+        row_sums_q    <= pair_sums_q;
+        row_mask_q    <= pair_mask_q;
+        row_count_q   <= pair_count_q;
+        row_total_q   <= TotalW'(pair_q[0]) + TotalW'(pair_q[1]) + TotalW'(pair_q[2]);
+        row_recip_q   <= Reciprocal[pair_count_q];
+        column_q      <= '0;
+        column_busy_q <= 1'b1;
+      end else begin
+        row_tag_q <= keep_row(row_tag_q, keep_i);
+        if (column_busy_q) begin
+          column_q      <= column_q + ColumnW'(1);
+          column_busy_q <= column_q != ColumnW'(NumPhases - 1);
+        end
+      end
+    end
+  end
+
+  // Column difference N * s_j - S
+  logic        [   SumW-1:0] column_sum;
+  logic        [ScaledW-1:0] scaled;
+  logic signed [  DiffW-1:0] diff_d;
+  logic signed [  DiffW-1:0] diff_q;
+  logic        [ RecipW-1:0] diff_recip_q;
+  column_tag_t               column_tag;
+  column_tag_t               diff_tag_q;
+
+  assign column_sum = row_sums_q[column_q];
+  assign scaled = (row_count_q[2] ? ScaledW'(column_sum) << 2 : '0) +
+                  (row_count_q[1] ? ScaledW'(column_sum) << 1 : '0) +
+                  (row_count_q[0] ? ScaledW'(column_sum) : '0);
+  assign diff_d = row_mask_q[column_q] ? $signed(
+      {1'b0, scaled}
+  ) - $signed(
+      {1'b0, row_total_q}
+  ) : '0;
+  assign column_tag = '{
+          valid: column_busy_q && row_tag_q.valid && keep_i[row_tag_q.phase],
+          phase: row_tag_q.phase,
+          good: row_tag_q.good,
+          column: column_q
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      diff_q       <= '0;
+      diff_recip_q <= '0;
+      diff_tag_q   <= '0;
+    end else begin
+      diff_tag_q <= column_tag;
+      if (column_tag.valid) begin
+        diff_q       <= diff_d;
+        diff_recip_q <= row_recip_q;
+      end
+    end
+  end
+
+  // Error e_j = floor(d_j * R_N / 2^16)
+  logic signed [ErrorProductW-1:0] error_product;
+  logic                            error_valid;
+  column_tag_t                     error_tag1_q;
+  column_tag_t                     error_tag2_q;
+
+  qd_mul_2s #(
+      .AWidth      (DiffW),
+      .BWidth      (RecipSignedW),
+      .ProductWidth(ErrorProductW)
+  ) u_error_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (diff_tag_q.valid),
+      .a_i      (diff_q),
+      .b_i      ($signed({1'b0, diff_recip_q})),
+      .valid_o  (error_valid),
+      .product_o(error_product)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_tag1_q <= '0;
+      error_tag2_q <= '0;
+    end else begin
+      error_tag1_q <= keep_column(diff_tag_q, keep_i);
+      error_tag2_q <= keep_column(error_tag1_q, keep_i);
+    end
+  end
+
+  // Coefficient selected one clock ahead of its product
+  matrix_coef_t coef_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_q <= '0;
+    end else if (error_tag1_q.valid) begin
+      coef_q <= bank_i[error_tag1_q.phase][error_tag1_q.column];
+    end
+  end
+
+  assign bank_read_o = error_tag1_q.valid;
+
+  // Term M[k][j] * e_j
+  logic signed [ ErrW-1:0] error_value;
+  logic signed [TermW-1:0] term_q;
+  column_tag_t             term_tag_q;
+
+  assign error_value = error_product[ErrShift+:ErrW];
+
+  // The floor drops the fraction bits, and the sign bits above are checked below
+  logic unused_error_bits;
+  assign unused_error_bits = ^{error_product[ErrShift-1:0], error_product[ErrorProductW-1:ErrShift+ErrW]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_q     <= '0;
+      term_tag_q <= '0;
+    end else begin
+      term_tag_q <= keep_column(error_tag2_q, keep_i);
+      if (error_tag2_q.valid) begin
+        term_q <= coef_q * error_value;
+      end
+    end
+  end
+
+  // Row sum over the six columns
+  logic signed [RowSumW-1:0] row_sum_q;
+  row_tag_t                  sum_tag_q;
+  logic                      last_column;
+
+  assign last_column = term_tag_q.column == ColumnW'(NumPhases - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_sum_q <= '0;
+      sum_tag_q <= '0;
+    end else begin
+      sum_tag_q <= '{
+          valid: term_tag_q.valid && last_column && keep_i[term_tag_q.phase],
+          phase: term_tag_q.phase,
+          good: term_tag_q.good
+      };
+      if (term_tag_q.valid) begin
+        row_sum_q <= (term_tag_q.column == '0 ? '0 : row_sum_q) + RowSumW'(term_q);
+      end
+    end
+  end
+
+  // Integration step u_k * G
+  logic signed [        RowW-1:0] row_value;
+  logic signed [StepProductW-1:0] step_product;
+  logic                           step_valid;
+  row_tag_t                       step_tag1_q;
+  row_tag_t                       step_tag2_q;
+
+  assign row_value = row_sum_q[RowShift+:RowW];
+
+  qd_mul_2s #(
+      .AWidth      (RowW),
+      .BWidth      (GainSignedW),
+      .ProductWidth(StepProductW)
+  ) u_step_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (sum_tag_q.valid),
+      .a_i      (row_value),
+      .b_i      ($signed({1'b0, gain_i})),
+      .valid_o  (step_valid),
+      .product_o(step_product)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_tag1_q <= '0;
+      step_tag2_q <= '0;
+    end else begin
+      step_tag1_q <= keep_row(sum_tag_q, keep_i);
+      step_tag2_q <= keep_row(step_tag1_q, keep_i);
+    end
+  end
+
+  // Shift by the gain exponent
+  logic signed [StepProductW-1:0] delta_q;
+  row_tag_t                       delta_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delta_q     <= '0;
+      delta_tag_q <= '0;
+    end else begin
+      delta_tag_q <= keep_row(step_tag2_q, keep_i);
+      if (step_tag2_q.valid) begin
+        delta_q <= step_product >>> shift_i;
+      end
+    end
+  end
+
+  // Subtract from the trim
+  logic signed [NewTrimW-1:0] new_trim_q;
+  row_tag_t                   new_trim_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_trim_q     <= '0;
+      new_trim_tag_q <= '0;
+    end else begin
+      new_trim_tag_q <= keep_row(delta_tag_q, keep_i);
+      if (delta_tag_q.valid) begin
+        new_trim_q <= NewTrimW'(trim_i[delta_tag_q.phase]) - NewTrimW'(delta_q);
+      end
+    end
+  end
+
+  // Clamp and write back
+  logic signed [NewTrimW-1:0] limit_high;
+  logic signed [NewTrimW-1:0] limit_low;
+
+  assign limit_high = $signed({{(NewTrimW - TrimW + 1) {1'b0}}, limit_i});
+  assign limit_low  = -limit_high;
+
+  always_comb begin
+    if (new_trim_q > limit_high) begin
+      write_value_o = trim_t'(limit_high);
+    end else if (new_trim_q < limit_low) begin
+      write_value_o = trim_t'(limit_low);
+    end else begin
+      write_value_o = trim_t'(new_trim_q);
+    end
+  end
+
+  assign done_o       = new_trim_tag_q.valid;
+  assign done_phase_o = new_trim_tag_q.phase;
+  assign write_o      = new_trim_tag_q.valid && new_trim_tag_q.good && keep_i[new_trim_tag_q.phase];
+
+  // Pipeline checks
+  `QD_ASSERT_IMPL(
+      ErrorFits_A, error_valid && error_tag2_q.valid,
+      error_product[ErrorProductW-1:ErrShift+ErrW-1] == '0 || error_product[ErrorProductW-1:ErrShift+ErrW-1] == '1)
+  `QD_ASSERT_IMPL(ErrorTagAligned_A, error_tag2_q.valid, error_valid)
+  `QD_ASSERT_IMPL(StepTagAligned_A, step_tag2_q.valid, step_valid)
+  `QD_ASSERT_IMPL(OneRowPerLoop_A, pair_tag_q.valid,
+                  !column_busy_q || column_q == ColumnW'(NumPhases - 1))
+  `QD_ASSERT_KNOWN(RowDoneKnown_A, {done_o, write_o})
+
+endmodule
