@@ -1,0 +1,316 @@
+// Phase manager
+
+`include "qd_assert.svh"
+
+module qd_phase
+  import qd_pkg::*;
+#(
+    parameter int unsigned IphZero = 512
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  cfg_phase_t                     cfg_i,
+    input  phase_mask_t                    phase_en_i,
+    input  timebase_t                      timebase_i,
+    input  phase_current_t [NumPhases-1:0] current_i,
+    input  phase_mask_t                    allowed_i,
+    input  logic                           enable_i,
+    input  logic                           transient_add_i,
+    input  phase_mask_t                    zcd_i,
+    input  logic                           matrix_ready_i,
+    input  logic                           offset_ready_i,
+    output phase_ctrl_t                    ctrl_o,
+    output bank_load_t                     load_o
+);
+
+  localparam int unsigned CurrentW = IphCodeW + 1;
+  localparam int unsigned TotalW = CurrentW + 3;
+  localparam int unsigned CompareW = CurrentSumW + 2;
+  localparam int unsigned CountW = 3;
+  localparam int unsigned SlotW = 3;
+  localparam int unsigned DwellW = 8;
+
+  typedef logic [CountW-1:0] count_t;
+  typedef logic signed [CompareW-1:0] level_t;
+
+  logic unused_timebase;
+  assign unused_timebase = ^{timebase_i.now, timebase_i.period, timebase_i.master_index};
+
+  // Phases kept for a count, taken from the last shedding slot down
+  function automatic phase_mask_t keep_mask(phase_mask_t candidates,
+                                            logic [NumPhases*SlotW-1:0] order, count_t count);
+    phase_mask_t             taken;
+    count_t                  taken_count;
+    logic        [SlotW-1:0] slot_phase;
+    taken       = '0;
+    taken_count = '0;
+    for (int slot = NumPhases - 1; slot >= 0; slot--) begin
+      slot_phase = order[slot*SlotW+:SlotW];
+      if (slot_phase < SlotW'(NumPhases) && taken_count < count) begin
+        if (candidates[slot_phase] && !taken[slot_phase]) begin
+          taken[slot_phase] = 1'b1;
+          taken_count       = taken_count + count_t'(1);
+        end
+      end
+    end
+    return taken;
+  endfunction
+
+  function automatic level_t level(logic [CurrentSumW-1:0] value);
+    return level_t'({2'b00, value});
+  endfunction
+
+  // Candidates and the mask in use
+  phase_mask_t candidates;
+  phase_mask_t applied_q;
+  phase_mask_t active;
+  logic        managed;
+
+  assign candidates = phase_en_i & allowed_i;
+  assign managed    = cfg_i.enable;
+  assign active     = managed ? (applied_q & candidates) : candidates;
+
+  // Latest clean phase currents
+  logic signed [NumPhases-1:0][CurrentW-1:0] current_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      current_q <= '0;
+    end else begin
+      for (int k = 0; k < NumPhases; k++) begin
+        if (current_i[k].valid && !current_i[k].valley_tainted && !current_i[k].peak_tainted) begin
+          current_q[k] <= CurrentW'(current_i[k].valley) + CurrentW'(current_i[k].peak) -
+              CurrentW'(2 * IphZero);
+        end
+      end
+    end
+  end
+
+  // Total current of the active phases
+  logic signed [TotalW-1:0] total_d;
+  logic signed [TotalW-1:0] total_q;
+
+  always_comb begin
+    total_d = '0;
+    for (int k = 0; k < NumPhases; k++) begin
+      if (active[k]) begin
+        total_d = total_d + TotalW'($signed(current_q[k]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_q <= '0;
+    end else begin
+      total_q <= total_d;
+    end
+  end
+
+  // Add and shed decision at a boundary
+  level_t                   total_level;
+  count_t                   count;
+  count_t                   candidate_count;
+  level_t                   add_level;
+  level_t                   shed_level;
+  logic                     add;
+  logic                     shed;
+  logic        [DwellW-1:0] dwell_q;
+  logic                     dwell_done;
+  count_t                   new_count;
+  phase_mask_t              target;
+  logic                     changing_q;
+  phase_mask_t              target_q;
+  logic                     boundary;
+  logic                     decide;
+  logic                     start_change;
+
+  assign boundary        = timebase_i.master_start;
+  assign total_level     = level_t'(total_q);
+  assign count           = count_t'($countones(active));
+  assign candidate_count = count_t'($countones(candidates));
+
+  always_comb begin
+    unique case (count)
+      3'd1:    add_level = level(cfg_i.add_thr_1);
+      3'd2:    add_level = level(cfg_i.add_thr_2);
+      3'd3:    add_level = level(cfg_i.add_thr_3);
+      3'd4:    add_level = level(cfg_i.add_thr_4);
+      default: add_level = level(cfg_i.add_thr_5);
+    endcase
+    unique case (count)
+      3'd2:    shed_level = level(cfg_i.add_thr_1) - level(cfg_i.shed_hyst);
+      3'd3:    shed_level = level(cfg_i.add_thr_2) - level(cfg_i.shed_hyst);
+      3'd4:    shed_level = level(cfg_i.add_thr_3) - level(cfg_i.shed_hyst);
+      3'd5:    shed_level = level(cfg_i.add_thr_4) - level(cfg_i.shed_hyst);
+      default: shed_level = level(cfg_i.add_thr_5) - level(cfg_i.shed_hyst);
+    endcase
+  end
+
+  assign add = (count < candidate_count) && ((count == '0) || (total_level > add_level));
+  assign shed = !add && (count > count_t'(1)) && (total_level < shed_level);
+  assign dwell_done = dwell_q >= cfg_i.dwell_periods;
+
+  always_comb begin
+    new_count = count;
+    if (dwell_done && add) begin
+      new_count = count + count_t'(1);
+    end else if (dwell_done && shed) begin
+      new_count = count - count_t'(1);
+    end
+  end
+
+  assign target = keep_mask(candidates, cfg_i.priority_order, new_count);
+  assign decide = managed && enable_i && !transient_add_i && !changing_q && boundary;
+  assign start_change = decide && (target != active);
+
+  // Apply a change once both banks are loaded
+  bank_load_t  load_q;
+  phase_mask_t requested_q;
+  logic        requested_valid_q;
+  logic        apply;
+
+  assign apply = managed && enable_i && !transient_add_i && changing_q && boundary &&
+      matrix_ready_i && offset_ready_i && !load_q.valid && requested_valid_q &&
+      (requested_q == target_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      applied_q  <= '0;
+      changing_q <= 1'b0;
+      target_q   <= '0;
+    end else if (!managed) begin
+      applied_q  <= candidates;
+      changing_q <= 1'b0;
+    end else if (transient_add_i) begin
+      applied_q  <= candidates;
+      changing_q <= 1'b0;
+    end else if (apply) begin
+      applied_q  <= target_q & candidates;
+      changing_q <= 1'b0;
+    end else begin
+      applied_q <= applied_q & candidates;
+      if (!enable_i) begin
+        changing_q <= 1'b0;
+      end else if (start_change) begin
+        changing_q <= 1'b1;
+        target_q   <= target;
+      end
+    end
+  end
+
+  // Boundaries since the last change
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dwell_q <= '0;
+    end else if ((managed && transient_add_i) || apply) begin
+      dwell_q <= '0;
+    end else if (boundary && dwell_q != '1) begin
+      dwell_q <= dwell_q + DwellW'(1);
+    end
+  end
+
+  // Bank load requests
+  phase_mask_t wanted;
+
+  assign wanted = changing_q ? target_q : active;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q            <= '0;
+      requested_q       <= '0;
+      requested_valid_q <= 1'b0;
+    end else begin
+      load_q.valid <= !requested_valid_q || (wanted != requested_q);
+      load_q.bank  <= wanted;
+      if (!requested_valid_q || wanted != requested_q) begin
+        requested_q       <= wanted;
+        requested_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  assign load_o = load_q;
+
+  // Diode emulation
+  logic   de_allowed;
+  logic   zero_cross_q;
+  logic   de_q;
+  level_t de_enter;
+  level_t de_exit;
+
+  assign de_allowed = managed && cfg_i.de_enable && enable_i && !transient_add_i;
+  assign de_enter = level(cfg_i.de_thr);
+  assign de_exit = level(cfg_i.de_thr) + level(cfg_i.de_hyst);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_cross_q <= 1'b0;
+    end else if (boundary) begin
+      zero_cross_q <= 1'b0;
+    end else if ((zcd_i & active) != '0) begin
+      zero_cross_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      de_q <= 1'b0;
+    end else if (!de_allowed) begin
+      de_q <= 1'b0;
+    end else if (boundary) begin
+      if (!de_q && total_level < de_enter && zero_cross_q) begin
+        de_q <= 1'b1;
+      end else if (de_q && total_level > de_exit) begin
+        de_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ctrl_o.active          = active;
+  assign ctrl_o.diode_emulation = de_q ? active : '0;
+  assign ctrl_o.de_on           = de_q;
+
+  // Properties
+  logic        [DwellW-1:0] since_change_q;
+  phase_mask_t              past_kept_q;
+  logic                     past_managed_q;
+  logic                     past_transient_q;
+  logic                     mask_changed;
+
+  // A change of the mask in use other than losing phases restarts the count
+  assign mask_changed = managed && past_managed_q && (applied_q != past_kept_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_change_q   <= '0;
+      past_kept_q      <= '0;
+      past_managed_q   <= 1'b0;
+      past_transient_q <= 1'b0;
+    end else begin
+      past_kept_q      <= applied_q & candidates;
+      past_managed_q   <= managed;
+      past_transient_q <= managed && transient_add_i;
+      if (mask_changed || past_transient_q) begin
+        since_change_q <= '0;
+      end else if (boundary && since_change_q != '1) begin
+        since_change_q <= since_change_q + DwellW'(1);
+      end
+    end
+  end
+
+  `QD_ASSERT(ActiveAllowed_A, (ctrl_o.active & ~(allowed_i & phase_en_i)) == '0)
+  `QD_ASSERT(DiodeEmulationActive_A, (ctrl_o.diode_emulation & ~ctrl_o.active) == '0)
+  `QD_ASSERT(DiodeEmulationOff_A, ctrl_o.de_on || ctrl_o.diode_emulation == '0)
+  `QD_ASSERT_IMPL(
+      PhaseAddLoaded_A, managed && past_managed_q && !past_transient_q && (ctrl_o.active & ~$past
+      (ctrl_o.active)) != '0, $past(boundary && matrix_ready_i && offset_ready_i && !load_q.valid)
+      && $past(requested_q) == $past(target_q) && (ctrl_o.active & ~$past(target_q)) == '0)
+  `QD_ASSERT_IMPL(MaskAtBoundary_A, mask_changed && !past_transient_q, $past(boundary))
+  `QD_ASSERT_IMPL(DwellRespected_A, decide && new_count != count && !mask_changed,
+                  since_change_q >= cfg_i.dwell_periods)
+  `QD_ASSERT_NEXT(TransientAddsAll_A, managed && transient_add_i, !managed || applied_q == $past
+                  (candidates))
+  `QD_ASSERT_KNOWN(PhaseKnown_A, {ctrl_o, load_o})
+
+endmodule
