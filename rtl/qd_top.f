@@ -41,4 +41,8 @@ rtl/comp/qd_comp.sv
 rtl/telem/qd_telem_filter.sv
 rtl/telem/qd_telem_count.sv
 rtl/telem/qd_telem.sv
+rtl/matrix/qd_matrix_bank.sv
+rtl/matrix/qd_matrix_row.sv
+rtl/matrix/qd_matrix.sv
+rtl/phase/qd_phase.sv
 rtl/top/qd_top.sv

@@ -100,7 +100,13 @@ module qd_top
   phase_mask_t                    armed;
   telem_t                         telem;
   telem_clear_t                   telem_clear;
+  store_req_t                     matrix_load_req;
   store_rsp_t                     matrix_load_rsp;
+  phase_ctrl_t                    phase_ctrl;
+  bank_load_t                     bank_load;
+  logic                           matrix_ready;
+  phase_mask_t                    matrix_late;
+  phase_mask_t                    missed_any;
   store_rsp_t                     offset_load_rsp;
   logic                           en_sync;
   phase_mask_t                    ocp_sync;
@@ -159,18 +165,20 @@ module qd_top
     end
   end
 
-  // Gate overrides until fault, transient and phase units are built
+  // Gate overrides until the fault and transient units are built
   assign gate_ctrl.kill            = {NumPhases{~run_q}};
   assign gate_ctrl.cbc_limit       = ocp_sync;
   assign gate_ctrl.force_on        = '0;
   assign gate_ctrl.force_off       = '0;
-  assign gate_ctrl.diode_emulation = '0;
+  assign gate_ctrl.diode_emulation = phase_ctrl.diode_emulation;
   assign gate_ctrl.zero_cross      = zcd_sync;
   assign gate_ctrl.rearm           = rearm_q;
 
   assign preload                   = '0;
-  assign trim                      = '0;
-  assign active_mask               = cfg.dpwm.phase_en;
+  assign active_mask               = phase_ctrl.active;
+
+  // Late matrix rows count as missed updates
+  assign missed_any                = missed | matrix_late;
 
   // Registers
   qd_regs u_regs (
@@ -199,14 +207,14 @@ module qd_top
       .transient_i   (1'b0),
       .active_mask_i (active_mask),
       .allowed_mask_i(cfg.dpwm.phase_en),
-      .diode_emu_i   (1'b0),
+      .diode_emu_i   (phase_ctrl.de_on),
       .comp_bank_i   (comp_bank),
-      .missed_i      (missed),
+      .missed_i      (missed_any),
       .adc_fault_i   (adc_fault),
       .fault_event_i ('0),
       .telem_i       (telem),
       .telem_clear_o (telem_clear),
-      .matrix_load_i ('0),
+      .matrix_load_i (matrix_load_req),
       .matrix_load_o (matrix_load_rsp),
       .offset_load_i ('0),
       .offset_load_o (offset_load_rsp)
@@ -260,6 +268,43 @@ module qd_top
       .bank_o        (comp_bank)
   );
 
+  // Phase management
+  qd_phase u_phase (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .cfg_i          (cfg.phase),
+      .phase_en_i     (cfg.dpwm.phase_en),
+      .timebase_i     (timebase),
+      .current_i      (phase_current),
+      .allowed_i      (cfg.dpwm.phase_en),
+      .enable_i       (run_q),
+      .transient_add_i(1'b0),
+      .zcd_i          (zcd_sync),
+      .matrix_ready_i (matrix_ready),
+      .offset_ready_i (1'b1),
+      .ctrl_o         (phase_ctrl),
+      .load_o         (bank_load)
+  );
+
+  // Current balancing
+  qd_matrix u_matrix (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_sync_n),
+      .cfg_i       (cfg.matrix),
+      .trim_limit_i(cfg.dpwm.trim_limit),
+      .timing_i    (timing),
+      .active_i    (active_mask),
+      .current_i   (phase_current),
+      .load_i      (bank_load),
+      .reload_i    (cfg_commit),
+      .pause_i     (phase_ctrl.de_on | ~run_q),
+      .store_i     (matrix_load_rsp),
+      .store_o     (matrix_load_req),
+      .trim_o      (trim),
+      .ready_o     (matrix_ready),
+      .late_o      (matrix_late)
+  );
+
   // Modulator
   qd_dpwm u_dpwm (
       .clk_i       (clk_i),
@@ -297,7 +342,7 @@ module qd_top
       .iph_i         (phase_current),
       .active_mask_i (active_mask),
       .sample_event_i(sample_event),
-      .missed_i      (missed),
+      .missed_i      (missed_any),
       .transient_i   (1'b0),
       .clear_i       (telem_clear),
       .telem_o       (telem)
@@ -312,10 +357,9 @@ module qd_top
   // Consumers of these signals are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_top;
-  assign unused_top = ^{track_code_i, track_valid_i, ovp_cmp_i, cfg_commit, fault_clear,
-                        crc_error, vout_raw, cluster_sum, comp_preload_out, next_duty,
-                        next_tag, next_write, duty_in_use, armed, matrix_load_rsp,
-                        offset_load_rsp, cfg};
+  assign unused_top = ^{track_code_i, track_valid_i, ovp_cmp_i, fault_clear, crc_error,
+                        vout_raw, cluster_sum, comp_preload_out, next_duty, next_tag,
+                        next_write, duty_in_use, armed, offset_load_rsp, cfg};
   /* verilator lint_on UNUSEDSIGNAL */
 
   `QD_ASSERT_KNOWN(gates_known_a, {hs_o, ls_o}, clk_i, rst_sync_n)
