@@ -136,8 +136,8 @@ At most one row issues per clock. A row issues in clock t when all of the follow
 * ``cfg_i.enable`` is 1, ``pause_i`` is 0 and ``active_i[k]`` is 1 in clock t.
 
 Among the rows that meet these conditions the lowest phase number issues. The row is no longer
-pending from clock t + 1. A row issued in clock i is computed with the working bank as it is in
-clocks i + 6 to i + 11, which a bank load never changes (see `Bank loads`_). If the working bank
+pending from clock t + 1. A row issued in clock i reads the working bank in clocks i + 5 to
+i + 10, which a bank load never changes (see `Bank loads`_). If the working bank
 is not valid or was loaded for a mask other than A in clock i, the row runs through the pipeline
 but is not written back.
 
@@ -153,6 +153,7 @@ i               Row selected, snapshot moved into the row registers
 i + 1, i + 2    ``N``, ``R_N`` and ``S`` formed
 i + 3 + j       ``d_j`` formed for column j = 0 to 5, one column per clock
 i + 4 + j       ``d_j * R_N`` in the two-stage multiplier (clocks i + 4 + j and i + 5 + j)
+i + 5 + j       ``M[k][j]`` read from the working bank
 i + 6 + j       ``e_j`` taken from the product, multiplied by ``M[k][j]``
 i + 7 + j       Product added to the row sum (column 0 starts a new sum)
 i + 13          ``u_k`` taken from the row sum, multiplied by ``G`` seen in this clock (two
@@ -216,7 +217,7 @@ waits for it to end.
 
 A waiting load starts in clock s when no load is in progress in clock s and no row issued in
 clocks s - 7 to s - 1. Rows do not issue while a load waits or is in progress, so the last bank
-read of the previous row (clock i + 11) always comes before the first write of the load. The load
+read of the previous row (clock i + 10) always comes before the first write of the load. The load
 of bank b started in clock s then runs as follows.
 
 ==================  ========================================================================

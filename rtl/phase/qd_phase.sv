@@ -36,26 +36,6 @@ module qd_phase
   logic unused_timebase;
   assign unused_timebase = ^{timebase_i.now, timebase_i.period, timebase_i.master_index};
 
-  // Phases kept for a count, taken from the last shedding slot down
-  function automatic phase_mask_t keep_mask(phase_mask_t candidates,
-                                            logic [NumPhases*SlotW-1:0] order, count_t count);
-    phase_mask_t             taken;
-    count_t                  taken_count;
-    logic        [SlotW-1:0] slot_phase;
-    taken       = '0;
-    taken_count = '0;
-    for (int slot = NumPhases - 1; slot >= 0; slot--) begin
-      slot_phase = order[slot*SlotW+:SlotW];
-      if (slot_phase < SlotW'(NumPhases) && taken_count < count) begin
-        if (candidates[slot_phase] && !taken[slot_phase]) begin
-          taken[slot_phase] = 1'b1;
-          taken_count       = taken_count + count_t'(1);
-        end
-      end
-    end
-    return taken;
-  endfunction
-
   function automatic level_t level(logic [CurrentSumW-1:0] value);
     return level_t'({2'b00, value});
   endfunction
@@ -160,7 +140,41 @@ module qd_phase
     end
   end
 
-  assign target = keep_mask(candidates, cfg_i.priority_order, new_count);
+  // Keep rank of each phase, counted from the last shedding slot down
+  phase_mask_t                 ranked;
+  count_t      [NumPhases-1:0] rank;
+
+  always_comb begin
+    logic        [NumPhases-1:0] slot_valid;
+    count_t      [NumPhases-1:0] slot_rank;
+    logic        [    SlotW-1:0] slot_phase;
+    phase_mask_t                 named;
+    count_t                      taken;
+    named  = '0;
+    taken  = '0;
+    ranked = '0;
+    rank   = '0;
+    for (int slot = NumPhases - 1; slot >= 0; slot--) begin
+      slot_phase       = cfg_i.priority_order[slot*SlotW+:SlotW];
+      slot_valid[slot] = 1'b0;
+      slot_rank[slot]  = taken;
+      if (slot_phase < SlotW'(NumPhases)) begin
+        slot_valid[slot]  = candidates[slot_phase] && !named[slot_phase];
+        named[slot_phase] = 1'b1;
+      end
+      if (slot_valid[slot]) begin
+        ranked[slot_phase] = 1'b1;
+        rank[slot_phase]   = slot_rank[slot];
+        taken              = taken + count_t'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NumPhases; k++) begin
+      target[k] = ranked[k] && (rank[k] < new_count);
+    end
+  end
   assign decide = managed && enable_i && !transient_add_i && !changing_q && boundary;
   assign start_change = decide && (target != active);
 
