@@ -18,10 +18,10 @@ Unit              Job                                                           
 ``qd_dpwm``       Timebase, six channels, dead times, clamps, dither, fine edges   built
 ``qd_regs``       APB4 registers, commit, CRC, interrupts, bank stores             built
 ``qd_telem``      Filtered values, minimum and maximum, energy, counters           built
-``qd_matrix``     Current balancing through the decoupling matrix                  not built
+``qd_matrix``     Current balancing through the decoupling matrix                  built
 ``qd_offset``     Ripple-cancelling offset optimizer                               not built
 ``qd_transient``  Load-step response and handback                                  not built
-``qd_phase``      Phase add and shed, bank selection, diode emulation              not built
+``qd_phase``      Phase add and shed, bank selection, diode emulation              built
 ``qd_fault``      Fault detection, response table, safe state, fault log           not built
 ``qd_seq``        Enable, soft start, soft stop, tracking, margining, power good   not built
 ================  ===============================================================  =========
@@ -30,10 +30,15 @@ Until the units marked not built exist, ``qd_top`` drives their outputs as follo
 converter runs while ``en_i`` or ``CTRL.EN`` is set, with the reference taken from ``CMP_VREF``
 at once (there is no soft start). While it does not run, every channel is killed, so both gates
 are low, and the compensator is frozen. Every channel uses the evenly spaced offset ``k/6`` of
-the period, the active mask is ``PWM_MODE.PHASE_EN``, the trims are zero, and ``pgood_o`` and
-``fault_o`` are low. The synchronized ``ocp_cmp_i`` drives cycle-by-cycle truncation in
-``qd_dpwm`` directly, and the synchronized ``zcd_cmp_i`` is routed to it for diode emulation,
-which stays off.
+the period, and ``pgood_o`` and ``fault_o`` are low. Every phase set in ``PWM_MODE.PHASE_EN`` is
+allowed, because no phase is ever removed by a fault. ``qd_phase`` treats the converter as
+regulating whenever it runs, never sees a transient add, and takes the offset banks as ready at
+once.
+``qd_matrix`` is paused while the converter does not run and while diode emulation is on. The
+synchronized ``ocp_cmp_i`` drives cycle-by-cycle truncation in ``qd_dpwm`` directly, and the
+synchronized ``zcd_cmp_i`` goes to ``qd_dpwm`` and ``qd_phase`` for diode emulation. A late
+matrix row counts in ``CNT_MISSED`` and ``IRQ_STATUS.MISSED_UPDATE`` like a missed update of
+``qd_dpwm``.
 
 Rules for the units not built yet
 ---------------------------------
