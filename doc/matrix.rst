@@ -263,6 +263,13 @@ Pause or disable and write-back                    The row is discarded
 APB store access and a load request                The load port is served and the APB access waits
 =================================================  ==================================================
 
+Reset
+-----
+
+In reset every output is 0. The sums, the trims and the working bank are 0, no row is pending or
+in the pipeline, no bank has been requested and the working bank is not valid, so ``ready_o``
+stays low until the first load has completed.
+
 Assertions
 ----------
 
