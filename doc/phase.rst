@@ -146,9 +146,11 @@ A change decided at boundary b runs as follows.
 Clock                           Event
 ==============================  ==============================================================
 b                               Decision, change in progress from clock b + 1
-b + 2                           ``load_o.valid`` with the target mask
-first boundary b' after b + 2   Applied when ``matrix_ready_i`` and ``offset_ready_i`` are
-with both ready inputs high     seen high in clock b' and ``load_o.valid`` is low in b'
+b + 2                           ``load_o.valid`` with the target mask, unless the last request
+                                already named it
+first later boundary b' that    Applied when ``matrix_ready_i`` and ``offset_ready_i`` are
+meets the conditions            seen high in clock b', ``load_o.valid`` is low in b' and the
+                                last request named the target
 b' + 1                          ``ctrl_o.active`` is the target, less any phase that has left
                                 the candidates meanwhile
 ==============================  ==============================================================
