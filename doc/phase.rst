@@ -127,7 +127,8 @@ mask in use, when the shedding order or the candidates have changed, and this ch
 without waiting for the dwell.
 
 The dwell count D is 0 after reset. It becomes 0 in the clock after a change is applied or a
-transient add is seen, and it counts every other boundary clock, up to 255.
+transient add is seen with phase management on, and it counts every other boundary clock, up to
+255.
 
 Bank-load handshake
 -------------------
@@ -156,7 +157,9 @@ b' + 1                          ``ctrl_o.active`` is the target, less any phase 
 ==============================  ==============================================================
 
 The ready inputs are only looked at in boundary clocks, so a reload after a configuration commit,
-which ``qd_regs`` issues in the clock after a boundary, delays nothing. With the 20-clock loads of
+which ``qd_regs`` issues in the clock after a boundary, delays nothing. The manager has no other
+link to the configuration commit or to the compensator bank swap, so neither of them ever waits
+for a phase change, and a phase change never waits for them. With the 20-clock loads of
 ``qd_matrix`` and a master period of at least 512 clocks, a change is applied at the boundary after
 its decision. Added phases take their first pulse at their own next period boundary, and shed
 phases finish the pulse in progress (see the DPWM document).
