@@ -19,7 +19,7 @@ Unit              Job                                                           
 ``qd_regs``       APB4 registers, commit, CRC, interrupts, bank stores             built
 ``qd_telem``      Filtered values, minimum and maximum, energy, counters           built
 ``qd_matrix``     Current balancing through the decoupling matrix                  not built
-``qd_offset``     Ripple-cancelling offset optimizer                               not built
+``qd_offset``     Ripple-cancelling offset optimizer                               built
 ``qd_transient``  Load-step response and handback                                  not built
 ``qd_phase``      Phase add and shed, bank selection, diode emulation              not built
 ``qd_fault``      Fault detection, response table, safe state, fault log           not built
@@ -29,9 +29,9 @@ Unit              Job                                                           
 Until the units marked not built exist, ``qd_top`` drives their outputs as follows. The
 converter runs while ``en_i`` or ``CTRL.EN`` is set, with the reference taken from ``CMP_VREF``
 at once (there is no soft start). While it does not run, every channel is killed, so both gates
-are low, and the compensator is frozen. Every channel uses the evenly spaced offset ``k/6`` of
-the period, the active mask is ``PWM_MODE.PHASE_EN``, the trims are zero, and ``pgood_o`` and
-``fault_o`` are low. The synchronized ``ocp_cmp_i`` drives cycle-by-cycle truncation in
+are low, and the compensator is frozen. The offsets come from ``qd_offset``, which gives the
+evenly spaced offsets ``k/6`` of the period until ``OFS_CTRL.EN`` is first set. The active mask
+is ``PWM_MODE.PHASE_EN``, the trims are zero, and ``pgood_o`` and ``fault_o`` are low. The synchronized ``ocp_cmp_i`` drives cycle-by-cycle truncation in
 ``qd_dpwm`` directly, and the synchronized ``zcd_cmp_i`` is routed to it for diode emulation,
 which stays off.
 
@@ -54,11 +54,11 @@ of on and off exchanged.
 Ripple estimate
 ~~~~~~~~~~~~~~~
 
-With merged edge clusters sampled only before their first edge, the estimate misses the excursions
-inside the clusters. A second sample after the last edge of each merged cluster removes most of
-that error but still misses the shed-to-four ripple target on the plant, because the sampling lead
-and the blanking bias every sample by the current slope times that distance. ``qd_offset``
-therefore takes samples before and after every cluster and extends each straight run of the
-total current from its two samples to the edges that bound it. ``qd_sample`` will then take the
-after-sample of every cluster, not only of the merged ones. ``make ripple-check`` shows the three
-variants against the brute-force minimum (``doc/plant.rst``).
+``qd_sample`` samples every edge cluster before its first edge and after its last one, and
+``qd_offset`` extends each straight run of the total current from its two samples to the edges
+that bound it, where the extremes of the total current lie. A single sample before each cluster
+misses the excursions inside merged clusters, and the samples alone, without the extension, are
+biased by the current slope times the sampling lead and the blanking. ``make ripple-check`` runs
+this rule, with the sample placement of ``qd_sample``, on the plant model against a brute-force
+offset sweep, fails when it misses the shed-to-four target, and reports the two simpler variants
+beside it. The arithmetic is given in the offset optimizer document.

@@ -270,9 +270,10 @@ cluster. Each cluster is sampled once before its first edge, at clock a. The bef
 valley of every phase whose valley instant joined the cluster, and the peak of every phase whose
 peak instant joined it, so an instant that joined late is sampled up to 15 clocks early.
 
-A cluster of two or more instants is sampled a second time after its last edge, with
-``after_edge`` set. Let A be the first clock after the own-edge window of the cluster's latest
-ending edge: ``c + a_own + 1`` for a rise with coarse clock c, and
+Every cluster is sampled a second time after its last edge, with ``after_edge`` set, so that
+the offset optimizer can follow the straight run of the total current between two clusters. Let
+A be the first clock after the own-edge window of the cluster's latest ending edge:
+``c + a_own + 1`` for a rise with coarse clock c, and
 ``c + a_own + ((f + df) >> 4) + 1`` for a fall at ``16 c + f``, with ``a_own = own_after`` and
 ``df`` read in the clock the edge is found. The after-sample is taken at ``x = max(A, a + 16)``
 unless the next cluster opens at or before ``x + 15``, in which case it is dropped.
@@ -296,7 +297,11 @@ request that leaves in clock L are valid in clock L + 2.
 
 * ``cluster_sum_o`` carries the sum of the codes of the requested ADCs, the requested mask, the
   ``after_edge`` bit, and ``tainted`` when the sample was tainted or any requested ADC was missing.
-  A missing ADC contributes the last code it delivered before clock L (0 after reset).
+  A missing ADC contributes the last code it delivered before clock L (0 after reset). It also
+  carries the sample time ``at``, which is 16 r for the request clock r, and the fine time
+  ``edge`` of the edge that bounds the sample. For a before-sample this is the earliest fine time
+  among the edges whose instants opened the cluster. For an after-sample it is the latest fine
+  time among the edges whose instants fall on the latest instant clock of the cluster.
 * ``phase_current_o[k]`` is valid for each requested phase k whose peak instant joined a
   before-sample. It carries that peak and the valley from the latest before-sample that held k's
   valley instant and requested ADC k (the same sample when both joined one cluster). A taint flag is set when its

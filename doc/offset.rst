@@ -1,0 +1,288 @@
+Offset optimizer
+================
+
+``qd_offset`` sets the phase offsets that ``qd_dpwm`` uses. It measures the peak-to-peak ripple of
+the total inductor current from the cluster sums of ``qd_sample`` and moves one phase at a time
+by a small step, keeping a step only when the measured ripple falls. The offsets start from a
+bank of learned values, one bank per active phase set, which is loaded from the offset store in
+``qd_regs`` when the active set changes and can be written back when it changes again. The same
+bank words carry the expected-slope coefficients that ``qd_fault`` uses for the saturation check.
+Everything runs on ``clk_i`` and every control register is reset by ``rst_ni``.
+
+This document gives every rule that a clock-exact model of the unit needs. Clock t is the cycle
+in which ``timebase_i.now`` equals t (modulo 2^16). An input "in clock t" is its value during
+clock t, captured by the edge that ends clock t. A register "from clock t" shows its new value
+during clock t. A fine time is ``16 * clock + fine`` in 20 bits, and differences of fine times
+are taken modulo 2^20 and read as signed 20-bit values.
+
+Ports
+-----
+
+================  ===  =====================  ==========================================================
+Port              Dir  Type or width          Description
+================  ===  =====================  ==========================================================
+``clk_i``         in   1                      Clock, 480 MHz
+``rst_ni``        in   1                      Asynchronous active-low reset
+``cfg_i``         in   ``cfg_offset_t``       Active offset configuration
+``cfg_sample_i``  in   ``cfg_sample_t``       Active sampling configuration (``iph_lead`` only)
+``cfg_dpwm_i``    in   ``cfg_dpwm_t``         Active DPWM configuration (``mode`` only)
+``timebase_i``    in   ``timebase_t``         Master timebase from ``qd_dpwm``
+``timing_i``      in   ``phase_timing_t`` x6  Timing bus from ``qd_dpwm`` (``on_time`` only)
+``active_i``      in   ``phase_mask_t``       Active phase mask
+``cluster_i``     in   ``cluster_sum_t``      Cluster sums from ``qd_sample``
+``load_i``        in   ``bank_load_t``        Bank load request, bank = active mask
+``pause_i``       in   1                      Hold the optimizer (transient, diode emulation)
+``store_i``       in   ``store_rsp_t``        Offset store load port answer
+``store_o``       out  ``store_req_t``        Offset store load port request
+``offset_o``      out  ``offset_t`` x6        Per-phase offsets to ``qd_dpwm``
+``slope_o``       out  ``slope_t`` x6         Expected-slope coefficients of the loaded bank
+``ready_o``       out  1                      No bank load is pending or running
+================  ===  =====================  ==========================================================
+
+In reset ``offset_o`` holds the evenly spaced offsets of the table below, ``slope_o`` is 0,
+``store_o.valid`` is low and ``ready_o`` is high.
+
+=====  ======  ======  ======  ======  ======
+k      0       1       2       3       4       5
+=====  ======  ======  ======  ======  ======
+o_k    0       10923   21845   32768   43691   54613
+=====  ======  ======  ======  ======  ======
+
+Configuration
+-------------
+
+=====================  ==============  ===============================================================
+Field                  Register        Meaning
+=====================  ==============  ===============================================================
+``enable``             OFS_CTRL.EN     Load banks and run the descent
+``writeback``          OFS_CTRL        Write the learned offsets to the old bank before a load
+                       .WRITEBACK
+``settle_periods``     OFS_CTRL        Extra master periods left to settle after offsets change
+                       .SETTLE
+``measure_periods``    OFS_CTRL        Clean windows summed per measurement (0 is read as 1)
+                       .MEASURE
+``delta_init``         OFS_STEP        First step of a descent, in 1/65536 of the period
+                       .DELTA_INIT
+``delta_floor``        OFS_STEP.FLOOR  Smallest step that halving reaches
+``bound``              OFS_BOUND       Largest distance of an offset from its bank value
+                       .BOUND
+``window_guard``       OFS_BOUND       Half width of a sample window, in clocks
+                       .GUARD
+=====================  ==============  ===============================================================
+
+The step reset value of 1023 is just under 1/64 of the period. Every field is read in the clock
+in which the rule below uses it.
+
+Offsets and banks
+-----------------
+
+``offset_o`` changes only at master period boundaries. In every clock in which
+``timebase_i.master_start`` is high, ``offset_o`` takes the value of the target offsets, and it
+holds at every other time. ``qd_dpwm`` samples the offsets at its plan and applies each phase's
+new offset at that phase's own boundary, through its boundary delay, so the minimum on-time,
+off-time and dead times hold across every change.
+
+The target offsets are:
+
+* the even offsets above while no bank has been loaded since reset,
+* the bank offsets as loaded while ``enable`` is low,
+* the offsets of the running measurement (see `Descent`_) while ``enable`` is high and a
+  measurement runs, and the accepted offsets otherwise.
+
+The accepted offsets are the working point of the descent. A bank load sets them to the loaded
+bank offsets, and while ``enable`` is low they follow the bank offsets.
+
+Bank loads
+~~~~~~~~~~
+
+A load request is a clock with ``load_i.valid`` high while ``enable`` is high, or the first clock
+with ``enable`` high after a clock with it low. The bank is ``load_i.bank`` in the first case and
+``active_i`` of that clock in the second. Both in one clock count as one request for
+``load_i.bank``. Requests while ``enable`` is low are ignored, so a store that software has never
+written is read only after software sets ``OFS_CTRL.EN``. Every bank used with the optimizer on
+must therefore be written first (see "Bank stores" in the interface specification).
+
+A request in clock t becomes pending in clock t + 1. A pending request starts a load sequence in
+the first clock s, from t + 1 on, in which no sequence runs. A later request replaces a pending
+one. The sequence of bank b in clock s, with ``W`` the ``writeback`` bit read in clock s:
+
+====================  =====================================================================
+Clocks                Load port request
+====================  =====================================================================
+s ... s + 5 (W = 1)   write ``addr = b_old * 6 + k``, ``wdata = {slope_k, accepted_k}`` for
+                      k = 0 ... 5, where b_old is the bank loaded last
+s + 6 ... s + 11      read ``addr = b * 6 + k`` for k = 0 ... 5 (W = 1)
+s ... s + 5 (W = 0)   read ``addr = b * 6 + k`` for k = 0 ... 5
+====================  =====================================================================
+
+The write-back is made only for a request from ``load_i`` and only after a bank has been loaded
+since reset, otherwise the sequence is the W = 0 one. The read of word k returns in
+``store_i`` two clocks after its request. The sequence commits in the clock C after its last
+read data arrives (C = s + 14 with write-back, s + 8 without). From clock C + 1 the bank offsets
+and the accepted offsets are bits 15:0 of the six words, ``slope_o`` is bits 31:16, the loaded
+bank is b, and the step of the descent is ``delta_init`` of clock C. A sequence runs from clock s
+through its commit, so the port is idle for at least three clocks between two sequences and never
+requests in more than 12 consecutive clocks.
+
+``ready_o`` is low from clock t + 1 of a request until the commit of the last pending
+sequence, and high from the clock after it.
+
+Ripple estimate
+---------------
+
+Every cluster of edges is sampled once before its first edge and, when the next cluster leaves
+room, once after its last edge (see "Clusters" in the sampling unit document). Each sum arrives on ``cluster_i``
+with its sample time ``at`` (16 times the request clock) and the fine time ``edge`` of the edge
+that bounds it: the cluster's first edge for a before-sample and its last edge for an
+after-sample. Between the after-sample of one cluster and the before-sample of the next, the
+total current is a straight run, and the unit extends that run from its two samples to the
+edges that bound it, where the extremes of the total current lie.
+
+Values
+~~~~~~
+
+For a sum in clock t the unit keeps the previous sum (the last one with ``valid`` high before
+clock t). Every untainted sum contributes its own value ``sum``. A run is formed when the sum
+in clock t is an untainted before-sample (``after_edge`` clear) and the previous sum is an
+untainted after-sample. With A, ``ta`` and ``el`` the sum, ``at`` and ``edge`` of the previous
+sum and B, ``tb`` and ``er`` those of the new one:
+
+#. ``sp = tb[19:4] - ta[19:4]`` in 16 bits. No run is formed unless 16 <= sp <= 2047.
+#. ``dl = ta - el`` and ``dr = er - tb``, each a signed 20-bit difference clamped to
+   0 ... 8191.
+#. n is the index of the highest set bit of sp (4 ... 10), and ``m = sp >> (n - 7)`` when
+   n >= 7 and ``m = sp << (7 - n)`` otherwise, so 128 <= m <= 255.
+#. ``R(m) = floor((2^21 + m) / (2 m))``, a constant table of 128 entries (2^20 / m rounded).
+#. ``ql = min(floor(dl * R(m) / 2^(n + 5)), 32767)`` and the same for ``qr`` with dr. These
+   are the distances over the run length with 12 fraction bits.
+#. ``diff = B - A``, and the run contributes the two values
+   ``vl = A - floor(diff * ql / 4096)`` and ``vr = B + floor(diff * qr / 4096)``, where floor
+   rounds toward minus infinity.
+
+A tainted sum contributes nothing and breaks the run on either side of it.
+
+Windows
+~~~~~~~
+
+Each sum belongs to the master period that contains its request clock ``at[19:4]``. The
+contributions of one master period form its window. The window of period m closes in the clock in
+which the first sum of a later period arrives on ``cluster_i``, and that sum opens the window of
+its own period. A window is clean when none of its sums was tainted and the sum that closed it
+belongs to period m + 1. Its estimate is
+
+``E = min(max - min, 65535)``
+
+over every value contributed to the window (at least the opening sum, when it is untainted). The
+result of a window whose closing sum arrived in clock t is passed to the descent in clock
+t + 16 (``EstimateLatency``). A window that is not clean is passed as not clean, and a window
+with no contribution is never clean.
+
+Descent
+-------
+
+The descent is bounded coordinate descent over the offsets of the active phases. The lowest
+active phase is held, and the other active phases, the free phases, are stepped one at a time by
+plus or minus delta. A sweep measures the accepted offsets once (the baseline) and then tries
+the candidates of every free phase in increasing phase order:
+
+#. ``accepted_k + delta`` for free phase k, modulo 2^16,
+#. ``accepted_k - delta``, only when the first one was rejected or not better.
+
+A candidate differs from the accepted offsets in phase k only. It is better when its
+measurement is strictly below the measurement that the accepted offsets hold (the baseline, or
+the last better candidate). A better candidate becomes the accepted offsets, and its
+measurement the new reference. After the last candidate the sweep ends. When no candidate of
+the sweep was better and delta is above ``delta_floor``, delta becomes
+``max(delta >> 1, delta_floor)``. A new sweep then starts with a new baseline, so the descent
+keeps tracking the optimum as the duty moves.
+
+The step used by a candidate is ``min(delta, delta_init)``, so a lower ``delta_init`` committed
+during a descent takes effect at once. A candidate whose step is 0 is rejected.
+
+Measurements
+~~~~~~~~~~~~
+
+A measurement makes its offsets the target. They reach ``offset_o`` at the first master start
+in or after the first clock in which the target shows them, and that master start begins master
+period m, the apply period. It then sums the
+estimates E of the first Q clean windows of periods m + 2 + S and later, where S is
+``settle_periods`` and Q is ``measure_periods`` (0 read as 1), both read in the clock in which
+the sweep starts and held for the sweep. The held and free phases also come from ``active_i`` of
+that clock. Windows that are not clean are skipped, so a period
+with a tainted sum is measured again rather than averaged with a gap. The sum is 22 bits and
+the measurement ends in the clock in which its last window result is passed.
+
+Timing
+~~~~~~
+
+========================================  =========================================================
+Event                                     Next step
+========================================  =========================================================
+Sweep starts in clock c                   The baseline offsets are the target from clock c + 1
+Measurement ends in clock e               The result is compared in clock e, a better candidate
+                                          is accepted from clock e + 1, and the next candidate
+                                          check starts in clock e + 1
+Candidate check starts in clock c0        It takes ``CheckClocks = 16`` clocks. The successor of
+                                          a rejected candidate starts its check in clock
+                                          c0 + 16. A candidate that passes is the target from
+                                          clock c0 + 16
+Last candidate measured (ends in e) or    The next sweep starts in clock e + 1, or c0 + 16
+rejected (check from c0)
+========================================  =========================================================
+
+A sweep whose active set has no free phase runs only its baseline and then ends with no better
+candidate, so it repeats while that set is active.
+
+Candidate rejection
+~~~~~~~~~~~~~~~~~~~
+
+A candidate is rejected, without being applied, when either rule below holds. The inputs are
+read in clock c0, the first clock of its check, except the active set, which is the sweep's.
+
+Bound. The signed 16-bit difference of the candidate offset and the bank offset of its phase is
+below ``-bound`` or above ``bound``.
+
+Sample window. An edge of one active phase falls within ``window_guard`` clocks of a sampling
+instant of another active phase, where one of the two is the stepped phase. The unit places the
+edges as ``qd_dpwm`` does, with P = ``timebase_i.period``, ``on_k = timing_i[k].on_time`` and
+the candidate offsets o_k:
+
+#. ``s_k = floor(o_k * P / 65536)``.
+#. The turn-on relative to the boundary is 0 (trailing, and ``mode`` 3), ``16 P - on_k``
+   (leading) or ``8 P - floor(on_k / 2)`` (dual).
+#. ``R_k = (16 s_k + rel) mod 16 P`` and ``F_k = (R_k + on_k) mod 16 P``.
+#. The sampling instants are ``(R_k - 16 L) mod 16 P`` and ``(F_k - 16 L) mod 16 P``, with L
+   the ``iph_lead`` setting.
+
+A phase with ``on_k`` of 0 has no edges and no instants. For an edge X of phase j and an instant
+Y of phase k (j and k active and different, and one of them the stepped phase), with
+``d = (X - Y) mod 16 P``, the candidate is rejected when ``d < 16 G`` or ``d > 16 P - 16 G`` for
+G = ``window_guard``. A guard of 0 rejects nothing.
+
+Starting and stopping
+~~~~~~~~~~~~~~~~~~~~~
+
+The descent runs only while ``enable`` is high, a bank has been loaded, no load is pending or
+running, and ``pause_i`` is low. In any other clock it stops at once: the running measurement
+or check is dropped, the target becomes the accepted offsets (the bank offsets while ``enable``
+is low), and delta keeps its value. In the first clock in which every condition holds again, a
+new sweep starts. The load commit sets delta to ``delta_init``, so the step size restarts after
+every mask change. ``pause_i`` is driven high in transient mode and in diode emulation.
+
+Assertions
+----------
+
+The unit checks, as concurrent assertions, that ``offset_o`` changes only in the clock after a
+master start, that every applied candidate lies within ``bound`` of its bank offset and differs
+from the accepted offsets by at most ``delta_init`` in one phase, that the load port never
+requests in more than ``StoreBurstMax`` consecutive clocks and only below address 384, and that
+every output is known outside reset.
+
+Integration
+-----------
+
+In ``qd_top`` the offsets drive ``qd_dpwm`` ``offset_i``, the load port connects to ``qd_regs``
+``offset_load_i`` and ``offset_load_o``, and ``slope_o`` is named ``offset_slope`` for the fault
+unit. Until the phase manager drives ``load_i``, ``qd_top`` raises it for one clock, with the new
+mask as the bank, in the clock after ``PWM_MODE.PHASE_EN`` changes, and ``pause_i`` is high while
+the converter does not run.
