@@ -132,7 +132,7 @@ Ripple estimate
 
 Every cluster of edges is sampled once before its first edge and, when the next cluster leaves
 room, once after its last edge (see "Clusters" in the sampling unit document). Each sum arrives on ``cluster_i``
-with its sample time ``at`` (16 times the request clock) and the fine time ``edge`` of the edge
+with its sample time ``at`` (16 times the request clock) and the fine time ``edge_time`` of the edge
 that bounds it: the cluster's first edge for a before-sample and its last edge for an
 after-sample. Between the after-sample of one cluster and the before-sample of the next, the
 total current is a straight run, and the unit extends that run from its two samples to the
@@ -144,7 +144,7 @@ Values
 For a sum in clock t the unit keeps the previous sum (the last one with ``valid`` high before
 clock t). Every untainted sum contributes its own value ``sum``. A run is formed when the sum
 in clock t is an untainted before-sample (``after_edge`` clear) and the previous sum is an
-untainted after-sample. With A, ``ta`` and ``el`` the sum, ``at`` and ``edge`` of the previous
+untainted after-sample. With A, ``ta`` and ``el`` the sum, ``at`` and ``edge_time`` of the previous
 sum and B, ``tb`` and ``er`` those of the new one:
 
 #. ``sp = tb[19:4] - ta[19:4]`` in 16 bits. No run is formed unless 16 <= sp <= 2047.

@@ -299,7 +299,7 @@ request that leaves in clock L are valid in clock L + 2.
   ``after_edge`` bit, and ``tainted`` when the sample was tainted or any requested ADC was missing.
   A missing ADC contributes the last code it delivered before clock L (0 after reset). It also
   carries the sample time ``at``, which is 16 r for the request clock r, and the fine time
-  ``edge`` of the edge that bounds the sample. For a before-sample this is the earliest fine time
+  ``edge_time`` of the edge that bounds the sample. For a before-sample this is the earliest fine time
   among the edges whose instants opened the cluster. For an after-sample it is the latest fine
   time among the edges whose instants fall on the latest instant clock of the cluster.
 * ``phase_current_o[k]`` is valid for each requested phase k whose peak instant joined a

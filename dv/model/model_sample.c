@@ -326,6 +326,8 @@ static void sched_leave(qd_sched_t *state, const qd_sched_in_t *in, const qd_sch
   out->sum_mask = req->mask;
   out->sum_after = req->after_edge;
   out->sum_tainted = taint || missing != 0;
+  out->sum_at = req->at;
+  out->sum_edge = req->edge;
   out->iph_reject = taint;
   out->iph_missing = missing;
   if (taint) state->count_iph_tainted++;
@@ -416,7 +418,7 @@ static int plan_free(const qd_sched_t *state) {
   return -1;
 }
 
-static void plan_add(qd_sched_t *state, long long clock, int after_edge) {
+static void plan_add(qd_sched_t *state, long long clock, int after_edge, int edge) {
   int index = plan_free(state);
 
   if (index < 0) return;
@@ -424,6 +426,7 @@ static void plan_add(qd_sched_t *state, long long clock, int after_edge) {
   state->plan[index].used = 1;
   state->plan[index].clock = clock;
   state->plan[index].after_edge = after_edge;
+  state->plan[index].edge = edge;
   if (!after_edge) state->cluster_plan = index;
 }
 
@@ -436,6 +439,8 @@ void qd_sched_step(qd_sched_t *state, const qd_sched_in_t *in, qd_sched_out_t *o
   int found_valley = 0;
   int found_peak = 0;
   long long found_after = 0;
+  int found_low = 0;
+  int found_high = 0;
   int index;
   int k;
 
@@ -457,6 +462,8 @@ void qd_sched_step(qd_sched_t *state, const qd_sched_in_t *in, qd_sched_out_t *o
     req->after_edge = state->plan_next.after_edge;
     req->valley_mask = state->plan_next.valley_mask;
     req->peak_mask = state->plan_next.peak_mask;
+    req->at = (16 * now20) & 0xFFFFF;
+    req->edge = state->plan_next.edge;
     req->own = qd_sched_own(state, t);
   }
 
@@ -563,6 +570,8 @@ void qd_sched_step(qd_sched_t *state, const qd_sched_in_t *in, qd_sched_out_t *o
         long long after = qd_sched_after_clock(rise, coarse_clock, edge & 15, cfg->own_after,
                                                cfg->dead_fall);
         if (found == 0 || after > found_after) found_after = after;
+        if (found == 0 || edge < found_low) found_low = edge;
+        if (found == 0 || edge > found_high) found_high = edge;
         found++;
         if (rise) {
           found_valley |= 1 << phase;
@@ -576,10 +585,11 @@ void qd_sched_step(qd_sched_t *state, const qd_sched_in_t *in, qd_sched_out_t *o
   /* close a cluster that no instant can join any more */
   if (state->cluster_open && t + QD_IPH_LOOKAHEAD >= state->cluster_first + QD_IPH_SPACING) {
     state->cluster_open = 0;
-    if (state->cluster_count >= 2) {
+    {
       long long first_after = state->cluster_first + QD_IPH_SPACING;
       plan_add(state,
-               state->cluster_after > first_after ? state->cluster_after : first_after, 1);
+               state->cluster_after > first_after ? state->cluster_after : first_after, 1,
+               state->cluster_last_edge);
     }
   }
 
@@ -600,7 +610,7 @@ void qd_sched_step(qd_sched_t *state, const qd_sched_in_t *in, qd_sched_out_t *o
       state->cluster_first = first;
       state->cluster_count = 0;
       state->cluster_after = found_after;
-      plan_add(state, first, 0);
+      plan_add(state, first, 0, found_low);
       state->count_merged += found - 1;
     } else {
       state->count_merged += found;
@@ -608,6 +618,7 @@ void qd_sched_step(qd_sched_t *state, const qd_sched_in_t *in, qd_sched_out_t *o
     state->count_instants += found;
     state->cluster_count += found;
     if (found_after > state->cluster_after) state->cluster_after = found_after;
+    state->cluster_last_edge = found_high;
     state->plan[state->cluster_plan].valley_mask |= found_valley;
     state->plan[state->cluster_plan].peak_mask |= found_peak;
   }
@@ -841,6 +852,8 @@ int qd_dpi_sched_out(int instance, int field) {
     case QD_SCHED_SUM_MASK: return out->sum_mask;
     case QD_SCHED_SUM_AFTER: return out->sum_after;
     case QD_SCHED_SUM_TAINTED: return out->sum_tainted;
+    case QD_SCHED_SUM_AT: return out->sum_at;
+    case QD_SCHED_SUM_EDGE: return out->sum_edge;
     case QD_SCHED_CURRENT_VALID: return out->current_valid;
     case QD_SCHED_VALLEY_TAINTED: return out->valley_tainted;
     case QD_SCHED_PEAK_TAINTED: return out->peak_tainted;

@@ -200,6 +200,8 @@ typedef struct {
   int sum_mask;
   int sum_after;
   int sum_tainted;
+  int sum_at;
+  int sum_edge;
   int current_valid;
   int valley[QD_PHASES];
   int peak[QD_PHASES];
@@ -232,6 +234,7 @@ typedef struct {
   int after_edge;
   int valley_mask;
   int peak_mask;
+  int edge;
 } qd_sched_plan_t;
 
 /* A current request waiting for its valids */
@@ -241,6 +244,8 @@ typedef struct {
   int after_edge;
   int valley_mask;
   int peak_mask;
+  int at;
+  int edge;
   int own;
   int delivered;
   long long last_valid;
@@ -273,6 +278,7 @@ typedef struct {
   long long cluster_first;
   int cluster_count;
   long long cluster_after;
+  int cluster_last_edge;
   int cluster_plan;
   qd_sched_plan_t plan[QD_IPH_PLANNED];
   qd_sched_plan_t plan_next;
@@ -518,6 +524,8 @@ enum {
   QD_SCHED_AUX_STUCK = 20,
   QD_SCHED_SUMMARY = 21, /* iph_req | aux_req << 6 | sum_valid << 7 | current_valid << 8 |
                             aux_valid << 14 | any pulse or level << 15 */
+  QD_SCHED_SUM_AT = 22,
+  QD_SCHED_SUM_EDGE = 23,
   QD_SCHED_VALLEY = 32, /* + phase */
   QD_SCHED_PEAK = 40,   /* + phase */
   QD_SCHED_COUNT_INSTANTS = 64,

@@ -335,6 +335,8 @@ package qd_pkg;
     phase_mask_t            mask;
     logic                   after_edge;
     logic                   tainted;
+    qd_fine_time_t          at;
+    qd_fine_time_t          edge_time;
   } cluster_sum_t;
 
   typedef struct packed {
@@ -459,6 +461,30 @@ package qd_pkg;
     logic                  valid;
     logic [StoreWordW-1:0] data;
   } store_rsp_t;
+
+  // Offset optimizer
+  localparam int unsigned PeriodIdW = 8;
+  localparam int unsigned EstimateW = 16;
+  localparam logic [EstimateW-1:0] EstimateMax = '1;
+  localparam int unsigned EstimateLatency = 16;
+  localparam int unsigned MeasureW = 22;
+  localparam int unsigned CheckClocks = 16;
+  localparam int unsigned OffsetWordsPerBank = NumPhases;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 clean;
+    logic [PeriodIdW-1:0] period;
+    logic [EstimateW-1:0] estimate;
+  } offset_result_t;
+
+  typedef enum logic [2:0] {
+    OfsOff     = 3'd0,
+    OfsSweep   = 3'd1,
+    OfsApply   = 3'd2,
+    OfsMeasure = 3'd3,
+    OfsCheck   = 3'd4
+  } offset_state_e;
 
   // Telemetry values and min/max read strobes
   localparam int unsigned TelemFracW = 16;

@@ -60,6 +60,8 @@ module qd_sample
   phase_mask_t                     iph_valley;
   phase_mask_t                     iph_peak;
   logic                            iph_after;
+  qd_fine_time_t                   iph_at;
+  qd_fine_time_t                   iph_edge;
   logic                            iph_reject;
   phase_mask_t                     iph_missing;
   phase_mask_t                     iph_stuck;
@@ -166,7 +168,9 @@ module qd_sample
       .req_mask_o    (iph_mask),
       .valley_o      (iph_valley),
       .peak_o        (iph_peak),
-      .after_o       (iph_after)
+      .after_o       (iph_after),
+      .at_o          (iph_at),
+      .edge_o        (iph_edge)
   );
 
   // Collect current conversions
@@ -183,6 +187,8 @@ module qd_sample
       .valley_i    (iph_valley),
       .peak_i      (iph_peak),
       .after_i     (iph_after),
+      .at_i        (iph_at),
+      .edge_i      (iph_edge),
       .own_i       (own),
       .inv_recent_i(inv_recent),
       .inv_rise_i  (inv_rise),

@@ -17,6 +17,8 @@ module qd_sample_iph
     input  phase_mask_t                    valley_i,
     input  phase_mask_t                    peak_i,
     input  logic                           after_i,
+    input  qd_fine_time_t                  at_i,
+    input  qd_fine_time_t                  edge_i,
     input  logic                           own_i,
     input  logic                           inv_recent_i,
     input  logic                           inv_rise_i,
@@ -44,6 +46,8 @@ module qd_sample_iph
     phase_mask_t                        peak;
     logic                               after;
     logic                               tainted;
+    qd_fine_time_t                      at;
+    qd_fine_time_t                      edge_time;
     logic [AgeW-1:0]                    age;
     phase_mask_t                        pending;
     logic [NumPhases-1:0][IphCodeW-1:0] code;
@@ -56,6 +60,8 @@ module qd_sample_iph
     phase_mask_t                        peak;
     logic                               after;
     logic                               tainted;
+    qd_fine_time_t                      at;
+    qd_fine_time_t                      edge_time;
     phase_mask_t                        missing;
     logic [NumPhases-1:0][IphCodeW-1:0] code;
     logic [NumPhases-1:0][OnTimeW-1:0]  on_time;
@@ -113,13 +119,15 @@ module qd_sample_iph
       ((entry_q[head_q].pending == '0) || (entry_q[head_q].age >= AgeMissing));
 
   always_comb begin
-    leave_d.valid   = leave;
-    leave_d.mask    = entry_q[head_q].mask;
-    leave_d.valley  = entry_q[head_q].valley;
-    leave_d.peak    = entry_q[head_q].peak;
-    leave_d.after   = entry_q[head_q].after;
-    leave_d.tainted = entry_q[head_q].tainted;
-    leave_d.missing = entry_q[head_q].pending;
+    leave_d.valid     = leave;
+    leave_d.mask      = entry_q[head_q].mask;
+    leave_d.valley    = entry_q[head_q].valley;
+    leave_d.peak      = entry_q[head_q].peak;
+    leave_d.after     = entry_q[head_q].after;
+    leave_d.tainted   = entry_q[head_q].tainted;
+    leave_d.at        = entry_q[head_q].at;
+    leave_d.edge_time = entry_q[head_q].edge_time;
+    leave_d.missing   = entry_q[head_q].pending;
     for (int k = 0; k < NumPhases; k++) begin
       leave_d.code[k]    = entry_q[head_q].pending[k] ? last_code_q[k] : entry_q[head_q].code[k];
       leave_d.on_time[k] = timing_i[k].on_time;
@@ -156,6 +164,8 @@ module qd_sample_iph
           peak: peak_i,
           after: after_i,
           tainted: own_i || inv_recent_i,
+          at: at_i,
+          edge_time: edge_i,
           age: AgeW'(1),
           pending: req_mask_i,
           code: '0
@@ -238,7 +248,9 @@ module qd_sample_iph
           sum: sum,
           mask: leave_q.mask,
           after_edge: leave_q.after,
-          tainted: leave_q.tainted || ((leave_q.missing & leave_q.mask) != '0)
+          tainted: leave_q.tainted || ((leave_q.missing & leave_q.mask) != '0),
+          at: leave_q.at,
+          edge_time: leave_q.edge_time
       };
       reject_q <= leave_q.valid && leave_q.tainted;
       missing_q <= leave_q.valid ? (leave_q.missing & leave_q.mask) : '0;

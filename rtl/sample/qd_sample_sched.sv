@@ -21,7 +21,9 @@ module qd_sample_sched
     output phase_mask_t                     req_mask_o,
     output phase_mask_t                     valley_o,
     output phase_mask_t                     peak_o,
-    output logic                            after_o
+    output logic                            after_o,
+    output qd_fine_time_t                   at_o,
+    output qd_fine_time_t                   edge_o
 );
 
   // The bus is read this many clocks before an instant.
@@ -37,10 +39,11 @@ module qd_sample_sched
   localparam logic [SinceW-1:0] SinceMax = '1;
 
   typedef struct packed {
-    logic        valid;
-    logic        after;
-    phase_mask_t valley;
-    phase_mask_t peak;
+    logic          valid;
+    logic          after;
+    phase_mask_t   valley;
+    phase_mask_t   peak;
+    qd_fine_time_t edge_time;
   } plan_t;
 
   qd_time_t                                                due_offset;
@@ -61,22 +64,30 @@ module qd_sample_sched
   phase_mask_t                                             fall_hit_q;
   logic          [NumPhases-1:0][  ExtraW-1:0]             extra_q;
   logic          [     RelW-1:0]                           end_base_q;
+  logic          [FineSteps-1:0]                           fine_seen;
+  logic          [FineSteps-1:0]                           fine_seen_q;
+  qd_time_t                                                edge_clock_q;
+  fine_t                                                   fine_low;
+  fine_t                                                   fine_high;
+  qd_fine_time_t                                           edge_low_q;
+  qd_fine_time_t                                           edge_high_q;
+  qd_fine_time_t                                           first_edge_q;
+  qd_fine_time_t                                           last_edge_q;
+  qd_fine_time_t                                           last_edge_all;
+  qd_fine_time_t                                           after_edge_q;
 
   logic                                                    any_hit;
-  logic          [          3:0]                           hit_count;
   logic          [ NumPairs-1:0][  ExtraW-1:0]             extra_pair;
   logic          [   ExtraW-1:0]                           extra_max;
   phase_mask_t                                             rise_hit_2q;
   phase_mask_t                                             fall_hit_2q;
   logic                                                    any_hit_q;
-  logic                                                    many_hits_q;
   logic          [     RelW-1:0]                           end_off_q;
 
   logic                                                    exists_q;
   logic          [     RelW-1:0]                           rel_q;
   phase_mask_t                                             valley_q;
   phase_mask_t                                             peak_q;
-  logic                                                    multi_q;
   logic          [     RelW-1:0]                           end_rel_q;
   logic                                                    after_pending_q;
   logic          [     RelW-1:0]                           after_rel_q;
@@ -89,7 +100,6 @@ module qd_sample_sched
   phase_mask_t                                             valley_all;
   phase_mask_t                                             peak_all;
   logic          [     RelW-1:0]                           end_rel_all;
-  logic                                                    multi_all;
   logic                                                    emit_before;
   logic                                                    emit_after;
   plan_t                                                   plan_d;
@@ -102,6 +112,7 @@ module qd_sample_sched
   phase_mask_t                                             peak_out_q;
   logic                                                    after_out_q;
   logic          [   SinceW-1:0]                           since_q;
+  qd_fine_time_t                                           edge_out_q;
 
   // Find instants that fall on the planned clock
   assign due_offset = qd_time_t'(Lookahead) + qd_time_t'(iph_lead_i);
@@ -139,6 +150,21 @@ module qd_sample_sched
     end
   end
 
+  // Note the fine parts of the due edges
+  always_comb begin
+    fine_seen = '0;
+    for (int k = 0; k < NumPhases; k++) begin
+      for (int c = 0; c < NumCands; c++) begin
+        if (rise_due[k][c]) begin
+          fine_seen[rise_time[k][c][FineW-1:0]] = 1'b1;
+        end
+        if (fall_due[k][c]) begin
+          fine_seen[fall_time[k][c][FineW-1:0]] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Duplicate hits on one edge merge into its phase bit.
   always_comb begin
     for (int k = 0; k < NumPhases; k++) begin
@@ -164,15 +190,19 @@ module qd_sample_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rise_hit_q <= '0;
-      fall_hit_q <= '0;
-      extra_q    <= '0;
-      end_base_q <= '0;
+      rise_hit_q   <= '0;
+      fall_hit_q   <= '0;
+      extra_q      <= '0;
+      end_base_q   <= '0;
+      fine_seen_q  <= '0;
+      edge_clock_q <= '0;
     end else begin
-      rise_hit_q <= rise_hit;
-      fall_hit_q <= fall_hit;
-      extra_q    <= extra;
-      end_base_q <= RelW'(iph_lead_i) + RelW'(own_after_i) + RelW'(1);
+      rise_hit_q   <= rise_hit;
+      fall_hit_q   <= fall_hit;
+      extra_q      <= extra;
+      end_base_q   <= RelW'(iph_lead_i) + RelW'(own_after_i) + RelW'(1);
+      fine_seen_q  <= fine_seen;
+      edge_clock_q <= now_i + due_offset;
     end
   end
 
@@ -191,9 +221,21 @@ module qd_sample_sched
         extra_max = extra_pair[p];
       end
     end
-    hit_count = '0;
-    for (int k = 0; k < NumPhases; k++) begin
-      hit_count = hit_count + 4'(rise_hit_q[k]) + 4'(fall_hit_q[k]);
+  end
+
+  // Pick the earliest and latest fine parts
+  always_comb begin
+    fine_low  = '0;
+    fine_high = '0;
+    for (int f = FineSteps - 1; f >= 0; f--) begin
+      if (fine_seen_q[f]) begin
+        fine_low = fine_t'(f);
+      end
+    end
+    for (int f = 0; f < FineSteps; f++) begin
+      if (fine_seen_q[f]) begin
+        fine_high = fine_t'(f);
+      end
     end
   end
 
@@ -202,14 +244,16 @@ module qd_sample_sched
       rise_hit_2q <= '0;
       fall_hit_2q <= '0;
       any_hit_q   <= 1'b0;
-      many_hits_q <= 1'b0;
       end_off_q   <= '0;
+      edge_low_q  <= '0;
+      edge_high_q <= '0;
     end else begin
       rise_hit_2q <= rise_hit_q;
       fall_hit_2q <= fall_hit_q;
       any_hit_q   <= any_hit;
-      many_hits_q <= hit_count >= 4'd2;
       end_off_q   <= end_base_q + RelW'(extra_max);
+      edge_low_q  <= {edge_clock_q, fine_low};
+      edge_high_q <= {edge_clock_q, fine_high};
     end
   end
 
@@ -222,12 +266,12 @@ module qd_sample_sched
 
     valley_all  = valley_q | rise_hit_2q;
     peak_all    = peak_q | fall_hit_2q;
-    multi_all   = multi_q || (any_hit_q && joinable);
     end_joined  = rel_q + end_off_q;
     end_rel_all = end_rel_q;
     if (any_hit_q && joinable && (end_joined > end_rel_q)) begin
       end_rel_all = end_joined;
     end
+    last_edge_all = (any_hit_q && joinable) ? edge_high_q : last_edge_q;
 
     after_start = rel_q - RelW'(Span);
     emit_before = joinable && (rel_q == RelW'(Span));
@@ -235,9 +279,15 @@ module qd_sample_sched
 
     plan_d = '0;
     if (emit_before) begin
-      plan_d = '{valid: 1'b1, after: 1'b0, valley: valley_all, peak: peak_all};
+      plan_d = '{
+          valid: 1'b1,
+          after: 1'b0,
+          valley: valley_all,
+          peak: peak_all,
+          edge_time: first_edge_q
+      };
     end else if (emit_after) begin
-      plan_d = '{valid: 1'b1, after: 1'b1, valley: '0, peak: '0};
+      plan_d = '{valid: 1'b1, after: 1'b1, valley: '0, peak: '0, edge_time: after_edge_q};
     end
   end
 
@@ -247,28 +297,32 @@ module qd_sample_sched
       rel_q           <= RelW'(1);
       valley_q        <= '0;
       peak_q          <= '0;
-      multi_q         <= 1'b0;
       end_rel_q       <= '0;
       after_pending_q <= 1'b0;
       after_rel_q     <= '0;
+      first_edge_q    <= '0;
+      last_edge_q     <= '0;
+      after_edge_q    <= '0;
     end else begin
       rel_q <= rel_next;
       if (opening) begin
         exists_q        <= 1'b1;
         valley_q        <= rise_hit_2q;
         peak_q          <= fall_hit_2q;
-        multi_q         <= many_hits_q;
         end_rel_q       <= end_off_q;
         after_pending_q <= 1'b0;
+        first_edge_q    <= edge_low_q;
+        last_edge_q     <= edge_high_q;
       end else begin
         if (joinable) begin
-          valley_q  <= valley_all;
-          peak_q    <= peak_all;
-          multi_q   <= multi_all;
-          end_rel_q <= end_rel_all;
+          valley_q    <= valley_all;
+          peak_q      <= peak_all;
+          end_rel_q   <= end_rel_all;
+          last_edge_q <= last_edge_all;
         end
         if (emit_before) begin
-          after_pending_q <= multi_all;
+          after_pending_q <= 1'b1;
+          after_edge_q <= last_edge_all;
           after_rel_q <= (end_rel_all < RelW'(IphReqSpacing)) ? RelW'(IphReqSpacing) : end_rel_all;
         end else if (emit_after) begin
           after_pending_q <= 1'b0;
@@ -287,6 +341,7 @@ module qd_sample_sched
       valley_out_q <= '0;
       peak_out_q   <= '0;
       after_out_q  <= 1'b0;
+      edge_out_q   <= '0;
       since_q      <= SinceMax;
     end else begin
       plan_q       <= plan_d;
@@ -296,6 +351,7 @@ module qd_sample_sched
       valley_out_q <= plan_2q.valley;
       peak_out_q   <= plan_2q.peak;
       after_out_q  <= plan_2q.after;
+      edge_out_q   <= plan_2q.edge_time;
       if (req_q) begin
         since_q <= SinceW'(1);
       end else if (since_q != SinceMax) begin
@@ -309,6 +365,8 @@ module qd_sample_sched
   assign valley_o   = valley_out_q;
   assign peak_o     = peak_out_q;
   assign after_o    = after_out_q;
+  assign at_o       = {now_i, fine_t'(0)};
+  assign edge_o     = edge_out_q;
 
   `QD_ASSERT(IphSpacing_A, req_q |-> (since_q >= SinceW'(IphReqSpacing)))
   `QD_ASSERT(PlanSingle_A, !(emit_before && emit_after))

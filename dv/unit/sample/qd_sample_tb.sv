@@ -111,6 +111,8 @@ module qd_sample_tb;
   localparam int SchedAuxMissing = 19;
   localparam int SchedAuxStuck = 20;
   localparam int SchedSummary = 21;
+  localparam int SchedSumAt = 22;
+  localparam int SchedSumEdge = 23;
   localparam int SchedValley = 32;
   localparam int SchedPeak = 40;
   localparam int SchedCountInstants = 64;
@@ -1225,6 +1227,20 @@ module qd_sample_tb;
              ),
              qd_dpi_sched_out(
                  0, SchedSumTainted
+             )
+             ));
+      checks++;
+      if (int'(cluster_sum.at) != qd_dpi_sched_out(0, SchedSumAt) ||
+          int'(cluster_sum.edge_time) != qd_dpi_sched_out(0, SchedSumEdge))
+        fail($sformatf(
+             "cluster sum at %05h edge %05h, expected %05h %05h",
+             cluster_sum.at,
+             cluster_sum.edge_time,
+             qd_dpi_sched_out(
+                 0, SchedSumAt
+             ),
+             qd_dpi_sched_out(
+                 0, SchedSumEdge
              )
              ));
     end
