@@ -33,6 +33,10 @@ rtl/sample/qd_sample_sched.sv
 rtl/sample/qd_sample_iph.sv
 rtl/sample/qd_sample_aux.sv
 rtl/sample/qd_sample.sv
+rtl/offset/qd_offset_est.sv
+rtl/offset/qd_offset_check.sv
+rtl/offset/qd_offset_store.sv
+rtl/offset/qd_offset.sv
 rtl/comp/qd_comp_window.sv
 rtl/comp/qd_comp_acc.sv
 rtl/comp/qd_comp_run.sv

@@ -64,11 +64,6 @@ module qd_top
     output phase_mask_t                            drv_en_o
 );
 
-  // Evenly spaced offsets, used until the offset optimizer is built
-  localparam offset_t [NumPhases-1:0] EvenOffsets = {
-    16'd54613, 16'd43691, 16'd32768, 16'd21845, 16'd10923, 16'd0
-  };
-
   logic                           rst_sync_n;
   qd_cfg_t                        cfg;
   logic                           cfg_commit;
@@ -102,6 +97,12 @@ module qd_top
   telem_clear_t                   telem_clear;
   store_rsp_t                     matrix_load_rsp;
   store_rsp_t                     offset_load_rsp;
+  store_req_t                     offset_load_req;
+  offset_t        [NumPhases-1:0] offset;
+  slope_t         [NumPhases-1:0] offset_slope;
+  logic                           offset_ready;
+  bank_load_t                     offset_bank_load;
+  phase_mask_t                    phase_en_q;
   logic                           en_sync;
   phase_mask_t                    ocp_sync;
   phase_mask_t                    zcd_sync;
@@ -208,7 +209,7 @@ module qd_top
       .telem_clear_o (telem_clear),
       .matrix_load_i ('0),
       .matrix_load_o (matrix_load_rsp),
-      .offset_load_i ('0),
+      .offset_load_i (offset_load_req),
       .offset_load_o (offset_load_rsp)
   );
 
@@ -267,7 +268,7 @@ module qd_top
       .cfg_i       (cfg.dpwm),
       .duty_i      (common_duty),
       .trim_i      (trim),
-      .offset_i    (EvenOffsets),
+      .offset_i    (offset),
       .active_i    (active_mask),
       .due_i       (due_tag),
       .gate_i      (gate_ctrl),
@@ -284,6 +285,37 @@ module qd_top
       .duty_o      (duty_in_use),
       .missed_o    (missed),
       .armed_o     (armed)
+  );
+
+  // Bank load on a change of the active mask, until the phase manager is built
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      phase_en_q       <= '1;
+      offset_bank_load <= '0;
+    end else begin
+      phase_en_q       <= cfg.dpwm.phase_en;
+      offset_bank_load <= '{valid: cfg.dpwm.phase_en != phase_en_q, bank: cfg.dpwm.phase_en};
+    end
+  end
+
+  // Offset optimizer
+  qd_offset u_offset (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_sync_n),
+      .cfg_i       (cfg.offset),
+      .cfg_sample_i(cfg.sample),
+      .cfg_dpwm_i  (cfg.dpwm),
+      .timebase_i  (timebase),
+      .timing_i    (timing),
+      .active_i    (active_mask),
+      .cluster_i   (cluster_sum),
+      .load_i      (offset_bank_load),
+      .pause_i     (~run_q),
+      .store_i     (offset_load_rsp),
+      .store_o     (offset_load_req),
+      .offset_o    (offset),
+      .slope_o     (offset_slope),
+      .ready_o     (offset_ready)
   );
 
   // Telemetry
@@ -313,9 +345,9 @@ module qd_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_top;
   assign unused_top = ^{track_code_i, track_valid_i, ovp_cmp_i, cfg_commit, fault_clear,
-                        crc_error, vout_raw, cluster_sum, comp_preload_out, next_duty,
+                        crc_error, vout_raw, comp_preload_out, next_duty,
                         next_tag, next_write, duty_in_use, armed, matrix_load_rsp,
-                        offset_load_rsp, cfg};
+                        offset_slope, offset_ready, cfg};
   /* verilator lint_on UNUSEDSIGNAL */
 
   `QD_ASSERT_KNOWN(gates_known_a, {hs_o, ls_o}, clk_i, rst_sync_n)
