@@ -136,10 +136,10 @@ Second review of the plan
      - At four phases and 25 % duty every edge cluster is merged and sampled only before its first
        edge, so the ripple estimate misses the extremes inside the clusters.
      - high
-     - Each merged cluster is sampled again after its last edge, once blanking ends, and both
-       sums enter the estimate.
-     - ``make ripple-check`` compares both variants. The shed-to-four target comes with
-       ``qd_offset``, which is not built yet.
+     - Every cluster is sampled again after its last edge, once blanking ends, and each straight
+       run between two clusters is extended from its two samples to the edges that bound it.
+     - ``make ripple-check`` tests this rule against the brute-force sweep and reports the
+       simpler variants. The shed-to-four target is a top-level test.
    * - 15
      - Handback on voltage alone leaves a large current excess, so the rail bounces between
        force-on and force-off.

@@ -16,19 +16,131 @@ import plant_model as pm
 
 TARGET = 1.10
 SUM_LSB = pm.IPH_LSB
+P = pm.PERIOD_CLOCKS
 
+# Sampling registers at their reset values (SMP_LEAD, SMP_BLANK, PWM_DEAD)
+RTL_SAMPLING = {'lead': 8, 'own_after': 24, 'dead_fall': 64}
+
+# Constants of the offset optimizer estimate
+SPACING = 16
+DIST_MAX = 8191
+RATIO_MAX = 32767
+RATIO_FRAC = 12
+SPAN_MAX = 2047
+RECIP = np.array([((1 << 21) + m) // (2 * m) for m in range(128, 256)], dtype=np.int64)
 
 MODES = (
     ('before', 'before the first edge only'),
     ('after', 'before, and after merged clusters'),
     ('extrapolate', 'before and after, extrapolated'),
 )
+RULE = ('rtl', 'as qd_sample and qd_offset do it')
+
+
+def rtl_estimate(offsets, duty, weights, sampling=RTL_SAMPLING, **kw):
+    """Estimate of the offset optimizer, in amperes, for trailing-edge pulses.
+
+    Clusters, sample clocks and bounding edges follow the sampling unit, and the run
+    extension uses the integer arithmetic of the offset optimizer. The total current is
+    quantized to one current LSB per sample.
+    """
+    _, points, slopes, current = osw.waveform(offsets, duty, weights, **kw)
+    rows, count = offsets.shape
+    lead = sampling['lead']
+    own_after = sampling['own_after']
+    dead_fall = max(sampling['dead_fall'], 16)
+    period_fine = 16 * P
+
+    # Place the edges in fine steps, rise then fall
+    on = offsets % P
+    off = on + duty * P
+    off = np.where(off >= P, off - P, off)
+    fine = np.floor(np.concatenate([on, off], axis=1) * 16).astype(np.int64) % period_fine
+    fall = np.concatenate([np.zeros_like(on, dtype=bool), np.ones_like(off, dtype=bool)], axis=1)
+    order = np.argsort(fine, axis=1, kind='stable')
+    fine = np.take_along_axis(fine, order, axis=1)
+    fall = np.take_along_axis(fall, order, axis=1)
+    edges = fine.shape[1]
+
+    # Start after the widest gap, where the clusters of the steady state begin
+    gap = np.diff(np.concatenate([fine, fine[:, :1] + period_fine], axis=1), axis=1)
+    start = (np.argmax(gap, axis=1) + 1) % edges
+    index = (start[:, None] + np.arange(edges)[None, :]) % edges
+    fine = np.take_along_axis(fine, index, axis=1) + np.where(index < start[:, None], period_fine, 0)
+    fall = np.take_along_axis(fall, index, axis=1)
+    coarse = fine >> 4
+    instant = coarse - lead
+    ending = coarse + own_after + 1 + np.where(fall, ((fine & 15) + dead_fall) >> 4, 0)
+
+    def code_at(clock):
+        amps = osw._value_at(points, slopes, current, clock.astype(float)[:, None])[:, 0]
+        return np.floor(amps / SUM_LSB + 0.5).astype(np.int64)
+
+    # Group the instants into clusters
+    opens = np.zeros((rows, edges), dtype=bool)
+    first = np.zeros((rows, edges), dtype=np.int64)
+    last_end = np.zeros((rows, edges), dtype=np.int64)
+    open_at = np.full(rows, np.iinfo(np.int64).min // 2)
+    run_end = np.zeros(rows, dtype=np.int64)
+    for j in range(edges):
+        opening = instant[:, j] >= open_at + SPACING
+        opens[:, j] = opening
+        open_at = np.where(opening, instant[:, j], open_at)
+        run_end = np.where(opening, ending[:, j], np.maximum(run_end, ending[:, j]))
+        first[:, j] = open_at
+        last_end[:, j] = run_end
+
+    high = np.full(rows, np.iinfo(np.int64).min)
+    low = np.full(rows, np.iinfo(np.int64).max)
+
+    def fold(value, mask):
+        nonlocal high, low
+        high = np.where(mask, np.maximum(high, value), high)
+        low = np.where(mask, np.minimum(low, value), low)
+
+    for j in range(edges):
+        # Before-sample of an opening instant
+        fold(code_at(instant[:, j]), opens[:, j])
+
+        # After-sample of the last instant of a cluster, and the run that follows it
+        closes = opens[:, j + 1] if j + 1 < edges else np.ones(rows, dtype=bool)
+        nxt = j + 1 if j + 1 < edges else 0
+        wrap = 0 if j + 1 < edges else P
+        next_open = instant[:, nxt] + wrap
+        next_edge = fine[:, nxt] + 16 * wrap
+        after_at = np.maximum(last_end[:, j], first[:, j] + SPACING)
+        taken = closes & (next_open > after_at + SPACING - 1)
+        after_code = code_at(after_at)
+        fold(after_code, taken)
+
+        before_code = code_at(next_open)
+        span = next_open - after_at
+        usable = taken & (span >= SPACING) & (span <= SPAN_MAX)
+        span = np.clip(span, SPACING, SPAN_MAX)
+        left = np.clip(16 * after_at - fine[:, j], 0, DIST_MAX)
+        right = np.clip(next_edge - 16 * next_open, 0, DIST_MAX)
+        msb = np.floor(np.log2(span)).astype(np.int64)
+        mant = np.where(msb >= 7, span >> np.maximum(msb - 7, 0), span << np.maximum(7 - msb, 0))
+        recip = RECIP[mant - 128]
+        left_ratio = np.minimum((left * recip) >> (msb + 5), RATIO_MAX)
+        right_ratio = np.minimum((right * recip) >> (msb + 5), RATIO_MAX)
+        diff = before_code - after_code
+        fold(after_code - ((diff * left_ratio) >> RATIO_FRAC), usable)
+        fold(before_code + ((diff * right_ratio) >> RATIO_FRAC), usable)
+
+    return np.minimum(high - low, 65535) * SUM_LSB
+
+
+def metric_for(mode, duty, weights, sampling):
+    if mode == RULE[0]:
+        return lambda o: rtl_estimate(o, duty, weights)
+    return lambda o: osw.estimate(o, duty, weights, mode=mode, sampling=sampling)
 
 
 def estimate_outcome(mask, duty, weights, best_true, mode, sampling):
     """True ripple where the estimate is at its minimum, exactly and within one current LSB."""
     count = len(pm.phases(mask))
-    metric = lambda o: osw.estimate(o, duty, weights, mode=mode, sampling=sampling)
+    metric = metric_for(mode, duty, weights, sampling)
     points, values = osw.search(metric, count)
     low = values.min()
     offsets = np.concatenate([np.zeros((len(points), 1)), points], axis=1)
@@ -55,12 +167,12 @@ def check_mask(mask, duty, sampling, verbose=True):
     best = int(np.argmin(values))
     best_true = float(values[best])
     outcome = {'mask': mask, 'true_min': best_true, 'true_offsets': np.r_[0.0, points[best]]}
-    for name, _ in MODES:
+    for name, _ in (RULE,) + MODES:
         outcome[name] = estimate_outcome(mask, duty, weights, best_true, name, sampling)
     if verbose:
         print(f'  brute-force minimum {best_true:.3f} A at offsets '
               + ', '.join(f'{x:g}' for x in outcome['true_offsets']))
-        for name, label in MODES:
+        for name, label in (RULE,) + MODES:
             item = outcome[name]
             verdict = 'within' if item['ratio'] <= TARGET else 'outside'
             print(f'  estimate sampled {label}: minimum {item["estimate_min"]:.3f} A ({item["ties"]} tied), '
@@ -76,10 +188,10 @@ def weakness(mask, sampling):
     count = len(pm.phases(mask))
     offsets = np.arange(count)[None, :] * pm.PERIOD_CLOCKS / count
     print(f'  even offsets, mask 0x{mask:02X}')
-    print('  duty      true   ' + '  '.join(f'{name:>11}' for name, _ in MODES))
+    print('  duty      true   ' + '  '.join(f'{name:>11}' for name, _ in (RULE,) + MODES))
     for duty in (0.24, 0.245, 0.25, 0.2525, 0.255, 0.26, 0.265):
         true = osw.true_ripple(offsets, duty, weights)[0]
-        read = [osw.estimate(offsets, duty, weights, mode=name, sampling=sampling)[0] for name, _ in MODES]
+        read = [metric_for(name, duty, weights, sampling)(offsets)[0] for name, _ in (RULE,) + MODES]
         print(f'  {duty * 100:6.2f}%  {true:6.3f}  ' + '  '.join(f'{value:11.3f}' for value in read))
 
 
@@ -88,19 +200,22 @@ def main():
     parser.add_argument('--mask', type=lambda text: int(text, 0), default=0x0F)
     parser.add_argument('--duty', type=float, default=0.25)
     parser.add_argument('--all-masks', action='store_true', help='also run every four-phase mask')
-    parser.add_argument('--require', choices=[name for name, _ in MODES], default='before',
+    parser.add_argument('--require', choices=[name for name, _ in (RULE,) + MODES], default=RULE[0],
                         help='estimate whose miss fails the check')
     args = parser.parse_args()
 
     sampling = dict(osw.SAMPLING)
-    print(f'ripple check: mask 0x{args.mask:02X}, duty {args.duty:g}, lead {sampling["lead"]:g}, '
-          f'blank {sampling["blank"]:g}, merge below {sampling["merge"]:g} clocks')
+    print(f'ripple check: mask 0x{args.mask:02X}, duty {args.duty:g}')
+    print(f'  rule {RULE[0]}: iph_lead {RTL_SAMPLING["lead"]}, own_after {RTL_SAMPLING["own_after"]} clocks, '
+          f'dead_fall {RTL_SAMPLING["dead_fall"]} fine steps, clusters of {SPACING} clocks')
+    print(f'  variants: lead {sampling["lead"]:g}, blank {sampling["blank"]:g}, '
+          f'merge below {sampling["merge"]:g} clocks')
     main_result = check_mask(args.mask, args.duty, sampling)
 
     print('weakness of the single sample per merged cluster')
     weakness(args.mask, sampling)
 
-    print('sensitivity to lead and blanking (worst ratio per mode)')
+    print('sensitivity of the variants to lead and blanking (worst ratio per mode)')
     weights = pm.slope_weights(args.mask)
     for lead, blank in ((0.0, 0.0), (2.0, 8.0), (4.0, 16.0), (12.0, 32.0)):
         varied = dict(sampling, lead=lead, blank=blank)
@@ -110,18 +225,21 @@ def main():
 
     if args.all_masks:
         print('every four-phase mask')
-        print('  mask  true min  ' + '  '.join(f'{name:>11}' for name, _ in MODES))
+        print('  mask  true min  ' + '  '.join(f'{name:>11}' for name, _ in (RULE,) + MODES))
         for mask in range(64):
             if bin(mask).count('1') != 4:
                 continue
             item = check_mask(mask, args.duty, sampling, verbose=False)
             print(f'  0x{mask:02X}  {item["true_min"]:8.3f}  '
-                  + '  '.join(f'{item[name]["ratio"]:11.3f}' for name, _ in MODES))
+                  + '  '.join(f'{item[name]["ratio"]:11.3f}' for name, _ in (RULE,) + MODES))
 
-    for name, label in MODES:
+    for name, label in (RULE,) + MODES:
         ok = main_result[name]['ratio'] <= TARGET
         print(f'estimate sampled {label}: {"meets" if ok else "misses"} the 10% target')
-    return 0 if main_result[args.require]['ratio'] <= TARGET else 1
+    ok = main_result[args.require]['ratio'] <= TARGET
+    print(f'ripple check {"passed" if ok else "FAILED"}: estimate {args.require}, worst ratio '
+          f'{main_result[args.require]["ratio"]:.3f} against {TARGET:.2f}')
+    return 0 if ok else 1
 
 
 if __name__ == '__main__':
