@@ -131,12 +131,12 @@ Ripple estimate
 ---------------
 
 Every cluster of edges is sampled once before its first edge and, when the next cluster leaves
-room, once after its last edge (see "Clusters" in the sampling unit document). Each sum arrives on ``cluster_i``
-with its sample time ``at`` (16 times the request clock) and the fine time ``edge_time`` of the edge
-that bounds it: the cluster's first edge for a before-sample and its last edge for an
-after-sample. Between the after-sample of one cluster and the before-sample of the next, the
-total current is a straight run, and the unit extends that run from its two samples to the
-edges that bound it, where the extremes of the total current lie.
+room, once after its last edge (see "Clusters" in the sampling unit document). Each sum arrives
+on ``cluster_i`` with its sample time ``at`` (16 times the request clock) and the fine time
+``edge_time`` of the edge that bounds it, which is the cluster's first edge for a before-sample
+and its last edge for an after-sample. Between the after-sample of one cluster and the
+before-sample of the next, the total current is a straight run, and the unit extends that run
+from its two samples to the edges that bound it, where the extremes of the total current lie.
 
 Values
 ~~~~~~
