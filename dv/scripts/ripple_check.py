@@ -200,6 +200,8 @@ def main():
     parser.add_argument('--mask', type=lambda text: int(text, 0), default=0x0F)
     parser.add_argument('--duty', type=float, default=0.25)
     parser.add_argument('--all-masks', action='store_true', help='also run every four-phase mask')
+    parser.add_argument('--sensitivity', action='store_true',
+                        help='also sweep the lead and blanking of the simpler variants')
     parser.add_argument('--require', choices=[name for name, _ in (RULE,) + MODES], default=RULE[0],
                         help='estimate whose miss fails the check')
     args = parser.parse_args()
@@ -215,9 +217,11 @@ def main():
     print('weakness of the single sample per merged cluster')
     weakness(args.mask, sampling)
 
-    print('sensitivity of the variants to lead and blanking (worst ratio per mode)')
     weights = pm.slope_weights(args.mask)
-    for lead, blank in ((0.0, 0.0), (2.0, 8.0), (4.0, 16.0), (12.0, 32.0)):
+    sweep = ((0.0, 0.0), (2.0, 8.0), (4.0, 16.0), (12.0, 32.0)) if args.sensitivity else ()
+    if sweep:
+        print('sensitivity of the variants to lead and blanking (worst ratio per mode)')
+    for lead, blank in sweep:
         varied = dict(sampling, lead=lead, blank=blank)
         ratios = [estimate_outcome(args.mask, args.duty, weights, main_result['true_min'], name, varied)['ratio']
                   for name, _ in MODES]

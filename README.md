@@ -80,7 +80,7 @@ requirements.
 | Steady-state duty within 2 LSB of the floating-point model | missed: mean duty 16,428.5 against 16,426.4, but single phase duties up to 74.7 LSB away at 45 A; 50 LSB phase spread in the floating-point loop on the plant | `make test` (top_loop, loopsteady) |
 | 10 A to 50 A step, at most 360 mV and within 1% in 30 us | 192 mV and 13.8 us with the floating-point compensator on the C plant; not measured on the RTL, which lacks the transient unit | `make test` (loopcheck) |
 | Kill to safe state, at most 8 clocks from the pin | 16 to 31 fine steps inside `qd_dpwm`, so at most 5.94 clocks with the 4 clocks before it | `make test` (dpwm) |
-| Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum | estimate of the plan 1.531 times, with samples after merged clusters 1.222 times, with linear extension 1.000 times | `make ripple-check` |
+| Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum | estimate of `qd_sample` and `qd_offset` 1.021 times at its worst tied minimum (estimate model on the plant); not yet measured in closed loop on the RTL | `make ripple-check` |
 | 480 MHz at the slow ASAP7 corner | 103,263 cells, 18,676 um2; setup slack +669 ps at the slow corner and +1,181 ps at the fast corner, before placement with an ideal clock (hold -69 ps, not yet meaningful) | `make synth` |
 
 ## Known issues
@@ -98,8 +98,8 @@ Units not built yet, and the values that `qd_top` drives in their place:
 - `qd_phase`: the active mask is `PWM_MODE.PHASE_EN`, the allowed mask equals it, and diode
   emulation is off.
 - `qd_matrix`: every trim is zero and the matrix store is not read by any unit.
-- `qd_offset`: every phase uses the evenly spaced offset k/6 of the period, and the offset store
-  is not read by any unit.
+- `qd_offset`: bank loads are requested on a change of `PWM_MODE.PHASE_EN`, the optimizer pauses
+  while the converter does not run, and its expected-slope coefficients have no consumer yet.
 - `track_code_i` and `track_valid_i` are not used.
 
 Missed targets and open cases:
@@ -110,11 +110,9 @@ Missed targets and open cases:
   result, and one fine step of on-time is 3.4 duty LSB, so the loop moves between two fine steps
   and single duties spread by up to 75 LSB. Two attempts were made: a one-master-period window on
   the error took the spread from about 800 LSB to 75 LSB.
-- The ripple estimate of the plan misses the shed-to-four ripple target on the plant (1.531 times
-  the brute-force minimum, and 1.222 times with the second sample after each merged cluster).
-  Sampling before and after every cluster with a linear extension to the edges meets it (1.000
-  times). `make ripple-check` exits with an error while the plan's estimate misses. The offset
-  optimizer that would use the estimate is not built.
+- The shed-to-four ripple target is checked only on the estimate model of `make ripple-check`
+  (1.021 times the brute-force minimum at the worst point where the estimate is lowest). The
+  closed-loop test of the optimizer on the plant is not written yet.
 - The 10 A to 50 A step target is not measured on the RTL, because the transient unit is not
   built. The compensator alone in floating point on the plant gives 192 mV and 13.8 us.
 - Missed-update counting is shown at zero only at the top level. A missing Vout conversion is
