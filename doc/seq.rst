@@ -1,0 +1,441 @@
+Sequencer
+=========
+
+``qd_seq`` decides when the converter runs and what reference the compensator regulates to. It
+starts the converter into a prebiased output, ramps the reference up in soft start and down in
+soft stop, applies tracking and margining, asserts power good, and restarts the converter after a
+hiccup or a latched fault that ``qd_fault`` has ended. It holds no timer of its own besides the
+power-good count. The ramps are paced by the master period, and the hiccup time and retry count
+belong to ``qd_fault``.
+
+The sequencer is the only source of ``run``. While ``run`` is low, ``qd_top`` kills every channel
+of ``qd_dpwm`` and freezes ``qd_comp``. Before ``run`` rises, the sequencer measures the output,
+preloads the compensator with a duty that matches it, and waits until that duty has reached the
+compensator output. It then raises ``run`` and pulses ``rearm`` in the same clock, so every
+channel is re-armed at its own update point with a duty computed from the preload.
+
+This document gives every rule that a clock-exact model of the unit needs. Clock t is the cycle
+that ends with a rising edge of ``clk_i``. An input "sampled in clock t" is captured by that
+edge, and a register "in clock t" holds its value during the cycle. A master period start is a
+clock with ``timebase_i.master_start`` high.
+
+Ports
+-----
+
+===================  ===  ====================  ======================================================
+Port                 Dir  Type or width         Description
+===================  ===  ====================  ======================================================
+``clk_i``            in   1                     Clock, 480 MHz
+``rst_ni``           in   1                     Asynchronous active-low reset
+``cfg_i``            in   ``cfg_seq_t``         Active sequencer configuration (``SEQ_RAMP``,
+                                                ``SEQ_PGOOD``, ``SEQ_MARGIN``)
+``target_i``         in   ``ref_t``             Target reference, ``CMP_VREF`` (``cfg.comp.vref``)
+``enable_i``         in   1                     Enable, synchronized ``en_i`` or ``CTRL.EN``
+``fault_i``          in   ``fault_ctrl_t``      Kill, hiccup, restart, latched and fault from
+                                                ``qd_fault``
+``vout_i``           in   ``vout_sample_t``     Clean Vout stream from ``qd_sample``
+``aux_i``            in   ``aux_sample_t``      Auxiliary stream from ``qd_sample`` (Vin is used)
+``track_code_i``     in   ``vout_code_t``       Tracking code, Vout codes
+``track_valid_i``    in   1                     ``track_code_i`` is valid
+``timebase_i``       in   ``timebase_t``        Master timebase from ``qd_dpwm`` (``master_start``)
+``armed_i``          in   ``phase_mask_t``      Armed channels from ``qd_dpwm``
+``duty_i``           in   ``duty_word_t``       Common duty from ``qd_comp`` (``valid`` is used)
+``transient_i``      in   1                     ``qd_transient`` owns the gates
+``ctrl_o``           out  ``seq_ctrl_t``        State, run, reference, rearm, soft start, regulate
+                                                and power good
+``preload_o``        out  ``preload_t``         Compensator preload, one clock per request
+===================  ===  ====================  ======================================================
+
+Every output is a register or a decode of the state register, and every output is 0 in reset.
+``qd_top`` connects the outputs as follows.
+
+====================  ===========================================================================
+Output                Use in ``qd_top``
+====================  ===========================================================================
+``ctrl_o.run``        ``gate_ctrl.kill`` is the fault kill ORed with ``~run`` on every phase, and
+                      ``qd_comp`` ``freeze_i`` is ``~run``
+``ctrl_o.vref``       ``qd_comp`` ``vref_i`` and ``qd_transient``
+``ctrl_o.rearm``      ``gate_ctrl.rearm``
+``ctrl_o.soft_start`` ORed into ``gate_ctrl.diode_emulation`` of every phase
+``ctrl_o.regulate``   Enables ``qd_transient``, phase add and shed, ``qd_matrix`` and ``qd_offset``
+``ctrl_o.pgood``      ``pgood_o`` and ``STATUS.PGOOD``
+``ctrl_o.state``      ``STATUS.SEQ_STATE``
+``preload_o``         ``qd_comp`` ``preload_i``, ahead of the preload of ``qd_transient``
+====================  ===========================================================================
+
+Parameters
+----------
+
+==================  =======  ======================================================================
+Parameter           Default  Meaning
+==================  =======  ======================================================================
+``FillSamples``     16       Clean samples since reset before the first prebias measurement
+                             (1 to 16)
+``PreloadWords``    2        Duty words after the preload before ``run`` rises (at least 2)
+``PgoodCountW``     16       Width of the power-good count
+==================  =======  ======================================================================
+
+The defaults are the design. Proofs may lower ``FillSamples`` and ``PgoodCountW`` to keep their
+depth small. ``PreloadWords`` must stay at 2 or more (see `Prebias`_).
+
+States
+------
+
+The state is ``seq_state_e`` and is shown in ``STATUS.SEQ_STATE``.
+
+=================  =====  ====  ==========  ==========  ===========================================
+State              Code   run   soft_start  regulate    Meaning
+=================  =====  ====  ==========  ==========  ===========================================
+``SeqOff``         0      0     0           0           Disabled, gates off
+``SeqPrebias``     1      0     0           0           Measuring the output and preloading
+``SeqSoftStart``   2      1     1           0           Reference ramps up, diode emulation
+``SeqRegulate``    3      1     0           1           Normal regulation
+``SeqSoftStop``    4      1     0           0           Reference ramps down to 0
+``SeqHiccupWait``  5      0     0           0           ``qd_fault`` runs its hiccup wait
+``SeqLatched``     6      0     0           0           ``qd_fault`` holds a latched fault
+=================  =====  ====  ==========  ==========  ===========================================
+
+``run``, ``soft_start`` and ``regulate`` are decodes of the state, so they change in the same clock
+as ``ctrl_o.state``. Code 7 is never used. After reset the state is ``SeqOff``.
+
+Transitions
+~~~~~~~~~~~
+
+The next state is decided in clock t from the state and the inputs sampled in clock t, and it is
+the state from clock t + 1. The first row that matches decides. In the table, *latched* is
+``fault_i.latched``, *hiccup* is ``fault_i.hiccup & ~fault_i.restart``, *wait over* is
+``fault_i.restart | ~fault_i.hiccup``, and *enable* is ``enable_i``.
+
+=================  ==================================================  ==================
+From               Condition in clock t                                To, from t + 1
+=================  ==================================================  ==================
+any state          latched                                             ``SeqLatched``
+``SeqOff``         enable and not ``fault_i.hiccup``                   ``SeqPrebias``
+``SeqPrebias``     hiccup                                              ``SeqHiccupWait``
+``SeqPrebias``     not enable                                          ``SeqOff``
+``SeqPrebias``     the last preload word arrives (see `Prebias`_)      ``SeqSoftStart``
+``SeqSoftStart``   hiccup                                              ``SeqHiccupWait``
+``SeqSoftStart``   not enable                                          ``SeqSoftStop``
+``SeqSoftStart``   ramp done (see `Soft start`_)                       ``SeqRegulate``
+``SeqRegulate``    hiccup                                              ``SeqHiccupWait``
+``SeqRegulate``    not enable                                          ``SeqSoftStop``
+``SeqSoftStop``    hiccup                                              ``SeqHiccupWait``
+``SeqSoftStop``    enable                                              ``SeqSoftStart``
+``SeqSoftStop``    level is 0 (see `Soft stop`_)                       ``SeqOff``
+``SeqHiccupWait``  wait over and enable                                ``SeqPrebias``
+``SeqHiccupWait``  wait over and not enable                            ``SeqOff``
+``SeqLatched``     hiccup                                              ``SeqHiccupWait``
+``SeqLatched``     enable                                              ``SeqPrebias``
+``SeqLatched``     not enable                                          ``SeqOff``
+=================  ==================================================  ==================
+
+A state with no matching row stays. In ``SeqOff`` a hiccup request is ignored. ``SeqLatched``
+leaves only when ``fault_i.latched`` is low, which ``qd_fault`` clears on ``CTRL.FAULT_CLR`` or an
+enable toggle.
+
+``ctrl_o.rearm`` is high for exactly one clock, the first clock of ``SeqSoftStart`` entered from
+``SeqPrebias``. Soft start entered from soft stop does not rearm, because ``run`` never fell.
+
+The sequencer relies on one rule of ``qd_fault``: in the clock after ``fault_i.restart`` is high,
+``fault_i.hiccup`` is low. An assertion checks it.
+
+Reference
+---------
+
+The reference is built from three values, all in Vout codes with 8 fraction bits (``ref_t``).
+
+=========  ========  ==============================================================================
+Value      Bits      Meaning
+=========  ========  ==============================================================================
+goal       20        Target with margining, ``clamp(target_i + 256 * MARGIN, 0, 2^20 - 1)``
+level      20        Ramp level. Starts at the prebias, ramps toward goal, or toward 0 in soft stop
+vref       20        ``ctrl_o.vref``, the level limited by the tracking code
+=========  ========  ==============================================================================
+
+``MARGIN`` is ``SEQ_MARGIN.MARGIN``, a signed 12-bit count of Vout codes. goal is a register
+loaded in every clock from ``target_i`` and ``cfg_i.margin`` of the clock before. level and vref
+are 0 in ``SeqOff``, ``SeqHiccupWait`` and ``SeqLatched``. They are cleared at the edge into those
+states, so they read 0 from the first clock of the state.
+
+Ramp arithmetic
+~~~~~~~~~~~~~~~
+
+``SEQ_RAMP.SS_STEP`` (S) and ``SEQ_RAMP.STOP_STEP`` (P) are unsigned 16-bit steps in 1/256 Vout
+code per master period. The reset value 960 is 3.75 codes (15 mV) per period, so at the nominal
+period of 2.5 us the ramp from 0 to 12 V (3000 codes, 768,000) takes 800 periods, 2.0 ms. In a
+master period start m, level steps once if the state in clock m allows it::
+
+    toward(x, g, s) = min(x + s, g)   if x < g
+                      max(x - s, g)   if x > g
+                      x               if x = g
+
+    SeqSoftStart, after the first armed channel:   level(m + 1) = toward(level(m), goal(m), S)
+    SeqRegulate, transient_i low in clock m:        level(m + 1) = toward(level(m), goal(m), S)
+    SeqSoftStop:                                    level(m + 1) = max(level(m) - P, 0)
+
+The sums are exact (21 bits), so no step wraps. S and P are those of clock m - 1. Outside these
+cases level keeps its value, except in the prebias measurement and the clearing above. A step of
+0 holds the ramp. In soft start, level does not move until ``armed_i`` has been nonzero in an
+earlier clock of the run states, so the ramp never runs ahead of channels that are still waiting
+for their first duty.
+
+vref follows level one clock later. In the clock m + 1 after each master period start m, while
+the state in clock m + 1 is ``SeqSoftStart``, ``SeqRegulate`` or ``SeqSoftStop``::
+
+    vref(m + 2) = min(level(m + 1), cap)
+    cap = 256 * track_code   if tracking is active
+          vref(m + 1) + S    otherwise
+
+Tracking is active when ``SEQ_MARGIN.TRACK_EN`` is 1 and ``track_valid_i`` is 1, both sampled in
+clock m together with ``track_code_i``. S is that of clock m. At every other clock vref keeps its
+value, apart from the prebias measurement and the clearing above.
+
+Without tracking, vref therefore equals level one clock later. With tracking, vref is the lower
+of the ramped target and the tracking code, updated once per master period, and it follows the
+tracking code both up and down. When ``track_valid_i`` drops or ``TRACK_EN`` is cleared, vref
+does not step to level. It rises toward level by S per master period, the soft-start rate, and
+joins level again.
+
+Margining and target changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A commit that changes ``CMP_VREF`` or ``SEQ_MARGIN.MARGIN`` changes goal from the second clock
+after the copy. In ``SeqSoftStart`` and ``SeqRegulate`` level then ramps to the new goal at S per
+master period, up or down, so a margin of +30 codes (120 mV) with the reset step takes 8 periods.
+While ``transient_i`` is high in ``SeqRegulate`` the ramp holds, so the reference does not move
+under a handback. goal is clamped to the 20-bit range, so a negative margin larger than the
+target gives 0.
+
+Prebias
+-------
+
+The sequencer keeps a window of the 16 newest clean Vout codes, shifted by every ``vout_i.valid``
+in every state, with two running sums: W16 over all 16 codes and W12 over the 12 newest. A code
+with ``vout_i.valid`` in clock t is part of both sums from clock t + 1. It also keeps the newest
+Vin code, taken from ``aux_i`` when ``valid`` is 1, ``chan`` is ``AuxVin`` and ``tainted`` is 0,
+usable from the clock after it arrives.
+
+In ``SeqPrebias`` the sequencer runs a fixed sequence of steps. Clock a is the first clock in
+``SeqPrebias`` in which at least ``FillSamples`` clean samples have been seen since reset and a Vin
+code has been taken since reset. Both are normally true long before the first enable, so a is
+usually the first clock of the state.
+
+=========  =====================================================================================
+Clock      Step
+=========  =====================================================================================
+a          W16 and the Vin code V are captured, and the reciprocal ``R(V)`` is looked up
+a + 1      The product ``W16 * R(V)`` is formed, level is loaded with ``min(16 * W16, goal)``
+a + 2      vref is loaded with the level, limited by the tracking code (below)
+a + 3      12 * vref is formed
+a + 4      The preload error is formed from W12 as it is in clock a + 4
+a + 5      ``preload_o.valid`` is high with the preload duty and error
+after      ``duty_i.valid`` is counted in every clock after a + 5
+=========  =====================================================================================
+
+In clock a + 2 vref is loaded with ``min(level, 256 * track_code)`` if tracking is active in clock
+a + 1 (sampled as above), and with level otherwise. level and vref then keep their values for
+the rest of the state.
+
+The ramp start is the mean of the 16 codes, ``16 * W16`` in vref units, which is exact. If the
+prebias is above goal, level and vref start at goal, and the output falls to it in soft start.
+
+Preload duty and error
+~~~~~~~~~~~~~~~~~~~~~~
+
+The preload duty is the prebias over Vin. The block has no divider, so it uses a 256-entry
+constant table of reciprocals, indexed by the upper 8 bits of the Vin code, and one 16 x 16
+multiply::
+
+    i    = floor(V / 16)
+    R(V) = min(65535, floor((2^27 / (16 i + 8) + 1) / 2))
+    D    = floor(W16 * R(V) / 2^16)
+
+``2^27 / (16 i + 8)`` is an integer division of constants, so ``R(i)`` is ``round(2^26 / (16 i +
+8))`` with halves rounded up. ``16 i + 8`` is the Vin code at the middle of entry i, so the duty
+error from the table is at most 8 Vin codes, 0.27% at 48 V. With the plant scales (4 mV per Vout
+code and 16 mV per Vin code), the duty fraction is ``Vout / Vin = 4 code / (16 V)``, and
+``W16 * R(V) / 2^16`` is that fraction in 1/65536. For example, 16 codes of 3000 (12 V) and a Vin
+code of 3000 (48 V, i = 187, R = 22370) give ``D = floor(48000 * 22370 / 65536) = 16384``. The
+table saturates at 65535 below a Vin code of 1016 (16.3 V), where D is far above any duty limit.
+D fits in 16 bits without a clamp, and ``qd_comp`` clamps its output to the duty limits.
+
+The preload error is the error that ``qd_comp`` forms for a window sum W12 at the reference
+vref::
+
+    e_h = sat_18(floor((12 * vref - 256 * W12) / 8))
+
+with vref as loaded in clock a + 2 and W12 as it is in clock a + 4 (codes with ``vout_i.valid``
+up to clock a + 3).
+
+Waiting for the preload
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``qd_comp`` applies a preload at the commit of a sample in flight, or in a rewrite run of its own
+that a sample can abandon (see the compensator document, section Preload). In both cases the
+first duty word after the preload may still come from the old state, and the second is always
+computed from the preloaded state. The sequencer therefore counts the clocks after a + 5 with
+``duty_i.valid`` high (a word in clock a + 5 itself is not counted). In the clock w in which the
+count reaches ``PreloadWords``, the next state is ``SeqSoftStart``. From clock w + 1 ``run`` is
+high and ``rearm`` is high for that one clock. Because ``qd_dpwm`` writes the word of clock w into
+the next-duty registers in clock w + 2, after the channels have seen ``rearm``, every channel is
+armed by a word computed from the preload. It starts at its own update point after that.
+
+The compensator stays frozen through ``SeqPrebias``. It applies the preload while frozen, and the
+frozen words follow the preloaded state.
+
+Soft start
+----------
+
+Soft start runs with ``ctrl_o.soft_start`` high, so every channel runs in diode emulation and a
+prebiased output is never discharged through the low side. Soft start is done in clock t when,
+all in clock t:
+
+* level equals goal,
+* ``armed_i`` has been nonzero in an earlier clock of the run states, and
+* the newest clean sample was at or below the reference, that is ``256 * code <= vref`` for the
+  sample with ``vout_i.valid`` in an earlier clock, compared with the vref of its valid clock.
+
+The state is then ``SeqRegulate`` from clock t + 1. The last condition keeps diode emulation on
+while a prebias above the target falls to it.
+
+With the prebias at P codes below the target and the reset step, soft start lasts
+``ceil((goal - 256 P) / 960)`` master periods from the first period start after a channel is
+armed, plus one to three clocks. A cold start from 0 V to 12 V takes 800 periods (2.0 ms at the
+nominal period).
+
+Soft stop
+---------
+
+Soft stop is entered from ``SeqSoftStart`` or ``SeqRegulate`` when the enable falls. level ramps
+down by P per master period to 0, and vref follows it as above. Soft stop does not run in diode
+emulation, so the output follows the reference down. In the clock after level has reached 0, the
+state is ``SeqOff`` and ``run`` falls. From a regulated 12 V with the reset step soft stop takes
+800 master periods.
+
+If the enable returns during soft stop, the state goes back to ``SeqSoftStart`` and level ramps
+up again from where it is. There is no prebias measurement and no preload, because the channels
+are still running.
+
+Power good
+----------
+
+``ctrl_o.pgood`` is a register. A clean sample is inside the window when::
+
+    vref - 256 * WINDOW <= 256 * code <= vref + 256 * WINDOW
+
+with ``WINDOW`` from ``SEQ_PGOOD.WINDOW`` (unsigned Vout codes) and vref and ``WINDOW`` taken from
+the clock before the sample's valid. The reset value 150 is 600 mV, 5% of 12 V. The window
+follows vref, so a margin ramp keeps power good as long as the output follows the reference.
+
+A fault is present in a clock when ``fault_i.fault``, ``fault_i.hiccup``, ``fault_i.latched`` or
+any bit of ``fault_i.kill`` is 1. The power-good count N (``PgoodCountW`` bits) works as follows,
+with the newest sample's flag I, seen from the clock after its valid.
+
+=======================================================  ===================================
+In clock t                                               Count from t + 1
+=======================================================  ===================================
+State is not ``SeqRegulate``, a fault, or I is 0         0
+Master period start and N < ``SEQ_PGOOD.DELAY``          N + 1
+Otherwise                                                N
+=======================================================  ===================================
+
+``ctrl_o.pgood`` is high in clock t + 1 when, in clock t, the state is ``SeqRegulate`` and stays
+so in t + 1, no fault is present, I is 1 and N is at least ``DELAY``. ``DELAY`` counts master
+periods, and the reset value 400 is 1.0 ms at the nominal period. Power good therefore rises two
+clocks after the ``DELAY``-th master period start with every sample inside the window, and falls
+two clocks after the valid of a sample outside it, one clock after a fault, and in the clock in
+which the state leaves ``SeqRegulate``. With ``DELAY`` 0 it rises in the second clock of
+regulation if the newest sample is inside.
+
+Hiccup and latch
+----------------
+
+``qd_fault`` owns every fault decision, the hiccup timer and the retry count. The sequencer holds
+no retry count. It follows the levels of ``fault_ctrl_t`` as in the transition table:
+
+1. A hiccup response kills the gates through ``fault_i.kill`` at once. The sequencer enters
+   ``SeqHiccupWait`` in the clock after it sees ``fault_i.hiccup``, ``run`` falls, and the
+   compensator freezes.
+2. When the wait ends (``fault_i.restart``, or ``fault_i.hiccup`` low), the sequencer enters
+   ``SeqPrebias`` if the enable is still set. It measures the output again, preloads the
+   compensator and restarts with a new soft start from the measured output.
+3. When ``qd_fault`` gives up after its retry limit it raises ``fault_i.latched``, which takes the
+   sequencer to ``SeqLatched`` from any state.
+4. When the latched fault is cleared, the sequencer enters ``SeqPrebias`` if the enable is set,
+   and restarts as after a hiccup, otherwise ``SeqOff``.
+
+A phase-off response only kills its phase. The sequencer stays in its state, but power good falls
+while the kill bit is present and its count restarts.
+
+Re-arm order
+------------
+
+After every restart (enable, hiccup end or latch release) the order is the same:
+
+1. ``run`` is low, so every channel is killed. Killed channels hold next duty 0.
+2. The sequencer sends the preload in clock a + 5 and counts two duty words.
+3. ``run`` rises and ``rearm`` is high for one clock. The fault kill must be low by then. A channel
+   still killed by ``qd_fault`` in that clock is not re-armed.
+4. Each channel is armed by the first next-duty write after ``rearm``, which carries a duty
+   computed from the preload, and it starts its first period at its own update point, so channels
+   start one by one at their offsets.
+5. Once any channel is armed, the soft-start ramp is allowed to move.
+
+Same-clock rules
+----------------
+
+=========================================================  ========================================
+Meeting in one clock                                       Outcome
+=========================================================  ========================================
+``fault_i.latched`` and anything else                      ``SeqLatched``
+``fault_i.hiccup`` and ``fault_i.restart``                 Treated as the end of the wait, never as
+                                                           a new hiccup
+Enable falls in ``SeqPrebias``, at any step                ``SeqOff``. A preload already sent stays
+                                                           in the frozen compensator
+Enable falls and the last preload word arrives             ``SeqOff``, no rearm
+Enable falls in ``SeqSoftStart``                           ``SeqSoftStop`` from the present level
+Enable falls and soft start is done                        ``SeqSoftStop``
+Enable returns in ``SeqSoftStop``                          ``SeqSoftStart`` from the present level,
+                                                           no rearm
+Enable returns and level reaches 0 in ``SeqSoftStop``      ``SeqSoftStart``
+Hiccup in ``SeqSoftStop``                                  ``SeqHiccupWait``. At the end of the wait
+                                                           the state is ``SeqOff`` if the enable is
+                                                           low
+Enable toggles during ``SeqHiccupWait``                    No effect until the wait ends. The
+                                                           enable at that clock decides
+Hiccup request in ``SeqOff``                               Ignored, and ``SeqOff`` holds while it
+                                                           lasts
+Master period start in the first clock of soft start       level holds until a channel is armed
+Master period start with ``transient_i`` in regulation     level holds, vref still takes tracking
+``duty_i.valid`` in the preload clock                      Not counted
+Commit of ``CMP_VREF`` or ``MARGIN`` in soft start         The ramp heads for the new goal, and
+                                                           soft start ends when level reaches it
+``track_valid_i`` falls                                    vref rises to level at S per period
+Sample outside the window and a master period start        The count is 0
+=========================================================  ========================================
+
+Assertions
+----------
+
+=============================  ====================================================================
+Assertion                      Property
+=============================  ====================================================================
+``SeqStateLegal_A``            The state is one of the seven codes
+``SeqRunStates_A``             ``run`` is high exactly in soft start, regulate and soft stop
+``SeqDecode_A``                ``soft_start`` and ``regulate`` are high exactly in their states
+``SeqPgoodRegulate_A``         ``pgood`` is high only in ``SeqRegulate``
+``SeqRearmOnce_A``             ``rearm`` is high only in the first clock of soft start after
+                               prebias
+``SeqPreloadPrebias_A``        ``preload_o.valid`` is high only in ``SeqPrebias``
+``SeqLatchedFollows_A``        ``fault_i.latched`` gives ``SeqLatched`` in the next clock
+``SeqHiccupFollows_A``         A hiccup request outside ``SeqOff`` gives ``SeqHiccupWait`` or
+                               ``SeqLatched`` in the next clock
+``SeqRestartEndsHiccup_A``     ``fault_i.hiccup`` is low in the clock after ``fault_i.restart``
+``SeqLevelStep_A``             level changes only in the clock after a master period start, in
+                               prebias, or when it is cleared
+``SeqWordsBound_A``            The preload word count never exceeds ``PreloadWords``
+``SeqKnown_A``                 ``ctrl_o`` and ``preload_o`` are never unknown
+=============================  ====================================================================
+
+``qd_top`` adds ``SeqGatesOff_A``: while ``run`` has been low for two clocks, both gates of every
+phase are low.
