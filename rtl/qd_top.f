@@ -41,4 +41,8 @@ rtl/comp/qd_comp.sv
 rtl/telem/qd_telem_filter.sv
 rtl/telem/qd_telem_count.sv
 rtl/telem/qd_telem.sv
+rtl/seq/qd_seq_window.sv
+rtl/seq/qd_seq_ramp.sv
+rtl/seq/qd_seq_pgood.sv
+rtl/seq/qd_seq.sv
 rtl/top/qd_top.sv

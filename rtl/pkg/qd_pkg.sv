@@ -132,6 +132,11 @@ package qd_pkg;
     SeqLatched    = 3'd6
   } seq_state_e;
 
+  // Sequencer Vout window: 16 codes, sums of 16 and of the newest 12
+  localparam int unsigned SeqWindowDepth = 16;
+  localparam int unsigned SeqSumW = VoutCodeW + 4;
+  typedef logic [SeqSumW-1:0] seq_sum_t;
+
   // DPWM channel arming
   typedef enum logic [1:0] {
     ArmArmed   = 2'd0,

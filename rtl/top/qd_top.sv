@@ -105,10 +105,10 @@ module qd_top
   logic                           en_sync;
   phase_mask_t                    ocp_sync;
   phase_mask_t                    zcd_sync;
-  logic                           run_d;
-  logic                           run_q;
-  logic                           rearm_d;
-  logic                           rearm_q;
+  seq_ctrl_t                      seq_ctrl;
+  preload_t                       seq_preload;
+  fault_ctrl_t                    fault_ctrl;
+  logic                           transient_active;
 
   // Reset release
   qd_rst_sync u_rst_sync (
@@ -145,30 +145,47 @@ module qd_top
       .q_o   (zcd_sync)
   );
 
-  // Run control until the sequencer is built
-  assign run_d   = en_sync | sw_enable;
-  assign rearm_d = run_d & ~run_q;
+  // Fault and transient controls until those units are built
+  assign fault_ctrl = '{
+          kill: '0,
+          allowed: '1,
+          hiccup: 1'b0,
+          restart: 1'b0,
+          latched: 1'b0,
+          fault: 1'b0
+      };
+  assign transient_active = 1'b0;
 
-  always_ff @(posedge clk_i or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      run_q   <= 1'b0;
-      rearm_q <= 1'b0;
-    end else begin
-      run_q   <= run_d;
-      rearm_q <= rearm_d;
-    end
-  end
+  // Sequencer
+  qd_seq u_seq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_sync_n),
+      .cfg_i        (cfg.seq),
+      .target_i     (cfg.comp.vref),
+      .enable_i     (en_sync | sw_enable),
+      .fault_i      (fault_ctrl),
+      .vout_i       (vout_clean),
+      .aux_i        (aux_sample),
+      .track_code_i (track_code_i),
+      .track_valid_i(track_valid_i),
+      .timebase_i   (timebase),
+      .armed_i      (armed),
+      .duty_i       (common_duty),
+      .transient_i  (transient_active),
+      .ctrl_o       (seq_ctrl),
+      .preload_o    (seq_preload)
+  );
 
-  // Gate overrides until fault, transient and phase units are built
-  assign gate_ctrl.kill            = {NumPhases{~run_q}};
+  // Gate overrides, with phase, transient and fault terms still to come
+  assign gate_ctrl.kill            = fault_ctrl.kill | {NumPhases{~seq_ctrl.run}};
   assign gate_ctrl.cbc_limit       = ocp_sync;
   assign gate_ctrl.force_on        = '0;
   assign gate_ctrl.force_off       = '0;
-  assign gate_ctrl.diode_emulation = '0;
+  assign gate_ctrl.diode_emulation = {NumPhases{seq_ctrl.soft_start}};
   assign gate_ctrl.zero_cross      = zcd_sync;
-  assign gate_ctrl.rearm           = rearm_q;
+  assign gate_ctrl.rearm           = seq_ctrl.rearm;
 
-  assign preload                   = '0;
+  assign preload                   = seq_preload;
   assign trim                      = '0;
   assign active_mask               = cfg.dpwm.phase_en;
 
@@ -193,9 +210,9 @@ module qd_top
       .fault_clear_o (fault_clear),
       .crc_error_o   (crc_error),
       .irq_o         (irq_o),
-      .pgood_i       (1'b0),
-      .fault_i       (1'b0),
-      .seq_state_i   (run_q ? SeqRegulate : SeqOff),
+      .pgood_i       (seq_ctrl.pgood),
+      .fault_i       (fault_ctrl.fault),
+      .seq_state_i   (seq_ctrl.state),
       .transient_i   (1'b0),
       .active_mask_i (active_mask),
       .allowed_mask_i(cfg.dpwm.phase_en),
@@ -248,13 +265,13 @@ module qd_top
       .clk_i         (clk_i),
       .rst_ni        (rst_sync_n),
       .cfg_i         (cfg.comp),
-      .vref_i        (cfg.comp.vref),
+      .vref_i        (seq_ctrl.vref),
       .duty_min_i    (cfg.dpwm.duty_min),
       .duty_max_i    (cfg.dpwm.duty_max),
       .sample_i      (vout_clean),
       .preload_i     (preload),
       .hold_swap_i   (1'b0),
-      .freeze_i      (~run_q),
+      .freeze_i      (~seq_ctrl.run),
       .duty_o        (common_duty),
       .duty_preload_o(comp_preload_out),
       .bank_o        (comp_bank)
@@ -304,23 +321,24 @@ module qd_top
   );
 
   // Outputs owned by units not built yet
-  assign pgood_o   = 1'b0;
-  assign fault_o   = 1'b0;
+  assign pgood_o   = seq_ctrl.pgood;
+  assign fault_o   = fault_ctrl.fault;
   assign ocp_thr_o = cfg.fault.ocp_code;
   assign ovp_thr_o = cfg.fault.ovp_code;
 
   // Consumers of these signals are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_top;
-  assign unused_top = ^{track_code_i, track_valid_i, ovp_cmp_i, cfg_commit, fault_clear,
-                        crc_error, vout_raw, cluster_sum, comp_preload_out, next_duty,
-                        next_tag, next_write, duty_in_use, armed, matrix_load_rsp,
-                        offset_load_rsp, cfg};
+  assign unused_top = ^{ovp_cmp_i, cfg_commit, fault_clear, crc_error, vout_raw, cluster_sum,
+                        comp_preload_out, next_duty, next_tag, next_write, duty_in_use,
+                        fault_ctrl.allowed, fault_ctrl.hiccup, fault_ctrl.restart,
+                        fault_ctrl.latched, seq_ctrl.regulate, matrix_load_rsp, offset_load_rsp,
+                        cfg};
   /* verilator lint_on UNUSEDSIGNAL */
 
   `QD_ASSERT_KNOWN(gates_known_a, {hs_o, ls_o}, clk_i, rst_sync_n)
   `QD_ASSERT(gates_exclusive_a, (hs_o & ls_o) == '0, clk_i, rst_sync_n)
-  `QD_ASSERT_IMPL(killed_gates_low_a, !run_q && $past(!run_q), (hs_o | ls_o) == '0, clk_i,
+  `QD_ASSERT_IMPL(SeqGatesOff_A, !seq_ctrl.run && $past(!seq_ctrl.run), (hs_o | ls_o) == '0, clk_i,
                   rst_sync_n)
 
 endmodule

@@ -1,0 +1,341 @@
+// Sequencer
+
+`include "qd_assert.svh"
+
+module qd_seq
+  import qd_pkg::*;
+#(
+    parameter int unsigned FillSamples  = 16,
+    parameter int unsigned PreloadWords = 2,
+    parameter int unsigned PgoodCountW  = 16
+) (
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  cfg_seq_t     cfg_i,
+    input  ref_t         target_i,
+    input  logic         enable_i,
+    input  fault_ctrl_t  fault_i,
+    input  vout_sample_t vout_i,
+    input  aux_sample_t  aux_i,
+    input  vout_code_t   track_code_i,
+    input  logic         track_valid_i,
+    input  timebase_t    timebase_i,
+    input  phase_mask_t  armed_i,
+    input  duty_word_t   duty_i,
+    input  logic         transient_i,
+    output seq_ctrl_t    ctrl_o,
+    output preload_t     preload_o
+);
+
+  // Prebias steps, one clock each up to the preload
+  typedef enum logic [2:0] {
+    StepCapture  = 3'd0,
+    StepMultiply = 3'd1,
+    StepRef      = 3'd2,
+    StepScale    = 3'd3,
+    StepError    = 3'd4,
+    StepPreload  = 3'd5,
+    StepWords    = 3'd6
+  } prebias_step_e;
+
+  localparam int unsigned RecipEntries = 256;
+  localparam int unsigned RecipW = 16;
+  localparam int unsigned RecipIndexLsb = AuxCodeW - $clog2(RecipEntries);
+  localparam int unsigned ProductW = SeqSumW + RecipW;
+  localparam int unsigned StartShift = RefW - SeqSumW;
+  localparam int unsigned ScaledRefW = RefW + 4;
+  localparam int unsigned ErrorDiffW = ScaledRefW + 1;
+  localparam int unsigned ErrorShift = 3;
+  localparam int unsigned WordsW = $clog2(PreloadWords + 1);
+
+  typedef logic [RecipEntries-1:0][RecipW-1:0] recip_table_t;
+
+  // Reciprocal of the Vin code at the middle of each entry, round(2^26 / (16 i + 8))
+  function automatic recip_table_t recip_table();
+    recip_table_t table_value;
+    longint unsigned entry;
+    for (int i = 0; i < RecipEntries; i++) begin
+      entry = ((64'd1 << 27) / (64'(i) * 64'd16 + 64'd8) + 64'd1) / 64'd2;
+      table_value[i] = (entry > 64'hFFFF) ? RecipW'(16'hFFFF) : RecipW'(entry);
+    end
+    return table_value;
+  endfunction
+
+  localparam recip_table_t RecipTable = recip_table();
+
+  seq_state_e                                state_q;
+  seq_state_e                                state_d;
+  prebias_step_e                             step_q;
+  logic          [               WordsW-1:0] words_q;
+  logic                                      ramp_go_q;
+  logic                                      rearm_q;
+  seq_sum_t                                  start_sum_q;
+  logic          [               RecipW-1:0] recip_q;
+  logic          [             ProductW-1:0] product_q;
+  logic          [           ScaledRefW-1:0] scaled_ref_q;
+  error_t                                    error_q;
+  logic                                      preload_valid_q;
+
+  seq_sum_t                                  sum16;
+  seq_sum_t                                  sum12;
+  logic                                      filled;
+  aux_code_t                                 vin;
+  logic                                      vin_valid;
+  ref_t                                      vref;
+  logic                                      at_goal;
+  logic                                      at_zero;
+  logic                                      below;
+  logic                                      pgood;
+
+  logic                                      run_now;
+  logic                                      run_next;
+  logic                                      hiccup_request;
+  logic                                      wait_over;
+  logic                                      fault_any;
+  logic                                      captured;
+  logic                                      words_done;
+  logic                                      ramp_done;
+  logic                                      clear;
+  logic                                      slew_run;
+  logic                                      slew_stop;
+  logic signed   [           ErrorDiffW-1:0] error_diff;
+  logic signed   [ErrorDiffW-ErrorShift-1:0] error_scaled;
+  error_t                                    error_sat;
+  logic                                      unused_inputs;
+
+  // Check parameters
+  if (PreloadWords < 2) begin : gen_words_error
+    $error("qd_seq needs PreloadWords of at least 2");
+  end
+
+  // Window, Vin, ramp and power good
+  qd_seq_window #(
+      .FillSamples(FillSamples)
+  ) u_window (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .vout_i     (vout_i),
+      .aux_i      (aux_i),
+      .sum16_o    (sum16),
+      .sum12_o    (sum12),
+      .filled_o   (filled),
+      .vin_o      (vin),
+      .vin_valid_o(vin_valid)
+  );
+
+  qd_seq_ramp u_ramp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ss_step_i     (cfg_i.ss_step),
+      .stop_step_i   (cfg_i.stop_step),
+      .margin_i      (cfg_i.margin),
+      .track_en_i    (cfg_i.track_en),
+      .target_i      (target_i),
+      .master_start_i(timebase_i.master_start),
+      .track_code_i  (track_code_i),
+      .track_valid_i (track_valid_i),
+      .clear_i       (clear),
+      .start_load_i  (state_q == SeqPrebias && step_q == StepMultiply),
+      .start_i       ({start_sum_q, {StartShift{1'b0}}}),
+      .ref_load_i    (state_q == SeqPrebias && step_q == StepRef),
+      .slew_run_i    (slew_run),
+      .slew_stop_i   (slew_stop),
+      .ref_update_i  (run_now),
+      .vref_o        (vref),
+      .at_goal_o     (at_goal),
+      .at_zero_o     (at_zero)
+  );
+
+  qd_seq_pgood #(
+      .PgoodCountW(PgoodCountW)
+  ) u_pgood (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .window_i       (cfg_i.pgood_window),
+      .delay_i        (cfg_i.pgood_delay),
+      .sample_valid_i (vout_i.valid),
+      .code_i         (vout_i.code),
+      .vref_i         (vref),
+      .master_start_i (timebase_i.master_start),
+      .regulate_i     (state_q == SeqRegulate),
+      .regulate_next_i(state_d == SeqRegulate),
+      .fault_i        (fault_any),
+      .below_o        (below),
+      .pgood_o        (pgood)
+  );
+
+  // Conditions of the transitions
+  assign hiccup_request = fault_i.hiccup && !fault_i.restart;
+  assign wait_over = fault_i.restart || !fault_i.hiccup;
+  assign fault_any = fault_i.fault || fault_i.hiccup || fault_i.latched || (fault_i.kill != '0);
+  assign captured = filled && vin_valid;
+  assign words_done = step_q == StepWords && duty_i.valid && words_q == WordsW'(PreloadWords - 1);
+  assign ramp_done = at_goal && ramp_go_q && below;
+
+  always_comb begin
+    state_d = state_q;
+    if (fault_i.latched) begin
+      state_d = SeqLatched;
+    end else begin
+      unique case (state_q)
+        SeqOff: begin
+          if (enable_i && !fault_i.hiccup) state_d = SeqPrebias;
+        end
+        SeqPrebias: begin
+          if (hiccup_request) state_d = SeqHiccupWait;
+          else if (!enable_i) state_d = SeqOff;
+          else if (words_done) state_d = SeqSoftStart;
+        end
+        SeqSoftStart: begin
+          if (hiccup_request) state_d = SeqHiccupWait;
+          else if (!enable_i) state_d = SeqSoftStop;
+          else if (ramp_done) state_d = SeqRegulate;
+        end
+        SeqRegulate: begin
+          if (hiccup_request) state_d = SeqHiccupWait;
+          else if (!enable_i) state_d = SeqSoftStop;
+        end
+        SeqSoftStop: begin
+          if (hiccup_request) state_d = SeqHiccupWait;
+          else if (enable_i) state_d = SeqSoftStart;
+          else if (at_zero) state_d = SeqOff;
+        end
+        SeqHiccupWait: begin
+          if (wait_over) state_d = enable_i ? SeqPrebias : SeqOff;
+        end
+        SeqLatched: begin
+          if (hiccup_request) state_d = SeqHiccupWait;
+          else state_d = enable_i ? SeqPrebias : SeqOff;
+        end
+        default: state_d = SeqOff;
+      endcase
+    end
+  end
+
+  assign run_now = state_q == SeqSoftStart || state_q == SeqRegulate || state_q == SeqSoftStop;
+  assign run_next = state_d == SeqSoftStart || state_d == SeqRegulate || state_d == SeqSoftStop;
+  assign clear = state_d == SeqOff || state_d == SeqHiccupWait || state_d == SeqLatched;
+  assign slew_run = (state_q == SeqSoftStart && ramp_go_q) ||
+      (state_q == SeqRegulate && !transient_i);
+  assign slew_stop = state_q == SeqSoftStop;
+
+  // Preload error, (12 vref - 256 W12) / 8 saturated like the compensator error
+  assign error_diff = $signed(
+      {1'b0, scaled_ref_q}
+  ) - $signed(
+      {{(ErrorDiffW - SeqSumW - RefFracW) {1'b0}}, sum12, {RefFracW{1'b0}}}
+  );
+  assign error_scaled = error_diff[ErrorDiffW-1:ErrorShift];
+
+  always_comb begin
+    if (error_scaled > $signed((ErrorDiffW - ErrorShift)'({1'b0, {(ErrorW - 1) {1'b1}}}))) begin
+      error_sat = {1'b0, {(ErrorW - 1) {1'b1}}};
+    end else if (error_scaled < -$signed(
+            (ErrorDiffW - ErrorShift)'({1'b0, {(ErrorW - 1) {1'b1}}})
+        ) - 1) begin
+      error_sat = {1'b1, {(ErrorW - 1) {1'b0}}};
+    end else begin
+      error_sat = error_scaled[ErrorW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= SeqOff;
+      step_q          <= StepCapture;
+      words_q         <= '0;
+      ramp_go_q       <= 1'b0;
+      rearm_q         <= 1'b0;
+      start_sum_q     <= '0;
+      recip_q         <= '0;
+      product_q       <= '0;
+      scaled_ref_q    <= '0;
+      error_q         <= '0;
+      preload_valid_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      rearm_q <= state_q == SeqPrebias && state_d == SeqSoftStart;
+
+      // Let the soft-start ramp move once a channel is armed
+      if (!run_next) begin
+        ramp_go_q <= 1'b0;
+      end else if (run_now && armed_i != '0) begin
+        ramp_go_q <= 1'b1;
+      end
+
+      // Step through the prebias measurement and preload
+      if (state_d != SeqPrebias || state_q != SeqPrebias) begin
+        step_q  <= StepCapture;
+        words_q <= '0;
+      end else begin
+        unique case (step_q)
+          StepCapture: begin
+            if (captured) begin
+              start_sum_q <= sum16;
+              recip_q     <= RecipTable[vin[AuxCodeW-1:RecipIndexLsb]];
+              step_q      <= StepMultiply;
+            end
+          end
+          StepMultiply: begin
+            product_q <= start_sum_q * recip_q;
+            step_q    <= StepRef;
+          end
+          StepRef:     step_q <= StepScale;
+          StepScale: begin
+            scaled_ref_q <= {1'b0, vref, 3'b000} + {2'b00, vref, 2'b00};
+            step_q       <= StepError;
+          end
+          StepError: begin
+            error_q <= error_sat;
+            step_q  <= StepPreload;
+          end
+          StepPreload: step_q <= StepWords;
+          StepWords: begin
+            if (duty_i.valid) words_q <= words_q + 1'b1;
+          end
+          default:     step_q <= StepCapture;
+        endcase
+      end
+
+      preload_valid_q <= state_q == SeqPrebias && state_d == SeqPrebias && step_q == StepError;
+    end
+  end
+
+  assign unused_inputs = ^{fault_i.allowed, timebase_i.now, timebase_i.period,
+                           timebase_i.master_index, duty_i.duty, duty_i.tag,
+                           product_q[ProductW-DutyW-1:0], vin[RecipIndexLsb-1:0],
+                           error_diff[ErrorShift-1:0]};
+
+  // Outputs
+  assign ctrl_o.state = state_q;
+  assign ctrl_o.run = run_now;
+  assign ctrl_o.vref = vref;
+  assign ctrl_o.rearm = rearm_q;
+  assign ctrl_o.soft_start = state_q == SeqSoftStart;
+  assign ctrl_o.regulate = state_q == SeqRegulate;
+  assign ctrl_o.pgood = pgood;
+
+  assign preload_o.valid = preload_valid_q;
+  assign preload_o.duty = product_q[ProductW-1:ProductW-DutyW];
+  assign preload_o.error = error_q;
+
+  `QD_ASSERT(
+      SeqStateLegal_A,
+      state_q inside {SeqOff, SeqPrebias, SeqSoftStart, SeqRegulate, SeqSoftStop, SeqHiccupWait, SeqLatched})
+  `QD_ASSERT(SeqRunStates_A,
+             ctrl_o.run == (state_q inside {SeqSoftStart, SeqRegulate, SeqSoftStop}))
+  `QD_ASSERT(
+      SeqDecode_A,
+      ctrl_o.soft_start == (state_q == SeqSoftStart) && ctrl_o.regulate == (state_q == SeqRegulate))
+  `QD_ASSERT_IMPL(SeqPgoodRegulate_A, ctrl_o.pgood, state_q == SeqRegulate)
+  `QD_ASSERT_IMPL(SeqRearmOnce_A, ctrl_o.rearm, state_q == SeqSoftStart && $past(state_q)
+                  == SeqPrebias)
+  `QD_ASSERT_IMPL(SeqPreloadPrebias_A, preload_o.valid, state_q == SeqPrebias)
+  `QD_ASSERT_NEXT(SeqLatchedFollows_A, fault_i.latched, state_q == SeqLatched)
+  `QD_ASSERT_NEXT(SeqHiccupFollows_A, fault_i.hiccup && !fault_i.restart && state_q != SeqOff,
+                  state_q inside {SeqHiccupWait, SeqLatched})
+  `QD_ASSERT_NEXT(SeqRestartEndsHiccup_A, fault_i.restart, !fault_i.hiccup)
+  `QD_ASSERT(SeqWordsBound_A, words_q <= WordsW'(PreloadWords))
+  `QD_ASSERT_KNOWN(SeqKnown_A, {ctrl_o, preload_o})
+
+endmodule

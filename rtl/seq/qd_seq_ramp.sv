@@ -1,0 +1,164 @@
+// Sequencer reference ramp
+
+`include "qd_assert.svh"
+
+module qd_seq_ramp
+  import qd_pkg::*;
+(
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic        [15:0] ss_step_i,
+    input  logic        [15:0] stop_step_i,
+    input  logic signed [11:0] margin_i,
+    input  logic               track_en_i,
+    input  ref_t               target_i,
+    input  logic               master_start_i,
+    input  vout_code_t         track_code_i,
+    input  logic               track_valid_i,
+    input  logic               clear_i,
+    input  logic               start_load_i,
+    input  ref_t               start_i,
+    input  logic               ref_load_i,
+    input  logic               slew_run_i,
+    input  logic               slew_stop_i,
+    input  logic               ref_update_i,
+    output ref_t               vref_o,
+    output logic               at_goal_o,
+    output logic               at_zero_o
+);
+
+  localparam int unsigned MarginW = 12;
+  localparam int unsigned GoalSumW = RefW + 2;
+  localparam int unsigned UpW = RefW + 1;
+  localparam int unsigned DownW = RefW + 2;
+  localparam ref_t RefMax = '1;
+
+  ref_t                       goal_q;
+  ref_t                       level_q;
+  ref_t                       vref_q;
+  logic        [     UpW-1:0] level_up_q;
+  logic signed [   DownW-1:0] level_down_q;
+  logic signed [   DownW-1:0] level_stop_q;
+  logic        [     UpW-1:0] vref_up_q;
+  ref_t                       track_q;
+  logic                       track_on_q;
+  logic                       master_q;
+
+  logic signed [GoalSumW-1:0] goal_sum;
+  logic signed [GoalSumW-1:0] margin_scaled;
+  ref_t                       goal_d;
+  ref_t                       level_d;
+  ref_t                       vref_d;
+  ref_t                       level_toward;
+  ref_t                       level_stopped;
+  ref_t                       start_level;
+  logic        [     UpW-1:0] vref_cap;
+  ref_t                       vref_tracked;
+
+  // Target with margin, clamped to the reference range
+  assign margin_scaled = {
+    {(GoalSumW - MarginW - RefFracW) {margin_i[MarginW-1]}}, margin_i, {RefFracW{1'b0}}
+  };
+  assign goal_sum = $signed({2'b00, target_i}) + margin_scaled;
+
+  always_comb begin
+    if (goal_sum < 0) begin
+      goal_d = '0;
+    end else if (goal_sum > $signed({2'b00, RefMax})) begin
+      goal_d = RefMax;
+    end else begin
+      goal_d = goal_sum[RefW-1:0];
+    end
+  end
+
+  // One step toward the goal, or toward 0 in soft stop
+  always_comb begin
+    if (level_q < goal_q) begin
+      level_toward = (level_up_q >= UpW'(goal_q)) ? goal_q : level_up_q[RefW-1:0];
+    end else if (level_q > goal_q) begin
+      level_toward = (level_down_q <= $signed(DownW'(goal_q))) ? goal_q : level_down_q[RefW-1:0];
+    end else begin
+      level_toward = level_q;
+    end
+  end
+
+  assign level_stopped = (level_stop_q < 0) ? '0 : level_stop_q[RefW-1:0];
+  assign start_level   = (start_i < goal_q) ? start_i : goal_q;
+
+  always_comb begin
+    level_d = level_q;
+    if (clear_i) begin
+      level_d = '0;
+    end else if (start_load_i) begin
+      level_d = start_level;
+    end else if (master_start_i && slew_stop_i) begin
+      level_d = level_stopped;
+    end else if (master_start_i && slew_run_i) begin
+      level_d = level_toward;
+    end
+  end
+
+  // Reference: level limited by tracking, or rising back to level at the soft-start step
+  assign vref_tracked = (track_on_q && track_q < level_q) ? track_q : level_q;
+  assign vref_cap = track_on_q ? UpW'(track_q) : vref_up_q;
+
+  always_comb begin
+    vref_d = vref_q;
+    if (clear_i) begin
+      vref_d = '0;
+    end else if (ref_load_i) begin
+      vref_d = vref_tracked;
+    end else if (master_q && ref_update_i) begin
+      vref_d = (vref_cap < UpW'(level_q)) ? vref_cap[RefW-1:0] : level_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      goal_q       <= '0;
+      level_q      <= '0;
+      vref_q       <= '0;
+      level_up_q   <= '0;
+      level_down_q <= '0;
+      level_stop_q <= '0;
+      vref_up_q    <= '0;
+      track_q      <= '0;
+      track_on_q   <= 1'b0;
+      master_q     <= 1'b0;
+    end else begin
+      goal_q       <= goal_d;
+      level_q      <= level_d;
+      vref_q       <= vref_d;
+
+      // Precompute the steps, which the slow ramp leaves a clock to settle
+      level_up_q   <= UpW'(level_q) + UpW'(ss_step_i);
+      level_down_q <= $signed(DownW'(level_q)) - $signed(DownW'(ss_step_i));
+      level_stop_q <= $signed(DownW'(level_q)) - $signed(DownW'(stop_step_i));
+      vref_up_q    <= UpW'(vref_q) + UpW'(ss_step_i);
+
+      // Sample the tracking input
+      track_q      <= {track_code_i, {RefFracW{1'b0}}};
+      track_on_q   <= track_en_i && track_valid_i;
+      master_q     <= master_start_i;
+    end
+  end
+
+  assign vref_o    = vref_q;
+  assign at_goal_o = level_q == goal_q;
+  assign at_zero_o = level_q == '0;
+
+  `QD_ASSERT_NEXT(SeqLevelStep_A, !(master_start_i || start_load_i || clear_i), level_q == $past
+                  (level_q))
+  `QD_ASSERT_NEXT(SeqVrefStep_A, !(master_q || ref_load_i || clear_i), vref_q == $past(vref_q))
+  `QD_ASSERT_NEXT(
+      SeqLevelNoOvershoot_A,
+      master_start_i && slew_run_i && !slew_stop_i && !clear_i && !start_load_i && level_q <= goal_q,
+      level_q <= $past(goal_q))
+  `QD_ASSERT_NEXT(
+      SeqLevelNoUndershoot_A,
+      master_start_i && slew_run_i && !slew_stop_i && !clear_i && !start_load_i && level_q >= goal_q,
+      level_q >= $past(goal_q))
+  `QD_ASSERT_NEXT(SeqLevelStepUp_A, !clear_i && !start_load_i, UpW'(level_q) <= UpW'($past(level_q)
+                  ) + UpW'($past(ss_step_i)))
+
+endmodule
