@@ -48,9 +48,11 @@ Port               Dir    Width  Description
 =================  =====  =====  ==========================================================
 ``clk_i``          in     1      480 MHz clock
 ``rst_ni``         in     1      Asynchronous active-low reset
-``en_i``           in     1      Enable pin, asynchronous. The converter runs while
-                                 ``en_i`` or ``CTRL.EN`` is set
-``pgood_o``        out    1      Power good
+``en_i``           in     1      Enable pin, asynchronous. The converter is enabled while
+                                 ``en_i`` or ``CTRL.EN`` is set. It starts with a soft
+                                 start and stops with a soft stop
+``pgood_o``        out    1      Power good, high while the sequencer regulates with Vout
+                                 inside ``SEQ_PGOOD.WINDOW`` for ``SEQ_PGOOD.DELAY``
 ``fault_o``        out    1      A fault with the latch or hiccup response is active
 ``irq_o``          out    1      Interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)`` registered
 ``track_code_i``   in     12     Tracking reference in Vout codes

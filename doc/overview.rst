@@ -23,17 +23,17 @@ Unit              Job                                                           
 ``qd_transient``  Load-step response and handback                                  not built
 ``qd_phase``      Phase add and shed, bank selection, diode emulation              not built
 ``qd_fault``      Fault detection, response table, safe state, fault log           not built
-``qd_seq``        Enable, soft start, soft stop, tracking, margining, power good   not built
+``qd_seq``        Enable, soft start, soft stop, tracking, margining, power good   built
 ================  ===============================================================  =========
 
-Until the units marked not built exist, ``qd_top`` drives their outputs as follows. The
-converter runs while ``en_i`` or ``CTRL.EN`` is set, with the reference taken from ``CMP_VREF``
-at once (there is no soft start). While it does not run, every channel is killed, so both gates
-are low, and the compensator is frozen. Every channel uses the evenly spaced offset ``k/6`` of
-the period, the active mask is ``PWM_MODE.PHASE_EN``, the trims are zero, and ``pgood_o`` and
-``fault_o`` are low. The synchronized ``ocp_cmp_i`` drives cycle-by-cycle truncation in
-``qd_dpwm`` directly, and the synchronized ``zcd_cmp_i`` is routed to it for diode emulation,
-which stays off.
+Until the units marked not built exist, ``qd_top`` drives their outputs as follows. The fault
+controls are zero with every phase allowed, so no fault kills a channel and ``fault_o`` is low,
+and the transient handler never takes the gates. Every channel uses the evenly spaced offset
+``k/6`` of the period, the active mask is ``PWM_MODE.PHASE_EN``, and the trims are zero. The
+synchronized ``ocp_cmp_i`` drives cycle-by-cycle truncation in ``qd_dpwm`` directly, and the
+synchronized ``zcd_cmp_i`` is routed to it for diode emulation, which is on only in soft start.
+The sequencer starts and stops the converter and drives the reference, ``pgood_o`` and
+``STATUS.SEQ_STATE`` (see the sequencer document).
 
 Rules for the units not built yet
 ---------------------------------

@@ -49,19 +49,19 @@ Port                 Dir  Type or width         Description
 Every output is a register or a decode of the state register, and every output is 0 in reset.
 ``qd_top`` connects the outputs as follows.
 
-====================  ===========================================================================
-Output                Use in ``qd_top``
-====================  ===========================================================================
-``ctrl_o.run``        ``gate_ctrl.kill`` is the fault kill ORed with ``~run`` on every phase, and
-                      ``qd_comp`` ``freeze_i`` is ``~run``
-``ctrl_o.vref``       ``qd_comp`` ``vref_i`` and ``qd_transient``
-``ctrl_o.rearm``      ``gate_ctrl.rearm``
-``ctrl_o.soft_start`` ORed into ``gate_ctrl.diode_emulation`` of every phase
-``ctrl_o.regulate``   Enables ``qd_transient``, phase add and shed, ``qd_matrix`` and ``qd_offset``
-``ctrl_o.pgood``      ``pgood_o`` and ``STATUS.PGOOD``
-``ctrl_o.state``      ``STATUS.SEQ_STATE``
-``preload_o``         ``qd_comp`` ``preload_i``, ahead of the preload of ``qd_transient``
-====================  ===========================================================================
+======================  ===========================================================================
+Output                  Use in ``qd_top``
+======================  ===========================================================================
+``ctrl_o.run``          ``gate_ctrl.kill`` is the fault kill ORed with ``~run`` on every phase, and
+                        ``qd_comp`` ``freeze_i`` is ``~run``
+``ctrl_o.vref``         ``qd_comp`` ``vref_i`` and ``qd_transient``
+``ctrl_o.rearm``        ``gate_ctrl.rearm``
+``ctrl_o.soft_start``   ORed into ``gate_ctrl.diode_emulation`` of every phase
+``ctrl_o.regulate``     Enables ``qd_transient``, phase add and shed, ``qd_matrix`` and ``qd_offset``
+``ctrl_o.pgood``        ``pgood_o`` and ``STATUS.PGOOD``
+``ctrl_o.state``        ``STATUS.SEQ_STATE``
+``preload_o``           ``qd_comp`` ``preload_i``, ahead of the preload of ``qd_transient``
+======================  ===========================================================================
 
 Parameters
 ----------
@@ -335,11 +335,13 @@ with the newest sample's flag I, seen from the clock after its valid.
 In clock t                                               Count from t + 1
 =======================================================  ===================================
 State is not ``SeqRegulate``, a fault, or I is 0         0
-Master period start and N < ``SEQ_PGOOD.DELAY``          N + 1
+Master period start, N < ``DELAY`` and N below 2^W - 1   N + 1
 Otherwise                                                N
 =======================================================  ===================================
 
-``ctrl_o.pgood`` is high in clock t + 1 when, in clock t, the state is ``SeqRegulate`` and stays
+W is ``PgoodCountW``, so with the default of 16 the count always reaches ``DELAY``, and a
+narrower count used in a proof stops at its largest value. ``ctrl_o.pgood`` is high in clock
+t + 1 when, in clock t, the state is ``SeqRegulate`` and stays
 so in t + 1, no fault is present, I is 1 and N is at least ``DELAY``. ``DELAY`` counts master
 periods, and the reset value 400 is 1.0 ms at the nominal period. Power good therefore rises two
 clocks after the ``DELAY``-th master period start with every sample inside the window, and falls
@@ -431,9 +433,20 @@ Assertion                      Property
 ``SeqHiccupFollows_A``         A hiccup request outside ``SeqOff`` gives ``SeqHiccupWait`` or
                                ``SeqLatched`` in the next clock
 ``SeqRestartEndsHiccup_A``     ``fault_i.hiccup`` is low in the clock after ``fault_i.restart``
-``SeqLevelStep_A``             level changes only in the clock after a master period start, in
+``SeqLevelStep_A``             level changes only at a master period start, in prebias, or when
+                               it is cleared
+``SeqVrefStep_A``              vref changes only in the clock after a master period start, in
                                prebias, or when it is cleared
+``SeqLevelNoOvershoot_A``      A ramp step toward goal never passes it, from below
+``SeqLevelNoUndershoot_A``     The same from above
+``SeqLevelStepUp_A``           level never rises by more than S in one clock, apart from the
+                               prebias load
 ``SeqWordsBound_A``            The preload word count never exceeds ``PreloadWords``
+``SeqFillBound_A``             The fill count of the window never exceeds ``FillSamples``
+``SeqSumOrder_A``              W12 is never above W16
+``SeqPgoodNeedsRegulate_A``    ``pgood`` is low in the clock after the next state is not
+                               ``SeqRegulate``
+``SeqPgoodFault_A``            ``pgood`` is low in the clock after a fault is present
 ``SeqKnown_A``                 ``ctrl_o`` and ``preload_o`` are never unknown
 =============================  ====================================================================
 
