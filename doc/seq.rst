@@ -95,8 +95,9 @@ State              Code   run   soft_start  regulate    Meaning
 ``SeqLatched``     6      0     0           0           ``qd_fault`` holds a latched fault
 =================  =====  ====  ==========  ==========  ===========================================
 
-``run``, ``soft_start`` and ``regulate`` are decodes of the state, so they change in the same clock
-as ``ctrl_o.state``. Code 7 is never used. After reset the state is ``SeqOff``.
+``run``, ``soft_start`` and ``regulate`` are registers loaded with the decode of the next state,
+so they change in the same clock as ``ctrl_o.state``. Code 7 is never used. After reset the state
+is ``SeqOff``.
 
 Transitions
 ~~~~~~~~~~~
@@ -298,10 +299,10 @@ all in clock t:
 The state is then ``SeqRegulate`` from clock t + 1. The last condition keeps diode emulation on
 while a prebias above the target falls to it.
 
-With the prebias at P codes below the target and the reset step, soft start lasts
-``ceil((goal - 256 P) / 960)`` master periods from the first period start after a channel is
-armed, plus one to three clocks. A cold start from 0 V to 12 V takes 800 periods (2.0 ms at the
-nominal period).
+With a ramp start B below goal (both in vref units), level reaches goal at the
+``ceil((goal - B) / S)``-th master period start after a channel is armed, and the state is
+``SeqRegulate`` two clocks later if the newest sample is then at or below the reference. A cold
+start from 0 V to 12 V with the reset step takes 800 periods (2.0 ms at the nominal period).
 
 Soft stop
 ---------

@@ -69,6 +69,9 @@ module qd_seq
   logic          [               WordsW-1:0] words_q;
   logic                                      ramp_go_q;
   logic                                      rearm_q;
+  logic                                      run_q;
+  logic                                      soft_start_q;
+  logic                                      regulate_q;
   seq_sum_t                                  start_sum_q;
   logic          [               RecipW-1:0] recip_q;
   logic          [             ProductW-1:0] product_q;
@@ -246,6 +249,9 @@ module qd_seq
       words_q         <= '0;
       ramp_go_q       <= 1'b0;
       rearm_q         <= 1'b0;
+      run_q           <= 1'b0;
+      soft_start_q    <= 1'b0;
+      regulate_q      <= 1'b0;
       start_sum_q     <= '0;
       recip_q         <= '0;
       product_q       <= '0;
@@ -255,6 +261,11 @@ module qd_seq
     end else begin
       state_q <= state_d;
       rearm_q <= state_q == SeqPrebias && state_d == SeqSoftStart;
+
+      // Keep the decodes that reach the gates in registers of their own
+      run_q <= run_next;
+      soft_start_q <= state_d == SeqSoftStart;
+      regulate_q <= state_d == SeqRegulate;
 
       // Let the soft-start ramp move once a channel is armed
       if (!run_next) begin
@@ -308,11 +319,11 @@ module qd_seq
 
   // Outputs
   assign ctrl_o.state = state_q;
-  assign ctrl_o.run = run_now;
+  assign ctrl_o.run = run_q;
   assign ctrl_o.vref = vref;
   assign ctrl_o.rearm = rearm_q;
-  assign ctrl_o.soft_start = state_q == SeqSoftStart;
-  assign ctrl_o.regulate = state_q == SeqRegulate;
+  assign ctrl_o.soft_start = soft_start_q;
+  assign ctrl_o.regulate = regulate_q;
   assign ctrl_o.pgood = pgood;
 
   assign preload_o.valid = preload_valid_q;
