@@ -254,10 +254,11 @@ multiply::
 ``2^27 / (16 i + 8)`` is an integer division of constants, so ``R(i)`` is ``round(2^26 / (16 i +
 8))`` with halves rounded up. ``16 i + 8`` is the Vin code at the middle of entry i, so the duty
 error from the table is at most 8 Vin codes, 0.27% at 48 V. With the plant scales (4 mV per Vout
-code and 16 mV per Vin code), the duty fraction is ``Vout / Vin = 4 code / (16 V)``, and
-``W16 * R(V) / 2^16`` is that fraction in 1/65536. For example, 16 codes of 3000 (12 V) and a Vin
-code of 3000 (48 V, i = 187, R = 22370) give ``D = floor(48000 * 22370 / 65536) = 16384``. The
-table saturates at 65535 below a Vin code of 1016 (16.3 V), where D is far above any duty limit.
+code and 16 mV per Vin code), the duty fraction Vout / Vin is ``4 c / (16 V)`` for a Vout code c.
+W16 is 16 c and R is about 2^26 / V, so ``W16 * R(V) / 2^16`` is that fraction in 1/65536. For
+example, 16 codes of 3000 (12 V) and a Vin code of 3000 (48 V, i = 187, R = 22370) give
+``D = floor(48000 * 22370 / 65536) = 16384``. Entries 0 to 63 (Vin codes below 1024, 16.4 V)
+saturate at 65535, where D is far above any duty limit.
 D fits in 16 bits without a clamp, and ``qd_comp`` clamps its output to the duty limits.
 
 The preload error is the error that ``qd_comp`` forms for a window sum W12 at the reference
