@@ -452,5 +452,11 @@ Assertion                      Property
 ``SeqKnown_A``                 ``ctrl_o`` and ``preload_o`` are never unknown
 =============================  ====================================================================
 
+The unit also has cover points for a restart into soft start (``SeqRestartCover_C``), the end of
+soft start (``SeqRegulateCover_C``), the end of soft stop (``SeqStopCover_C``), a return from soft
+stop to soft start (``SeqStopReturnCover_C``), a restart after a hiccup
+(``SeqHiccupRestartCover_C``) and after a latch release (``SeqLatchReleaseCover_C``), and power
+good (``SeqPgoodCover_C``).
+
 ``qd_top`` adds ``SeqGatesOff_A``: while ``run`` has been low for two clocks, both gates of every
 phase are low.

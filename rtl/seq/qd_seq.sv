@@ -349,4 +349,12 @@ module qd_seq
   `QD_ASSERT(SeqWordsBound_A, words_q <= WordsW'(PreloadWords))
   `QD_ASSERT_KNOWN(SeqKnown_A, {ctrl_o, preload_o})
 
+  `QD_COVER(SeqRestartCover_C, state_q == SeqPrebias && state_d == SeqSoftStart)
+  `QD_COVER(SeqRegulateCover_C, state_q == SeqSoftStart && state_d == SeqRegulate)
+  `QD_COVER(SeqStopCover_C, state_q == SeqSoftStop && state_d == SeqOff)
+  `QD_COVER(SeqStopReturnCover_C, state_q == SeqSoftStop && state_d == SeqSoftStart)
+  `QD_COVER(SeqHiccupRestartCover_C, state_q == SeqHiccupWait && state_d == SeqPrebias)
+  `QD_COVER(SeqLatchReleaseCover_C, state_q == SeqLatched && state_d == SeqPrebias)
+  `QD_COVER(SeqPgoodCover_C, ctrl_o.pgood)
+
 endmodule
