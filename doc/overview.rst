@@ -23,21 +23,13 @@ Unit              Job                                                           
 ``qd_transient``  Load-step response and handback                                  not built
 ``qd_phase``      Phase add and shed, bank selection, diode emulation              built
 ``qd_fault``      Fault detection, response table, safe state, fault log           not built
-``qd_seq``        Enable, soft start, soft stop, tracking, margining, power good   not built
+``qd_seq``        Enable, soft start, soft stop, tracking, margining, power good   built
 ================  ===============================================================  =========
 
-Until the units marked not built exist, ``qd_top`` drives their outputs as follows. The
-converter runs while ``en_i`` or ``CTRL.EN`` is set, with the reference taken from ``CMP_VREF``
-at once (there is no soft start). While it does not run, every channel is killed, so both gates
-are low, and the compensator is frozen. The offsets come from ``qd_offset``, which gives the
-evenly spaced offsets ``k/6`` of the period until ``OFS_CTRL.EN`` is first set, and ``pgood_o``
-and ``fault_o`` are low. Every phase set in ``PWM_MODE.PHASE_EN`` is allowed, because no phase
-is ever removed by a fault. ``qd_phase`` treats the converter as regulating whenever it runs and
-never sees a transient add. ``qd_matrix`` and ``qd_offset`` are paused while the converter does
-not run and while diode emulation is on. The synchronized ``ocp_cmp_i`` drives cycle-by-cycle
-truncation in ``qd_dpwm`` directly, and the synchronized ``zcd_cmp_i`` goes to ``qd_dpwm`` and
-``qd_phase`` for diode emulation. A late matrix row counts in ``CNT_MISSED`` and
-``IRQ_STATUS.MISSED_UPDATE`` like a missed update of ``qd_dpwm``.
+Until the units marked not built exist, ``qd_top`` drives their outputs as follows. The fault
+controls are zero with every phase allowed, so no fault kills a channel and ``fault_o`` is low,
+and the transient handler never takes the gates. The sequencer starts and stops the converter
+and drives the reference, ``pgood_o`` and ``STATUS.SEQ_STATE`` (see the sequencer document).
 
 Rules for the units not built yet
 ---------------------------------
