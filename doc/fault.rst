@@ -38,7 +38,8 @@ Port                  Dir  Type or width           Description
 ``active_i``          in   ``phase_mask_t``        Active phases
 ``enable_i``          in   1                       Converter enable (``en_i`` or ``CTRL.EN``)
 ``clear_i``           in   1                       Fault clear pulse (``CTRL.FAULT_CLR``)
-``seq_i``             in   ``seq_ctrl_t``          Sequencer controls, ``state`` used
+``seq_i``             in   ``seq_ctrl_t``          Sequencer controls, ``state`` and
+                                                   ``pgood`` used
 ``ctrl_o``            out  ``fault_ctrl_t``        Kill masks, allowed mask, hiccup, latch
 ``event_o``           out  ``fault_event_t``       Fault events to the log
 ====================  ===  ======================  ============================================
@@ -230,17 +231,20 @@ appear there, so they neither count toward nor reset a run. With a raw sample in
   clock 2.
 
 C of ``FaultOv`` is ``ov_run >= max(ov_run_cfg, 1)`` and C of ``FaultUv`` is
-``uv_run >= max(uv_run_cfg, 1)`` (``cfg_i.ov_run`` and ``cfg_i.uv_run`` seen in the trip clock).
+``uv_run >= max(uv_run_cfg, 1)`` while undervoltage is armed (``cfg_i.ov_run`` and
+``cfg_i.uv_run`` seen in the trip clock).
 The run that reaches its length is in clock 3, the trip clock, so the kill is in clock 4 and the
 gates are low in clock 5.
 
-Undervoltage is armed in clock t + 1 when ``seq_i.state`` is ``SeqRegulate`` in clock t and either
-undervoltage was armed in clock t or a compare register of clock t holds a sample at or above
-``uv_thr``. It is disarmed in every clock after one in which the state is not ``SeqRegulate``, and
-the undervoltage run is 0 in every clock after one in which it is disarmed. Undervoltage therefore
-never trips while the converter is off, in prebias, soft start or soft stop, in a hiccup wait or
-latched, and in regulate it arms only once the output has reached ``uv_thr``. A discharged output
-at enable is not a fault, even where the sequencer enters regulate at once.
+Undervoltage is armed in clock t + 1 when ``seq_i.state`` is ``SeqRegulate`` in clock t and
+either undervoltage was armed in clock t or ``seq_i.pgood`` is high in clock t. It is disarmed in
+every clock after one in which the state is not ``SeqRegulate``, and the undervoltage run is 0 in
+every clock after one in which it is disarmed. Undervoltage therefore never trips while the
+converter is off, in prebias, soft start or soft stop, in a hiccup wait or latched, and in regulate
+it arms only once the sequencer has seen the output settle inside its power-good window. A
+discharged output at enable is not a fault. Power good is the arming event rather than the first
+sample above ``uv_thr``, because an output that is released without a soft start rings through the
+threshold on its way up.
 
 Input undervoltage and temperature
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -333,14 +337,17 @@ Source             Condition
 =================  ==============================================================================
 ``FaultAdcVout``   ``vout_stuck`` while undervoltage is armed, or the Vout missing run at
                    ``MissingRun``
-``FaultAdcIph``    ``iph_stuck[k]``, or the missing run of ADC k at ``MissingRun``
+``FaultAdcIph``    ``iph_stuck[k]`` while undervoltage is armed, or the missing run of ADC k at
+                   ``MissingRun``
 ``FaultAdcAux``    ``aux_stuck``, or the auxiliary missing run at ``MissingRun``
 ``FaultCrc``       ``crc_error_i``
 ``FaultTaintRun``  ``adc_fault_i.taint_run``
 =================  ==============================================================================
 
-The Vout stuck flag is armed with undervoltage, because a discharged output reads the zero rail
-until the converter has started. Each of these conditions is the registered flag, so a flag seen
+The Vout and current stuck flags are armed with undervoltage, because a discharged output reads
+the zero rail until the converter has started, and the inrush of a start can hold a phase current
+above the top of the current ADC's range. A real overcurrent is handled by the cycle-by-cycle
+limit and its run, and the missing runs are always armed. Each of these conditions is the registered flag, so a flag seen
 in clock t trips in clock t + 1.
 
 Safe-state timing

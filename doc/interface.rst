@@ -183,13 +183,13 @@ Safe state
 ----------
 
 The affected gates reach the safe state (both low) within 8 clocks. The time is counted from the
-comparator pin or from the ``vout_valid_i`` of the faulting sample, and includes the fine delay of
-the frozen code.
+``ovp_cmp_i`` pin or from the ``vout_valid_i`` of the faulting sample, and includes the fine delay
+of the frozen code.
 
 =====  ==================================  ==========================================
-Clock  From a comparator pin               From a faulting Vout sample
+Clock  From ``ovp_cmp_i``                  From a faulting Vout sample
 =====  ==================================  ==========================================
-1      First synchronizer flop             Input register
+1      First synchronizer flop             Input register (``qd_sample`` raw stream)
 2      Second synchronizer flop            Threshold compare
 3      Deglitch and flag register          Run counter
 4      Fault response register (kill)      Fault response register (kill)
@@ -197,8 +197,16 @@ Clock  From a comparator pin               From a faulting Vout sample
 5-6    Frozen fine delay, at most 15/16    Frozen fine delay, at most 15/16
 =====  ==================================  ==========================================
 
-The budget leaves two clocks of margin. A deglitch count above its minimum of one clock adds its
-extra clocks and is a programmed extension of the budget.
+The kill leaves its register in ``qd_fault`` and reaches the gate output register of ``qd_dpwm``
+through OR gates only. The budget leaves two clocks of margin. A deglitch count above its minimum
+of one clock adds its extra clocks, and inverter-strobe blanking adds the clocks it blanks, at
+most ``FLT_OVP.STROBE_LIMIT``. Both are programmed extensions of the budget.
+
+An ``ocp_cmp_i`` pin truncates the high-side pulse of its phase with the gate low in clock 3
+(two synchronizer flops and the gate output register). When that truncation completes a run of
+``FLT_OCP.RUN`` limited periods and the response of ``FaultOcp`` kills, the killed gates are low
+in clock 6. The fault document
+gives the timing of every other source.
 
 Registers
 ---------

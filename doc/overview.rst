@@ -22,7 +22,7 @@ Unit              Job                                                           
 ``qd_offset``     Ripple-cancelling offset optimizer                               not built
 ``qd_transient``  Load-step response and handback                                  not built
 ``qd_phase``      Phase add and shed, bank selection, diode emulation              not built
-``qd_fault``      Fault detection, response table, safe state, fault log           not built
+``qd_fault``      Fault detection, response table, safe state, fault log           built
 ``qd_seq``        Enable, soft start, soft stop, tracking, margining, power good   not built
 ================  ===============================================================  =========
 
@@ -30,10 +30,17 @@ Until the units marked not built exist, ``qd_top`` drives their outputs as follo
 converter runs while ``en_i`` or ``CTRL.EN`` is set, with the reference taken from ``CMP_VREF``
 at once (there is no soft start). While it does not run, every channel is killed, so both gates
 are low, and the compensator is frozen. Every channel uses the evenly spaced offset ``k/6`` of
-the period, the active mask is ``PWM_MODE.PHASE_EN``, the trims are zero, and ``pgood_o`` and
-``fault_o`` are low. The synchronized ``ocp_cmp_i`` drives cycle-by-cycle truncation in
-``qd_dpwm`` directly, and the synchronized ``zcd_cmp_i`` is routed to it for diode emulation,
-which stays off.
+the period, the active mask is ``PWM_MODE.PHASE_EN`` without the phases that ``qd_fault`` has
+turned off, the trims are zero, and ``pgood_o`` is low. The synchronized ``ocp_cmp_i`` drives
+cycle-by-cycle truncation in ``qd_dpwm`` directly, and the synchronized ``zcd_cmp_i`` is routed to
+it for diode emulation, which stays off.
+
+``qd_fault`` sees the sequencer state as ``SeqRegulate`` while the converter runs and
+``SeqOff`` otherwise, with power good low, so undervoltage and the Vout stuck fault are never
+armed. The expected-slope coefficients are 0, so the saturation check is off. The gates are
+killed while ``qd_fault`` kills them or the converter does not run, the compensator is frozen
+while ``fault_o`` is high, and a channel that ``qd_fault`` releases (at the end of a hiccup wait,
+or after ``CTRL.FAULT_CLR`` or an enable toggle) is re-armed in the clock after its kill falls.
 
 Rules for the units not built yet
 ---------------------------------

@@ -41,4 +41,13 @@ rtl/comp/qd_comp.sv
 rtl/telem/qd_telem_filter.sv
 rtl/telem/qd_telem_count.sv
 rtl/telem/qd_telem.sv
+rtl/fault/qd_fault_pkg.sv
+rtl/fault/qd_fault_fast.sv
+rtl/fault/qd_fault_vout.sv
+rtl/fault/qd_fault_aux.sv
+rtl/fault/qd_fault_sat.sv
+rtl/fault/qd_fault_adc.sv
+rtl/fault/qd_fault_log.sv
+rtl/fault/qd_fault_resp.sv
+rtl/fault/qd_fault.sv
 rtl/top/qd_top.sv

@@ -105,6 +105,13 @@ module qd_top
   logic                           en_sync;
   phase_mask_t                    ocp_sync;
   phase_mask_t                    zcd_sync;
+  logic                           ovp_sync;
+  logic                           inv_sync;
+  seq_ctrl_t                      seq_ctrl;
+  fault_ctrl_t                    fault_ctrl;
+  fault_event_t                   fault_event;
+  phase_mask_t                    fault_kill_q;
+  logic                           fault_release;
   logic                           run_d;
   logic                           run_q;
   logic                           rearm_d;
@@ -145,22 +152,71 @@ module qd_top
       .q_o   (zcd_sync)
   );
 
-  // Run control until the sequencer is built
-  assign run_d   = en_sync | sw_enable;
-  assign rearm_d = run_d & ~run_q;
+  qd_sync2 #(
+      .Width(1)
+  ) u_sync_ovp (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_n),
+      .d_i   (ovp_cmp_i),
+      .q_o   (ovp_sync)
+  );
+
+  qd_sync2 #(
+      .Width(1)
+  ) u_sync_inv (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_n),
+      .d_i   (inv_strobe_i),
+      .q_o   (inv_sync)
+  );
+
+  // Run control until the sequencer is built. A channel that the fault manager releases is
+  // re-armed in the clock after its kill falls, which stands in for the sequencer's restart.
+  assign run_d         = en_sync | sw_enable;
+  assign fault_release = |(fault_kill_q & ~fault_ctrl.kill);
+  assign rearm_d       = (run_d & ~run_q) | fault_release;
 
   always_ff @(posedge clk_i or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
-      run_q   <= 1'b0;
-      rearm_q <= 1'b0;
+      run_q        <= 1'b0;
+      rearm_q      <= 1'b0;
+      fault_kill_q <= '0;
     end else begin
-      run_q   <= run_d;
-      rearm_q <= rearm_d;
+      run_q        <= run_d;
+      rearm_q      <= rearm_d;
+      fault_kill_q <= fault_ctrl.kill;
     end
   end
 
-  // Gate overrides until fault, transient and phase units are built
-  assign gate_ctrl.kill            = {NumPhases{~run_q}};
+  assign seq_ctrl = '{state: run_q ? SeqRegulate : SeqOff, default: '0};
+
+  // Fault manager
+  qd_fault u_fault (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_sync_n),
+      .cfg_i      (cfg.fault),
+      .timebase_i (timebase),
+      .timing_i   (timing),
+      .hs_i       (hs_o),
+      .ocp_i      (ocp_sync),
+      .ovp_i      (ovp_sync),
+      .inv_i      (inv_sync),
+      .vout_raw_i (vout_raw),
+      .aux_i      (aux_sample),
+      .current_i  (phase_current),
+      .slope_i    ('0),
+      .adc_fault_i(adc_fault),
+      .crc_error_i(crc_error),
+      .active_i   (active_mask),
+      .enable_i   (run_d),
+      .clear_i    (fault_clear),
+      .seq_i      (seq_ctrl),
+      .ctrl_o     (fault_ctrl),
+      .event_o    (fault_event)
+  );
+
+  // Gate overrides until the transient and phase units are built
+  assign gate_ctrl.kill            = fault_ctrl.kill | {NumPhases{~run_q}};
   assign gate_ctrl.cbc_limit       = ocp_sync;
   assign gate_ctrl.force_on        = '0;
   assign gate_ctrl.force_off       = '0;
@@ -170,7 +226,7 @@ module qd_top
 
   assign preload                   = '0;
   assign trim                      = '0;
-  assign active_mask               = cfg.dpwm.phase_en;
+  assign active_mask               = cfg.dpwm.phase_en & fault_ctrl.allowed;
 
   // Registers
   qd_regs u_regs (
@@ -194,16 +250,16 @@ module qd_top
       .crc_error_o   (crc_error),
       .irq_o         (irq_o),
       .pgood_i       (1'b0),
-      .fault_i       (1'b0),
-      .seq_state_i   (run_q ? SeqRegulate : SeqOff),
+      .fault_i       (fault_ctrl.fault),
+      .seq_state_i   (seq_ctrl.state),
       .transient_i   (1'b0),
       .active_mask_i (active_mask),
-      .allowed_mask_i(cfg.dpwm.phase_en),
+      .allowed_mask_i(fault_ctrl.allowed),
       .diode_emu_i   (1'b0),
       .comp_bank_i   (comp_bank),
       .missed_i      (missed),
       .adc_fault_i   (adc_fault),
-      .fault_event_i ('0),
+      .fault_event_i (fault_event),
       .telem_i       (telem),
       .telem_clear_o (telem_clear),
       .matrix_load_i ('0),
@@ -254,7 +310,7 @@ module qd_top
       .sample_i      (vout_clean),
       .preload_i     (preload),
       .hold_swap_i   (1'b0),
-      .freeze_i      (~run_q),
+      .freeze_i      (~run_q | fault_ctrl.fault),
       .duty_o        (common_duty),
       .duty_preload_o(comp_preload_out),
       .bank_o        (comp_bank)
@@ -305,21 +361,23 @@ module qd_top
 
   // Outputs owned by units not built yet
   assign pgood_o   = 1'b0;
-  assign fault_o   = 1'b0;
+  assign fault_o   = fault_ctrl.fault;
   assign ocp_thr_o = cfg.fault.ocp_code;
   assign ovp_thr_o = cfg.fault.ovp_code;
 
   // Consumers of these signals are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_top;
-  assign unused_top = ^{track_code_i, track_valid_i, ovp_cmp_i, cfg_commit, fault_clear,
-                        crc_error, vout_raw, cluster_sum, comp_preload_out, next_duty,
-                        next_tag, next_write, duty_in_use, armed, matrix_load_rsp,
-                        offset_load_rsp, cfg};
+  assign unused_top = ^{track_code_i, track_valid_i, cfg_commit, cluster_sum, comp_preload_out,
+                        next_duty, next_tag, next_write, duty_in_use, armed, matrix_load_rsp,
+                        offset_load_rsp, cfg, seq_ctrl, fault_ctrl.hiccup, fault_ctrl.restart,
+                        fault_ctrl.latched};
   /* verilator lint_on UNUSEDSIGNAL */
 
   `QD_ASSERT_KNOWN(gates_known_a, {hs_o, ls_o}, clk_i, rst_sync_n)
   `QD_ASSERT(gates_exclusive_a, (hs_o & ls_o) == '0, clk_i, rst_sync_n)
+  `QD_ASSERT_NEXT(fault_kill_gates_low_a, fault_ctrl.kill != '0, ((hs_o | ls_o) & $past
+                  (fault_ctrl.kill)) == '0, clk_i, rst_sync_n)
   `QD_ASSERT_IMPL(killed_gates_low_a, !run_q && $past(!run_q), (hs_o | ls_o) == '0, clk_i,
                   rst_sync_n)
 
