@@ -99,14 +99,15 @@ Parameter              Value    Meaning
 Trips and events
 ----------------
 
-Every source s has a condition C, a hold bit H and a pending bit Q, all 0 after reset. The source
-trips in clock t when C is true and H is clear in clock t. A trip sets H and Q for clock t + 1.
-H clears for clock t + 1 when Q is clear in clock t and either C is false or a re-arm R is seen in
-clock t, where R is ``clear_i``, a falling edge of ``enable_i`` (high in t - 1, low in t) or
-``ctrl_o.restart``. A condition that holds without a break therefore trips once, and it trips
-again after a clear, an enable toggle or a hiccup restart, so a fault that is still present
-cannot be cleared away. Because H stays set while Q is set, a source never trips while its
-previous event is waiting, and no event is lost.
+Every source s has a condition C, a hold bit H and a pending bit Q, all 0 after reset. A re-arm R
+is seen in clock t when ``clear_i`` is high, ``enable_i`` falls (high in t - 1, low in t) or
+``ctrl_o.restart`` is high. The source trips in clock t when C is true and either H is clear or R
+is seen. A trip sets H for clock t + 1, and H clears for clock t + 1 when C is false and Q is clear
+in clock t. A condition that holds without a break therefore trips once, and again in the clock of
+every re-arm, so a clear or a restart never releases a fault that is still present. A trip of a
+source whose Q is clear sets Q for clock t + 1 unless its applied response is ignore. A trip of a
+source whose Q is still set, which only a re-arm can cause, applies its response and is merged
+into the event that is waiting. No event is lost.
 
 Every trip acts on the kill masks at once (see `Responses`_) and is queued for the log. In every
 clock t in which any Q is set, the lowest-numbered source with Q set sends its event: Q of that
@@ -138,7 +139,9 @@ Table value                                        Applied response
 
 The event carries the applied response (``RespLatch`` for a hiccup that ran out of retries).
 An ignored trip still sets H, so it does not trip again while its condition holds, but it is
-never queued and never sets Q.
+never queued and never sets Q. Because a re-arm trips every source whose condition is true, a
+clear in the same clock as a persistent latch fault leaves the latch set, and a restart into a
+persistent hiccup fault starts the next wait (or latches) in the restart clock.
 
 With W the hiccup wait, L the latch, O the phase-off mask and N the retry count, all registers,
 the trips of clock t act at the edge that ends clock t as follows. A clear K is ``clear_i`` or a
@@ -385,6 +388,7 @@ Several trips                                      All act on the kill masks at 
 Latch and hiccup trips                             The latch wins and no wait starts
 Several hiccup trips                               One wait starts and N increments once
 Trip and ``clear_i`` or an enable fall             The trip wins, see `Responses`_
+Re-arm and a condition that is still true          The source trips in that clock
 Wait end and a latch trip                          Latched, no restart
 Wait end and a hiccup trip                         The wait ends and restarts, the trip is applied
                                                    as in a running wait (no action)
@@ -398,7 +402,7 @@ Assertions
 ----------
 
 The unit checks as concurrent assertions that a trip whose applied response kills sets the matching
-kill bits in the next clock, that a source with Q set never trips, that every Q that clears is the
+kill bits in the next clock, that a source with Q set trips only on a re-arm, that every Q that clears is the
 one sent on ``event_o`` and every trip that is not ignored sets its Q, that at most one source is
 sent per clock, that L and W are never set together, that L holds unless a clear is seen, that a
 wait starts only with a retry count below ``retry_limit``, that ``ctrl_o.restart`` is high only

@@ -27,17 +27,19 @@ module qd_fault_log
   fault_event_t                  event_d;
   fault_event_t                  event_q;
 
-  // Trip on a condition that is not held
-  assign trip = cond_i & ~hold_q;
+  // Trip on a condition that is not held, and again on a re-arm, so that a clear never releases
+  // a fault that is still present
+  assign trip = cond_i & (~hold_q | {NumSources{rearm_i}});
 
+  // Queue a trip unless ignored or merged into the event that is still waiting
   always_comb begin
     for (int s = 0; s < NumSources; s++) begin
-      queue[s] = trip[s] && (applied_i[s] != RespIgnore);
+      queue[s] = trip[s] && !pending_q[s] && (applied_i[s] != RespIgnore);
     end
   end
 
-  // Hold each tripped source until its condition ends or a re-arm, and its event has left
-  assign hold_d = trip | (hold_q & (pending_q | (cond_i & {NumSources{~rearm_i}})));
+  // Hold each tripped source until its condition has ended and its event has left
+  assign hold_d = trip | (hold_q & (pending_q | cond_i));
 
   // Send the lowest pending source
   always_comb begin
@@ -84,7 +86,7 @@ module qd_fault_log
   assign trip_o  = trip;
   assign event_o = event_q;
 
-  `QD_ASSERT(FaultTripNotPending_A, (trip & pending_q) == '0)
+  `QD_ASSERT_IMPL(FaultMergeOnRearm_A, (trip & pending_q) != '0, rearm_i)
   `QD_ASSERT(FaultPendingHeld_A, (pending_q & ~hold_q) == '0)
   `QD_ASSERT(FaultOneEventPerClock_A, $onehot0(emit))
   `QD_ASSERT(FaultPendingLeavesAsEvent_A, (pending_q & ~pending_d) == emit)
