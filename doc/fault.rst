@@ -65,7 +65,7 @@ Fault sources
 -------------
 
 The unit has 28 fault sources, one per fault code and, for the per-phase faults, one per phase.
-The source number s orders them for the log (see `Fault log`_).
+The source number s orders them for the log (see `Trips and events`_).
 
 ========  ================  =====  ========================================================
 s         Code              Phase  Condition C(t), a function of registers in clock t
@@ -113,10 +113,9 @@ Every trip acts on the kill masks at once (see `Responses`_) and is queued for t
 clock t in which any Q is set, the lowest-numbered source with Q set sends its event: Q of that
 source clears for clock t + 1 and ``event_o`` is valid in clock t + 1 with the source's code, its
 phase (0 for the sources that are not per phase) and the response that the trip applied. The
-first event of a trip in clock t is therefore in clock t + 2, and an event waits one more clock
-for every lower-numbered source whose Q is set. With 28 sources no event waits more than 29
-clocks. ``event_o.valid`` is high in at most one clock per trip and never in two clocks for one
-trip.
+event of a trip in clock t is therefore in clock t + 2 at the earliest, one more clock for every
+lower-numbered source that is sent before it. With no further trips, a burst of events from all 28
+sources leaves within 29 clocks of the trip clock. Every queued trip is sent in exactly one clock.
 
 Responses
 ---------
@@ -245,9 +244,8 @@ every clock after one in which the state is not ``SeqRegulate``, and the undervo
 every clock after one in which it is disarmed. Undervoltage therefore never trips while the
 converter is off, in prebias, soft start or soft stop, in a hiccup wait or latched, and in regulate
 it arms only once the sequencer has seen the output settle inside its power-good window. A
-discharged output at enable is not a fault. Power good is the arming event rather than the first
-sample above ``uv_thr``, because an output that is released without a soft start rings through the
-threshold on its way up.
+discharged output at enable is not a fault, and neither is an output that rings through
+``uv_thr`` on its way up.
 
 Input undervoltage and temperature
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -301,7 +299,7 @@ phase k
 
 and marks the phase pending. One pending phase, the lowest-numbered, enters the check in every
 clock, so a phase that is captured in clock t enters in clock e, at most 6 clocks later. The check
-computes, with ``sat_factor`` seen in clock e + 5,
+computes, with ``sat_factor`` seen in clock e + 6,
 
 ::
 
@@ -310,10 +308,10 @@ computes, with ``sat_factor`` seen in clock e + 5,
     hit   = limit > 0  and  256 * m > limit
 
 ``sat_factor`` is therefore the allowed ratio of measured to expected rise with 4 fraction bits
-(16 is a ratio of 1, the reset value 255 is 15.94). In clock e + 7 the saturation run of the phase
+(16 is a ratio of 1, the reset value 255 is 15.94). In clock e + 8 the saturation run of the phase
 is incremented (to at most 3) on a hit and cleared otherwise. A sample with a limit of 0 (slope,
 factor, Vin headroom or on-time 0) clears the run. C is ``run >= SatRun``, so the trip is in clock
-e + 7 and the kill in clock e + 8. The multiplies use the two-stage ``qd_mul_2s`` wrapper.
+e + 8 and the kill in clock e + 9. The multiplies use the two-stage ``qd_mul_2s`` wrapper.
 
 Saturation is not one of the 8-clock paths, because it depends on a current sample. A saturating
 phase is protected first by its cycle-by-cycle limit.
@@ -350,8 +348,8 @@ Source             Condition
 The Vout and current stuck flags are armed with undervoltage, because a discharged output reads
 the zero rail until the converter has started, and the inrush of a start can hold a phase current
 above the top of the current ADC's range. A real overcurrent is handled by the cycle-by-cycle
-limit and its run, and the missing runs are always armed. Each of these conditions is the registered flag, so a flag seen
-in clock t trips in clock t + 1.
+limit and its run, and the missing runs are always armed. Each condition uses the registered
+flag, so a flag seen in clock t trips in clock t + 1.
 
 Safe-state timing
 -----------------

@@ -43,6 +43,12 @@ module qd_fault_sat
   // Check pipeline
   logic                                                   select_valid;
   logic        [            PhaseIdxW-1:0]                select;
+  logic                                                   operand_valid_q;
+  logic        [            PhaseIdxW-1:0]                operand_phase_q;
+  slope_t                                                 operand_slope_q;
+  logic        [                HeadW-1:0]                operand_head_q;
+  logic        [                RiseW-1:0]                operand_rise_q;
+  logic        [              OnTimeW-1:0]                operand_on_q;
   logic        [                      1:0][PhaseIdxW-1:0] stage_phase_q;
   logic        [                      1:0][    RiseW-1:0] stage_rise_q;
   logic        [                      1:0][  OnTimeW-1:0] stage_on_q;
@@ -116,6 +122,25 @@ module qd_fault_sat
     end
   end
 
+  // Register the operands of the selected phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      operand_valid_q <= 1'b0;
+      operand_phase_q <= '0;
+      operand_slope_q <= '0;
+      operand_head_q  <= '0;
+      operand_rise_q  <= '0;
+      operand_on_q    <= '0;
+    end else begin
+      operand_valid_q <= select_valid;
+      operand_phase_q <= select;
+      operand_slope_q <= slope_q[select];
+      operand_head_q  <= head_q[select];
+      operand_rise_q  <= rise_q[select];
+      operand_on_q    <= on_q[select];
+    end
+  end
+
   // Multiply slope by headroom
   qd_mul_2s #(
       .AWidth(SlopeW + 1),
@@ -123,9 +148,9 @@ module qd_fault_sat
   ) u_mul_head (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .valid_i  (select_valid),
-      .a_i      ($signed({1'b0, slope_q[select]})),
-      .b_i      ($signed({1'b0, head_q[select]})),
+      .valid_i  (operand_valid_q),
+      .a_i      ($signed({1'b0, operand_slope_q})),
+      .b_i      ($signed({1'b0, operand_head_q})),
       .valid_o  (product1_valid),
       .product_o(product1)
   );
@@ -139,9 +164,9 @@ module qd_fault_sat
       late_phase_q  <= '0;
       late_rise_q   <= '0;
     end else begin
-      stage_phase_q <= {stage_phase_q[0], select};
-      stage_rise_q  <= {stage_rise_q[0], rise_q[select]};
-      stage_on_q    <= {stage_on_q[0], on_q[select]};
+      stage_phase_q <= {stage_phase_q[0], operand_phase_q};
+      stage_rise_q  <= {stage_rise_q[0], operand_rise_q};
+      stage_on_q    <= {stage_on_q[0], operand_on_q};
       late_phase_q  <= {late_phase_q[2:0], stage_phase_q[1]};
       late_rise_q   <= {late_rise_q[2:0], stage_rise_q[1]};
     end
