@@ -22,14 +22,15 @@ Unit              Job                                                           
 ``qd_offset``     Ripple-cancelling offset optimizer                               built
 ``qd_transient``  Load-step response and handback                                  not built
 ``qd_phase``      Phase add and shed, bank selection, diode emulation              built
-``qd_fault``      Fault detection, response table, safe state, fault log           not built
+``qd_fault``      Fault detection, response table, safe state, fault log           built
 ``qd_seq``        Enable, soft start, soft stop, tracking, margining, power good   built
 ================  ===============================================================  =========
 
-Until the units marked not built exist, ``qd_top`` drives their outputs as follows. The fault
-controls are zero with every phase allowed, so no fault kills a channel and ``fault_o`` is low,
-and the transient handler never takes the gates. The sequencer starts and stops the converter
-and drives the reference, ``pgood_o`` and ``STATUS.SEQ_STATE`` (see the sequencer document).
+Until ``qd_transient`` exists, ``qd_top`` holds its controls at zero, so it never takes the
+gates. The gates are killed while ``qd_fault`` kills them or the sequencer does not run. A
+channel that ``qd_fault`` releases from a phase-off kill while the converter runs (after
+``CTRL.FAULT_CLR`` or an enable toggle) is re-armed in the clock after its kill falls, and a
+restart after a hiccup or a latch goes through the sequencer's prebias and soft start.
 
 Rules for the units not built yet
 ---------------------------------

@@ -110,10 +110,15 @@ module qd_top
   logic                           en_sync;
   phase_mask_t                    ocp_sync;
   phase_mask_t                    zcd_sync;
+  logic                           ovp_sync;
+  logic                           inv_sync;
   seq_ctrl_t                      seq_ctrl;
   preload_t                       seq_preload;
   fault_ctrl_t                    fault_ctrl;
+  fault_event_t                   fault_event;
   logic                           transient_active;
+  phase_mask_t                    fault_kill_q;
+  logic                           fault_release;
 
   // Reset release
   qd_rst_sync u_rst_sync (
@@ -150,15 +155,25 @@ module qd_top
       .q_o   (zcd_sync)
   );
 
-  // Fault and transient controls until those units are built
-  assign fault_ctrl = '{
-          kill: '0,
-          allowed: '1,
-          hiccup: 1'b0,
-          restart: 1'b0,
-          latched: 1'b0,
-          fault: 1'b0
-      };
+  qd_sync2 #(
+      .Width(1)
+  ) u_sync_ovp (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_n),
+      .d_i   (ovp_cmp_i),
+      .q_o   (ovp_sync)
+  );
+
+  qd_sync2 #(
+      .Width(1)
+  ) u_sync_inv (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_n),
+      .d_i   (inv_strobe_i),
+      .q_o   (inv_sync)
+  );
+
+  // Transient control until that unit is built
   assign transient_active = 1'b0;
 
   // Sequencer
@@ -181,6 +196,42 @@ module qd_top
       .preload_o    (seq_preload)
   );
 
+  // Fault manager
+  qd_fault u_fault (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_sync_n),
+      .cfg_i      (cfg.fault),
+      .timebase_i (timebase),
+      .timing_i   (timing),
+      .hs_i       (hs_o),
+      .ocp_i      (ocp_sync),
+      .ovp_i      (ovp_sync),
+      .inv_i      (inv_sync),
+      .vout_raw_i (vout_raw),
+      .aux_i      (aux_sample),
+      .current_i  (phase_current),
+      .slope_i    (offset_slope),
+      .adc_fault_i(adc_fault),
+      .crc_error_i(crc_error),
+      .active_i   (active_mask),
+      .enable_i   (en_sync | sw_enable),
+      .clear_i    (fault_clear),
+      .seq_i      (seq_ctrl),
+      .ctrl_o     (fault_ctrl),
+      .event_o    (fault_event)
+  );
+
+  // Re-arm a channel released from a phase-off kill while the converter runs
+  assign fault_release = |(fault_kill_q & ~fault_ctrl.kill);
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      fault_kill_q <= '0;
+    end else begin
+      fault_kill_q <= fault_ctrl.kill;
+    end
+  end
+
   // Gate overrides, with transient terms still to come
   assign gate_ctrl.kill            = fault_ctrl.kill | {NumPhases{~seq_ctrl.run}};
   assign gate_ctrl.cbc_limit       = ocp_sync;
@@ -189,7 +240,7 @@ module qd_top
   assign gate_ctrl.diode_emulation = phase_ctrl.diode_emulation |
                                      {NumPhases{seq_ctrl.soft_start}};
   assign gate_ctrl.zero_cross      = zcd_sync;
-  assign gate_ctrl.rearm           = seq_ctrl.rearm;
+  assign gate_ctrl.rearm           = seq_ctrl.rearm | fault_release;
 
   assign preload                   = seq_preload;
   assign active_mask               = phase_ctrl.active;
@@ -228,7 +279,7 @@ module qd_top
       .comp_bank_i   (comp_bank),
       .missed_i      (missed_any),
       .adc_fault_i   (adc_fault),
-      .fault_event_i ('0),
+      .fault_event_i (fault_event),
       .telem_i       (telem),
       .telem_clear_o (telem_clear),
       .matrix_load_i (matrix_load_req),
@@ -279,7 +330,7 @@ module qd_top
       .sample_i      (vout_clean),
       .preload_i     (preload),
       .hold_swap_i   (1'b0),
-      .freeze_i      (~seq_ctrl.run),
+      .freeze_i      (~seq_ctrl.run | fault_ctrl.fault),
       .duty_o        (common_duty),
       .duty_preload_o(comp_preload_out),
       .bank_o        (comp_bank)
@@ -394,15 +445,14 @@ module qd_top
   // Consumers of these signals are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_top;
-  assign unused_top = ^{ovp_cmp_i, fault_clear, crc_error, vout_raw, comp_preload_out,
-                        next_duty, next_tag, next_write, duty_in_use,
-                        fault_ctrl.hiccup, fault_ctrl.restart, fault_ctrl.latched, offset_slope,
-                        cfg};
+  assign unused_top = ^{comp_preload_out, next_duty, next_tag, next_write, duty_in_use, cfg};
   /* verilator lint_on UNUSEDSIGNAL */
 
   `QD_ASSERT_KNOWN(gates_known_a, {hs_o, ls_o}, clk_i, rst_sync_n)
   `QD_ASSERT(gates_exclusive_a, (hs_o & ls_o) == '0, clk_i, rst_sync_n)
-  `QD_ASSERT_IMPL(SeqGatesOff_A, !seq_ctrl.run && $past(!seq_ctrl.run), (hs_o | ls_o) == '0, clk_i,
+  `QD_ASSERT_NEXT(fault_kill_gates_low_a, fault_ctrl.kill != '0, ((hs_o | ls_o) & $past
+                  (fault_ctrl.kill)) == '0, clk_i, rst_sync_n)
+  `QD_ASSERT_IMPL(seq_gates_off_a, !seq_ctrl.run && $past(!seq_ctrl.run), (hs_o | ls_o) == '0, clk_i,
                   rst_sync_n)
 
 endmodule
