@@ -38,6 +38,11 @@ rtl/comp/qd_comp_acc.sv
 rtl/comp/qd_comp_run.sv
 rtl/comp/qd_comp_out.sv
 rtl/comp/qd_comp.sv
+rtl/transient/qd_transient_error.sv
+rtl/transient/qd_transient_duty.sv
+rtl/transient/qd_transient_balance.sv
+rtl/transient/qd_transient_pulse.sv
+rtl/transient/qd_transient.sv
 rtl/telem/qd_telem_filter.sv
 rtl/telem/qd_telem_count.sv
 rtl/telem/qd_telem.sv

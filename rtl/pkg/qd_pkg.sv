@@ -428,6 +428,14 @@ package qd_pkg;
     logic        hold_swap;
   } transient_ctrl_t;
 
+  // Transient states
+  typedef enum logic [1:0] {
+    TrnIdle     = 2'd0,
+    TrnDrive    = 2'd1,
+    TrnHold     = 2'd2,
+    TrnHandback = 2'd3
+  } transient_state_e;
+
   // Phase manager controls
   typedef struct packed {
     phase_mask_t active;

@@ -69,46 +69,48 @@ module qd_top
     16'd54613, 16'd43691, 16'd32768, 16'd21845, 16'd10923, 16'd0
   };
 
-  logic                           rst_sync_n;
-  qd_cfg_t                        cfg;
-  logic                           cfg_commit;
-  logic                           sw_enable;
-  logic                           fault_clear;
-  logic                           crc_error;
-  timebase_t                      timebase;
-  phase_timing_t  [NumPhases-1:0] timing;
-  vout_sample_t                   vout_clean;
-  vout_sample_t                   vout_raw;
-  phase_current_t [NumPhases-1:0] phase_current;
-  cluster_sum_t                   cluster_sum;
-  aux_sample_t                    aux_sample;
-  adc_fault_t                     adc_fault;
-  sample_event_t                  sample_event;
-  due_tag_t                       due_tag;
-  duty_word_t                     common_duty;
-  logic                           comp_preload_out;
-  logic                           comp_bank;
-  preload_t                       preload;
-  gate_ctrl_t                     gate_ctrl;
-  trim_t          [NumPhases-1:0] trim;
-  phase_mask_t                    active_mask;
-  duty_t          [NumPhases-1:0] next_duty;
-  tag_t           [NumPhases-1:0] next_tag;
-  phase_mask_t                    next_write;
-  duty_t          [NumPhases-1:0] duty_in_use;
-  phase_mask_t                    missed;
-  phase_mask_t                    armed;
-  telem_t                         telem;
-  telem_clear_t                   telem_clear;
-  store_rsp_t                     matrix_load_rsp;
-  store_rsp_t                     offset_load_rsp;
-  logic                           en_sync;
-  phase_mask_t                    ocp_sync;
-  phase_mask_t                    zcd_sync;
-  logic                           run_d;
-  logic                           run_q;
-  logic                           rearm_d;
-  logic                           rearm_q;
+  logic                            rst_sync_n;
+  qd_cfg_t                         cfg;
+  logic                            cfg_commit;
+  logic                            sw_enable;
+  logic                            fault_clear;
+  logic                            crc_error;
+  timebase_t                       timebase;
+  phase_timing_t   [NumPhases-1:0] timing;
+  vout_sample_t                    vout_clean;
+  vout_sample_t                    vout_raw;
+  phase_current_t  [NumPhases-1:0] phase_current;
+  cluster_sum_t                    cluster_sum;
+  aux_sample_t                     aux_sample;
+  adc_fault_t                      adc_fault;
+  sample_event_t                   sample_event;
+  due_tag_t                        due_tag;
+  duty_word_t                      common_duty;
+  logic                            comp_preload_out;
+  logic                            comp_bank;
+  preload_t                        preload;
+  transient_ctrl_t                 transient;
+  preload_t                        transient_preload;
+  gate_ctrl_t                      gate_ctrl;
+  trim_t           [NumPhases-1:0] trim;
+  phase_mask_t                     active_mask;
+  duty_t           [NumPhases-1:0] next_duty;
+  tag_t            [NumPhases-1:0] next_tag;
+  phase_mask_t                     next_write;
+  duty_t           [NumPhases-1:0] duty_in_use;
+  phase_mask_t                     missed;
+  phase_mask_t                     armed;
+  telem_t                          telem;
+  telem_clear_t                    telem_clear;
+  store_rsp_t                      matrix_load_rsp;
+  store_rsp_t                      offset_load_rsp;
+  logic                            en_sync;
+  phase_mask_t                     ocp_sync;
+  phase_mask_t                     zcd_sync;
+  logic                            run_d;
+  logic                            run_q;
+  logic                            rearm_d;
+  logic                            rearm_q;
 
   // Reset release
   qd_rst_sync u_rst_sync (
@@ -159,16 +161,16 @@ module qd_top
     end
   end
 
-  // Gate overrides until fault, transient and phase units are built
+  // Gate overrides, with kill and diode emulation fixed until fault and phase units are built
   assign gate_ctrl.kill            = {NumPhases{~run_q}};
   assign gate_ctrl.cbc_limit       = ocp_sync;
-  assign gate_ctrl.force_on        = '0;
-  assign gate_ctrl.force_off       = '0;
+  assign gate_ctrl.force_on        = transient.force_on;
+  assign gate_ctrl.force_off       = transient.force_off;
   assign gate_ctrl.diode_emulation = '0;
   assign gate_ctrl.zero_cross      = zcd_sync;
   assign gate_ctrl.rearm           = rearm_q;
 
-  assign preload                   = '0;
+  assign preload                   = transient_preload;
   assign trim                      = '0;
   assign active_mask               = cfg.dpwm.phase_en;
 
@@ -196,7 +198,7 @@ module qd_top
       .pgood_i       (1'b0),
       .fault_i       (1'b0),
       .seq_state_i   (run_q ? SeqRegulate : SeqOff),
-      .transient_i   (1'b0),
+      .transient_i   (transient.active),
       .active_mask_i (active_mask),
       .allowed_mask_i(cfg.dpwm.phase_en),
       .diode_emu_i   (1'b0),
@@ -253,11 +255,32 @@ module qd_top
       .duty_max_i    (cfg.dpwm.duty_max),
       .sample_i      (vout_clean),
       .preload_i     (preload),
-      .hold_swap_i   (1'b0),
+      .hold_swap_i   (transient.hold_swap),
       .freeze_i      (~run_q),
       .duty_o        (common_duty),
       .duty_preload_o(comp_preload_out),
       .bank_o        (comp_bank)
+  );
+
+  // Load-step response
+  qd_transient u_transient (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_sync_n),
+      .cfg_i     (cfg.transient),
+      .cfg_dpwm_i(cfg.dpwm),
+      .vref_i    (cfg.comp.vref),
+      .sample_i  (vout_clean),
+      .current_i (phase_current),
+      .aux_i     (aux_sample),
+      .duty_i    (common_duty),
+      .timing_i  (timing),
+      .active_i  (active_mask),
+      .allowed_i (cfg.dpwm.phase_en),
+      .cbc_i     (ocp_sync),
+      .enable_i  (run_q),
+      .timebase_i(timebase),
+      .ctrl_o    (transient),
+      .preload_o (transient_preload)
   );
 
   // Modulator
@@ -298,7 +321,7 @@ module qd_top
       .active_mask_i (active_mask),
       .sample_event_i(sample_event),
       .missed_i      (missed),
-      .transient_i   (1'b0),
+      .transient_i   (transient.active),
       .clear_i       (telem_clear),
       .telem_o       (telem)
   );
@@ -315,7 +338,7 @@ module qd_top
   assign unused_top = ^{track_code_i, track_valid_i, ovp_cmp_i, cfg_commit, fault_clear,
                         crc_error, vout_raw, cluster_sum, comp_preload_out, next_duty,
                         next_tag, next_write, duty_in_use, armed, matrix_load_rsp,
-                        offset_load_rsp, cfg};
+                        offset_load_rsp, transient.add_all, cfg};
   /* verilator lint_on UNUSEDSIGNAL */
 
   `QD_ASSERT_KNOWN(gates_known_a, {hs_o, ls_o}, clk_i, rst_sync_n)

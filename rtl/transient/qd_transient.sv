@@ -1,0 +1,366 @@
+// Load-step response
+
+`include "qd_assert.svh"
+
+module qd_transient
+  import qd_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  cfg_transient_t                  cfg_i,
+    input  cfg_dpwm_t                       cfg_dpwm_i,
+    input  ref_t                            vref_i,
+    input  vout_sample_t                    sample_i,
+    input  phase_current_t  [NumPhases-1:0] current_i,
+    input  aux_sample_t                     aux_i,
+    input  duty_word_t                      duty_i,
+    input  phase_timing_t   [NumPhases-1:0] timing_i,
+    input  phase_mask_t                     active_i,
+    input  phase_mask_t                     allowed_i,
+    input  phase_mask_t                     cbc_i,
+    input  logic                            enable_i,
+    input  timebase_t                       timebase_i,
+    output transient_ctrl_t                 ctrl_o,
+    output preload_t                        preload_o
+);
+
+  // Longest time in drive and hold together, and in handback
+  localparam int unsigned TransientClocksMax = 4096;
+  localparam int unsigned HandbackClocksMax = 512;
+  localparam int unsigned ClockCountW = 13;
+  localparam int unsigned PulseCountW = 9;
+  localparam int unsigned StepW = 16;
+  localparam int unsigned DutyShift = 4;
+  localparam int unsigned PhaseCountW = 3;
+  localparam int unsigned DeadFloor = 16;
+  localparam int unsigned PulseFloor = 32;
+
+  // Inputs that the present rules do not use
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    current_i,
+    aux_i,
+    timing_i,
+    timebase_i,
+    duty_i.tag,
+    sample_i.tag,
+    sample_i.substituted,
+    sample_i.missing,
+    cfg_dpwm_i.period,
+    cfg_dpwm_i.dither_amp,
+    cfg_dpwm_i.dither_step,
+    cfg_dpwm_i.dither_en,
+    cfg_dpwm_i.mode,
+    cfg_dpwm_i.phase_en,
+    cfg_dpwm_i.min_on,
+    cfg_dpwm_i.duty_min,
+    cfg_dpwm_i.duty_max,
+    cfg_dpwm_i.update_lead,
+    cfg_dpwm_i.leb,
+    cfg_dpwm_i.trim_limit
+  };
+
+  transient_state_e                   state_q;
+  transient_state_e                   state_d;
+  logic                               run;
+  logic                               under_q;
+  logic                               armed_q;
+  duty_t                              duty_ref_q;
+  logic             [ClockCountW-1:0] clocks_q;
+  logic                               handback_preloaded_q;
+  phase_mask_t                        force_on_q;
+  phase_mask_t                        force_off_q;
+  preload_t                           preload_q;
+
+  assign run = cfg_i.enable && enable_i;
+
+  // Sample error and thresholds
+  logic                 error_valid;
+  logic                 error_under;
+  logic                 error_over;
+  logic                 error_inside;
+  logic signed [RefW:0] under_error;
+  logic signed [RefW:0] over_error;
+  error_t               handback_error;
+
+  qd_transient_error u_error (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .sample_valid_i  (sample_i.valid),
+      .sample_code_i   (sample_i.code),
+      .vref_i          (vref_i),
+      .enter_thr_i     (cfg_i.enter_thr),
+      .exit_thr_i      (cfg_i.exit_thr),
+      .valid_o         (error_valid),
+      .under_o         (error_under),
+      .over_o          (error_over),
+      .inside_o        (error_inside),
+      .under_error_o   (under_error),
+      .over_error_o    (over_error),
+      .handback_error_o(handback_error)
+  );
+
+  // Duty reference
+  duty_t duty_ref;
+
+  qd_transient_duty u_duty (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .collect_i   (state_q == TrnIdle),
+      .clear_i     (!run),
+      .duty_valid_i(duty_i.valid),
+      .duty_i      (duty_i.duty),
+      .fallback_i  (cfg_i.handback_duty),
+      .duty_o      (duty_ref)
+  );
+
+  // Entry
+  logic entry;
+  logic entry_under;
+
+  assign entry       = (state_q == TrnIdle) && run && armed_q && error_valid &&
+      (error_under || error_over);
+  assign entry_under = error_under;
+
+  // Charge balance and volt-seconds
+  logic                    in_drive;
+  logic                    in_hold;
+  logic                    under_now;
+  logic signed [   RefW:0] directed_error;
+  logic        [  DutyW:0] ratio;
+  logic signed [StepW-1:0] step_q;
+  logic                    balanced;
+  logic                    settled;
+
+  assign in_drive = state_q == TrnDrive;
+  assign in_hold = state_q == TrnHold;
+  assign under_now = (state_q == TrnIdle) ? entry_under : under_q;
+  assign directed_error = under_now ? under_error : over_error;
+  assign ratio          = under_q ? (DutyW + 1)'(duty_ref_q) :
+      (DutyW + 1)'(2 ** DutyW) - (DutyW + 1)'(duty_ref_q);
+
+  qd_transient_balance #(
+      .StepW(StepW)
+  ) u_balance (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (error_valid),
+      .start_i   (entry),
+      .drive_i   (in_drive),
+      .count_i   (in_drive || in_hold),
+      .error_i   (directed_error),
+      .ratio_i   (ratio),
+      .step_i    (step_q),
+      .balanced_o(balanced),
+      .settled_o (settled)
+  );
+
+  // Timeout
+  logic timeout;
+
+  assign timeout = (state_q == TrnHandback) ? (clocks_q >= ClockCountW'(HandbackClocksMax - 1)) :
+      (clocks_q >= ClockCountW'(TransientClocksMax - 1));
+
+  // State transitions
+  always_comb begin
+    state_d = state_q;
+    if (!run) begin
+      state_d = TrnIdle;
+    end else begin
+      unique case (state_q)
+        TrnIdle: begin
+          if (entry) state_d = TrnDrive;
+        end
+        TrnDrive: begin
+          if (balanced || timeout) state_d = TrnHold;
+        end
+        TrnHold: begin
+          if (settled || timeout) state_d = TrnHandback;
+        end
+        TrnHandback: begin
+          if ((duty_i.valid && handback_preloaded_q) || timeout) state_d = TrnIdle;
+        end
+        default: state_d = TrnIdle;
+      endcase
+    end
+  end
+
+  // Pulse timers
+  logic        [PulseCountW-1:0] on_clocks_q;
+  logic        [PulseCountW-1:0] rest_clocks_q;
+  logic        [   MinTimeW-1:0] dead_sum;
+  logic        [   MinTimeW-1:0] off_floor;
+  logic                          pulse_mode_d;
+  logic                          pulse_mode_q;
+  logic                          off_mode_d;
+  logic                          pulse_start;
+  phase_mask_t                   pulse_on;
+
+  assign dead_sum = MinTimeW'((cfg_dpwm_i.dead_rise > DeadW'(DeadFloor)) ? cfg_dpwm_i.dead_rise :
+                              DeadW'(DeadFloor)) +
+      MinTimeW'((cfg_dpwm_i.dead_fall > DeadW'(DeadFloor)) ? cfg_dpwm_i.dead_fall :
+                DeadW'(DeadFloor)) + MinTimeW'(PulseFloor);
+  assign off_floor = (cfg_dpwm_i.min_off > dead_sum) ? cfg_dpwm_i.min_off : dead_sum;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      on_clocks_q   <= PulseCountW'(1);
+      rest_clocks_q <= PulseCountW'(1);
+    end else begin
+      on_clocks_q   <= (cfg_i.max_on == '0) ? PulseCountW'(1) :
+          PulseCountW'((PulseCountW + FineW)'(cfg_i.max_on) + (PulseCountW + FineW)'(FineSteps - 1)
+                       >> FineW);
+      rest_clocks_q <= PulseCountW'((PulseCountW + FineW)'(off_floor) +
+                                    (PulseCountW + FineW)'(FineSteps - 1) >> FineW) +
+          PulseCountW'(1);
+    end
+  end
+
+  assign pulse_mode_d = ((state_d == TrnDrive) && under_now) ||
+      ((state_d == TrnHold) && !under_now);
+  assign off_mode_d = ((state_d == TrnDrive) && !under_now) || ((state_d == TrnHold) && under_now);
+  assign pulse_start = pulse_mode_d && !pulse_mode_q;
+
+  for (genvar k = 0; k < NumPhases; k++) begin : g_pulse
+    qd_transient_pulse #(
+        .CountW(PulseCountW)
+    ) u_pulse (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .start_i      (pulse_start),
+        .pulse_i      (pulse_mode_q),
+        .cbc_i        (cbc_i[k]),
+        .on_clocks_i  (on_clocks_q),
+        .rest_clocks_i(rest_clocks_q),
+        .on_o         (pulse_on[k])
+    );
+  end
+
+  // Force masks, aligned with the state register
+  phase_mask_t forceable;
+  phase_mask_t pulse_high;
+
+  assign forceable  = active_i | allowed_i;
+  assign pulse_high = pulse_start ? '1 : pulse_on;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulse_mode_q <= 1'b0;
+      force_on_q   <= '0;
+      force_off_q  <= '0;
+    end else begin
+      pulse_mode_q <= pulse_mode_d;
+      force_on_q   <= pulse_mode_d ? (forceable & pulse_high) : '0;
+      force_off_q  <= off_mode_d ? forceable : (pulse_mode_d ? (forceable & ~pulse_high) : '0);
+    end
+  end
+
+  // Volt-second step of the forced phases
+  logic [PhaseCountW-1:0] on_count;
+  logic [PhaseCountW-1:0] forced_count;
+  logic [      StepW-1:0] on_weight;
+  logic [      StepW-1:0] off_weight;
+
+  assign on_count     = PhaseCountW'($countones(force_on_q));
+  assign forced_count = PhaseCountW'($countones(force_on_q | force_off_q));
+  assign on_weight    = StepW'(on_count) << (DutyW - DutyShift);
+  assign off_weight   = StepW'(forced_count) * StepW'(duty_ref_q >> DutyShift);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else begin
+      step_q <= under_q ? $signed(on_weight - off_weight) : $signed(off_weight - on_weight);
+    end
+  end
+
+  // State, direction, reference and timers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q              <= TrnIdle;
+      under_q              <= 1'b0;
+      armed_q              <= 1'b1;
+      duty_ref_q           <= '0;
+      clocks_q             <= '0;
+      handback_preloaded_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      if (entry) begin
+        under_q    <= entry_under;
+        duty_ref_q <= duty_ref;
+      end
+      if (!run) begin
+        armed_q <= 1'b1;
+      end else if (entry) begin
+        armed_q <= 1'b0;
+      end else if (state_q == TrnIdle && error_valid && error_inside) begin
+        armed_q <= 1'b1;
+      end
+      if ((state_d != state_q) && (state_d != TrnHold)) begin
+        clocks_q <= '0;
+      end else if (state_q != TrnIdle) begin
+        clocks_q <= clocks_q + ClockCountW'(1);
+      end
+      if (state_q != TrnHandback) begin
+        handback_preloaded_q <= 1'b0;
+      end else if (duty_i.valid) begin
+        handback_preloaded_q <= 1'b1;
+      end
+    end
+  end
+
+  // Compensator preload after every duty word until handback
+  logic pin;
+
+  assign pin = run && ((state_q == TrnDrive) || (state_q == TrnHold) ||
+                       ((state_q == TrnHandback) && !handback_preloaded_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      preload_q <= '0;
+    end else begin
+      preload_q.valid <= pin && duty_i.valid;
+      if (pin && duty_i.valid) begin
+        preload_q.duty  <= duty_ref_q;
+        preload_q.error <= handback_error;
+      end
+    end
+  end
+
+  // Outputs
+  assign ctrl_o.active    = state_q != TrnIdle;
+  assign ctrl_o.force_on  = force_on_q;
+  assign ctrl_o.force_off = force_off_q;
+  assign ctrl_o.add_all   = in_drive || in_hold;
+  assign ctrl_o.hold_swap = state_q != TrnIdle;
+  assign preload_o        = preload_q;
+
+  // Time in the transient states, for the bound below
+`ifndef QD_NO_ASSERT
+  logic [ClockCountW:0] active_clocks_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_clocks_q <= '0;
+    end else if (ctrl_o.active) begin
+      active_clocks_q <= active_clocks_q + (ClockCountW + 1)'(1);
+    end else begin
+      active_clocks_q <= '0;
+    end
+  end
+`endif
+
+  `QD_ASSERT(TrnForceExclusive_A, (ctrl_o.force_on & ctrl_o.force_off) == '0)
+  `QD_ASSERT_IMPL(TrnForceActive_A, (ctrl_o.force_on | ctrl_o.force_off) != '0, ctrl_o.active)
+  `QD_ASSERT(TrnForceMask_A, ((ctrl_o.force_on | ctrl_o.force_off) & ~$past(active_i | allowed_i)
+             ) == '0)
+  `QD_ASSERT(TrnHoldSwap_A, ctrl_o.hold_swap == ctrl_o.active)
+  `QD_ASSERT(TrnBounded_A,
+             active_clocks_q < (ClockCountW + 1)'(TransientClocksMax + HandbackClocksMax + 2))
+  `QD_ASSERT_IMPL(TrnPreloadActive_A, preload_o.valid, ctrl_o.active || $past(ctrl_o.active))
+  `QD_ASSERT_IMPL(TrnOnlyPulseOn_A, ctrl_o.force_on != '0, pulse_mode_q)
+  `QD_ASSERT_IMPL(TrnIdleQuiet_A, !ctrl_o.active,
+                  ctrl_o.force_on == '0 && ctrl_o.force_off == '0 && !ctrl_o.add_all)
+  `QD_ASSERT_KNOWN(TrnCtrlKnown_A, {ctrl_o, preload_o.valid})
+
+endmodule
