@@ -20,7 +20,7 @@ Unit              Job                                                           
 ``qd_telem``      Filtered values, minimum and maximum, energy, counters           built
 ``qd_matrix``     Current balancing through the decoupling matrix                  not built
 ``qd_offset``     Ripple-cancelling offset optimizer                               not built
-``qd_transient``  Load-step response and handback                                  not built
+``qd_transient``  Load-step response and handback                                  built
 ``qd_phase``      Phase add and shed, bank selection, diode emulation              not built
 ``qd_fault``      Fault detection, response table, safe state, fault log           not built
 ``qd_seq``        Enable, soft start, soft stop, tracking, margining, power good   not built
@@ -47,9 +47,11 @@ After a load step, Vout starts to recover only once the inductor current exceeds
 the voltage exit threshold the current is always too high. A handback on voltage alone would keep
 that excess and drive the rail into the opposite transient. ``qd_transient`` therefore ends the
 forced-on interval by charge balance, once about Vout/Vin of the dip has been recovered. It then
-holds the phases off until the measured total current matches the load estimate, and only then
-preloads ``qd_comp`` and hands the loop back. An overshoot is handled the same way with the roles
-of on and off exchanged.
+holds the phases off until the inductor current is back at the load, and only then preloads
+``qd_comp`` and hands the loop back. An overshoot is handled the same way with the roles of on
+and off exchanged. The phase current samples come once per period and phase, which is slower than
+the whole transient, so the unit follows the current through the volt-seconds of the forced
+phases and the fall of the error instead (see the transient document).
 
 Ripple estimate
 ~~~~~~~~~~~~~~~

@@ -107,7 +107,8 @@ any             ``TrnIdle``     run is 0 (abort, no final preload)
 ``TrnHandback`` ``TrnIdle``     the second duty word in handback, or 512 clocks in handback
 ==============  ==============  ======================================================================
 
-With run at 1 the unit therefore owns the gates for at most 4,096 + 512 clocks (9.6 us) per entry.
+With run at 1 the unit therefore stays active for at most 4,096 + 512 clocks (9.6 us) per entry,
+and it forces the gates for at most the first 4,096 of them.
 The direction is the one of the entry sample, with undershoot taken when both flags are set (only
 possible with a threshold of 0 or below).
 
@@ -153,7 +154,9 @@ rise one dead time after the low side falls, so the high-side pulse is about ``d
 than ON.
 
 In clock t the timer register decides ``force_on`` and ``force_off`` of clock t + 1, so a pulse
-end seen in clock t changes the force masks in clock t + 2.
+end seen in clock t changes the force masks in clock t + 2. The force masks of the first pulse
+are set from the clock after the state is entered, one clock ahead of the timer, so the first
+pulse lasts ON + 1 clocks.
 
 Charge balance
 ~~~~~~~~~~~~~~
@@ -182,22 +185,48 @@ Hold
 ----
 
 In hold the unit drives the other way (forced off after an undershoot) until the inductor
-current is back at the load. The current is followed by its volt-seconds rather than by the phase
-current samples, because ``qd_sample`` measures each phase once per period, which is slower than
-the whole transient.
+current is back at the load. The current is followed through the volt-seconds of the forced
+phases and through the error itself, and not through the phase current samples, because
+``qd_sample`` measures each phase once per period, which is slower than the whole transient.
+
+Volt-seconds
+~~~~~~~~~~~~
 
 In every clock t the unit registers the step
 
-    N   = number of phases with force_on or force_off in clock t
-    Non = number of phases with force_on in clock t
-    v   = 4096 * Non - N * floor(D / 16)
+    N    = number of phases with force_on or force_off in clock t
+    Non  = number of phases with force_on in clock t
+    v    = 4096 * Non - N * floor(D / 16)
     step = v for an undershoot, -v for an overshoot
 
-and the 28-bit volt-second sum V adds the step of clock t in clock t + 1. V is 0 in idle and in
-handback, and it is set to 0 in every clock in which P is written. Hold ends in the first clock in
-which V is 0 or below. V is therefore the sum over the forced phases of the inductor volt-seconds
-since the newest peak of the error, and it returns to zero when the current is back where it was
-at that peak, where the capacitor current was zero and the inductor current equalled the load.
+and the 28-bit volt-second sum V of clock t + 2 includes the step of clock t. V is 0 in idle and in
+handback, and it is set to 0 in every clock in which P is written. V is the sum over the forced
+phases of the inductor volt-seconds since the newest peak of the error, in units of
+``Vin / 4096`` clock per phase, so it is proportional to the change of the total inductor current
+since that peak. The unit also keeps ``Vd``, which follows V one clock behind in drive and holds
+its last drive value in hold.
+
+Excess current
+~~~~~~~~~~~~~~
+
+On this stage the output capacitor's ESR dominates the error over the time of a transient, so the
+error falls in proportion to the rise of the inductor current, and an error below zero means that
+the current has passed the load. The unit keeps the trough T, the lowest directed error since the
+entry (set by the entry sample, lowered by every sample in drive and hold). With the peak P, the
+error fell by ``P - T`` while the current rose by ``Vd``, and the part ``max(0, -T)`` of that fall
+lies beyond the load. Hold therefore removes the share ``max(0, -T) / (P - T)`` of ``Vd``.
+
+From V, Vd, P and T of every clock t in hold the unit forms
+
+    A = floor((Vd - V) / 2^12)
+    B = floor((P - T) / 32)
+    C = floor(Vd / 2^12)
+    E = floor(max(0, -T) / 32)
+
+multiplies ``A * B`` and ``C * E`` in two stages, and ``enough = (A * B >= C * E)`` is seen in
+clock t + 4. Hold ends in the first clock in which V is 0 or below, or ``enough`` is set. When the
+error never went below zero, E is 0 and hold ends as soon as V has fallen below Vd, about six
+clocks after it began.
 
 Handback
 --------
@@ -212,13 +241,18 @@ and in handback until its first duty word, every ``duty_i.valid`` in clock v is 
 where ``e_h`` is the window error that the compensator will form for its next sample if that
 sample repeats the newest code (see Handback error). The preload is sampled by ``qd_comp`` 8
 clocks after its sample and is always visible to the next sample (see the compensator document,
-Preload).
+Preload). Every duty word that the compensator computes after the first preload is therefore
+``D + b0 * (e - e_h)``, rounded, with e the window error of its sample, as long as neither the
+history nor the accumulator saturates.
 
 At the end of hold the forces fall to 0 in the clock in which handback is entered, and
-``qd_dpwm`` continues from the pulses that it has scheduled from the pinned duty words. The first
-duty word in handback is followed by the final preload, and the second duty word, which equals D
-when its sample repeats the newest code, ends the transient. ``active`` and ``hold_swap`` fall in
-the clock after it, so a held bank swap is applied at the commit of the next sample.
+``qd_dpwm`` continues at once from the pulses that it has scheduled from the pinned duty words.
+The gates are not held until each phase's next update point, because the inductor current
+already matches the load at that moment and every further forced clock would move it away. The
+first duty word in handback is followed by the final preload, and the second duty word, which
+equals D when its sample repeats the newest code, ends the transient. ``active`` and
+``hold_swap`` fall in the clock after that word, so a held bank swap is applied at the commit of
+the next sample.
 
 Duty reference
 --------------
@@ -256,7 +290,7 @@ Fault kill during a transient                   Kill outranks every force in ``q
                                                 lowers ``enable_i`` (the run flag in ``qd_top``), and the
                                                 unit aborts to idle in the next clock with no final preload
 Bank commit mid-transient                       ``hold_swap`` is high from the entry to the clock after the
-                                                last duty word of handback, so the swap is applied at the
+                                                second duty word of handback, so the swap is applied at the
                                                 commit of the first sample after the transient
 Phase shed during a load step                   ``add_all`` asks ``qd_phase`` to abort the shed and add every
                                                 allowed phase. A phase that leaves ``active_i | allowed_i``

@@ -27,6 +27,8 @@ module qd_transient
   // Longest time in drive and hold together, and in handback
   localparam int unsigned TransientClocksMax = 4096;
   localparam int unsigned HandbackClocksMax = 512;
+  localparam int unsigned HandbackWords = 1;
+  localparam int unsigned WordCountW = 2;
   localparam int unsigned ClockCountW = 13;
   localparam int unsigned PulseCountW = 9;
   localparam int unsigned StepW = 16;
@@ -67,7 +69,8 @@ module qd_transient
   logic                               armed_q;
   duty_t                              duty_ref_q;
   logic             [ClockCountW-1:0] clocks_q;
-  logic                               handback_preloaded_q;
+  logic             [ WordCountW-1:0] handback_words_q;
+  logic                               handback_pinned;
   phase_mask_t                        force_on_q;
   phase_mask_t                        force_off_q;
   preload_t                           preload_q;
@@ -148,6 +151,7 @@ module qd_transient
       .start_i   (entry),
       .drive_i   (in_drive),
       .count_i   (in_drive || in_hold),
+      .hold_i    (in_hold),
       .error_i   (directed_error),
       .ratio_i   (ratio),
       .step_i    (step_q),
@@ -178,7 +182,7 @@ module qd_transient
           if (settled || timeout) state_d = TrnHandback;
         end
         TrnHandback: begin
-          if ((duty_i.valid && handback_preloaded_q) || timeout) state_d = TrnIdle;
+          if ((duty_i.valid && !handback_pinned) || timeout) state_d = TrnIdle;
         end
         default: state_d = TrnIdle;
       endcase
@@ -277,12 +281,12 @@ module qd_transient
   // State, direction, reference and timers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q              <= TrnIdle;
-      under_q              <= 1'b0;
-      armed_q              <= 1'b1;
-      duty_ref_q           <= '0;
-      clocks_q             <= '0;
-      handback_preloaded_q <= 1'b0;
+      state_q          <= TrnIdle;
+      under_q          <= 1'b0;
+      armed_q          <= 1'b1;
+      duty_ref_q       <= '0;
+      clocks_q         <= '0;
+      handback_words_q <= '0;
     end else begin
       state_q <= state_d;
       if (entry) begin
@@ -302,9 +306,9 @@ module qd_transient
         clocks_q <= clocks_q + ClockCountW'(1);
       end
       if (state_q != TrnHandback) begin
-        handback_preloaded_q <= 1'b0;
-      end else if (duty_i.valid) begin
-        handback_preloaded_q <= 1'b1;
+        handback_words_q <= '0;
+      end else if (duty_i.valid && handback_pinned) begin
+        handback_words_q <= handback_words_q + WordCountW'(1);
       end
     end
   end
@@ -312,8 +316,9 @@ module qd_transient
   // Compensator preload after every duty word until handback
   logic pin;
 
+  assign handback_pinned = handback_words_q < WordCountW'(HandbackWords);
   assign pin = run && ((state_q == TrnDrive) || (state_q == TrnHold) ||
-                       ((state_q == TrnHandback) && !handback_preloaded_q));
+                       ((state_q == TrnHandback) && handback_pinned));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -14,6 +14,7 @@ module qd_transient_balance
     input  logic                    start_i,
     input  logic                    drive_i,
     input  logic                    count_i,
+    input  logic                    hold_i,
     input  logic signed [   RefW:0] error_i,
     input  logic        [  DutyW:0] ratio_i,
     input  logic signed [StepW-1:0] step_i,
@@ -108,12 +109,96 @@ module qd_transient_balance
     end
   end
 
-  assign settled_o = volt_sec_q <= 0;
+  // Lowest error since the entry, which is negative once the current has overshot the load
+  logic signed [RefW:0] trough_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trough_q <= '0;
+    end else if (valid_i && (start_i || ((drive_i || hold_i) && error_i < trough_q))) begin
+      trough_q <= error_i;
+    end
+  end
+
+  // Share of the drive volt-seconds that stands for the excess over the load
+  localparam int unsigned VoltShift = VoltSecW - FactorW + 1;
+  localparam int unsigned SpanShift = 5;
+  localparam int unsigned SpanW = RefW + 2;
+
+  logic signed [VoltSecW-1:0] drive_volt_sec_q;
+  logic signed [   SpanW-1:0] span;
+  logic signed [   SpanW-1:0] excess;
+  logic signed [ FactorW-1:0] removed_scaled_q;
+  logic signed [ FactorW-1:0] span_scaled_q;
+  logic signed [ FactorW-1:0] drive_scaled_q;
+  logic signed [ FactorW-1:0] excess_scaled_q;
+  logic                       removed_product_valid;
+  logic signed [ProductW-1:0] removed_product;
+  logic                       excess_product_valid;
+  logic signed [ProductW-1:0] excess_product;
+  logic                       enough_q;
+  logic                       hold_q;
+
+  assign span   = SpanW'(peak_q) - SpanW'(trough_q);
+  assign excess = (trough_q < 0) ? -SpanW'(trough_q) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drive_volt_sec_q <= '0;
+      removed_scaled_q <= '0;
+      span_scaled_q    <= '0;
+      drive_scaled_q   <= '0;
+      excess_scaled_q  <= '0;
+      enough_q         <= 1'b0;
+      hold_q           <= 1'b0;
+    end else begin
+      hold_q <= hold_i;
+      if (drive_i) begin
+        drive_volt_sec_q <= volt_sec_q;
+      end
+      removed_scaled_q <= FactorW'((drive_volt_sec_q - volt_sec_q) >>> VoltShift);
+      span_scaled_q    <= FactorW'(span >>> SpanShift);
+      drive_scaled_q   <= FactorW'(drive_volt_sec_q >>> VoltShift);
+      excess_scaled_q  <= FactorW'(excess >>> SpanShift);
+      enough_q         <= removed_product_valid && (removed_product >= excess_product);
+    end
+  end
+
+  qd_mul_2s #(
+      .AWidth      (FactorW),
+      .BWidth      (FactorW),
+      .ProductWidth(ProductW)
+  ) u_removed_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (hold_q),
+      .a_i      (removed_scaled_q),
+      .b_i      (span_scaled_q),
+      .valid_o  (removed_product_valid),
+      .product_o(removed_product)
+  );
+
+  qd_mul_2s #(
+      .AWidth      (FactorW),
+      .BWidth      (FactorW),
+      .ProductWidth(ProductW)
+  ) u_excess_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (hold_q),
+      .a_i      (drive_scaled_q),
+      .b_i      (excess_scaled_q),
+      .valid_o  (excess_product_valid),
+      .product_o(excess_product)
+  );
+
+  assign settled_o = (volt_sec_q <= 0) || (hold_i && enough_q);
 
   `QD_ASSERT_IMPL(TrnBalanceSpacing_A, valid_i, !check_q && !recovered_valid_q && !product_valid)
   `QD_ASSERT_IMPL(
       TrnVoltSecRange_A, count_i,
       (volt_sec_q < (VoltSecW'(1) <<< (VoltSecW - 2))) && (volt_sec_q > -(VoltSecW'(1) <<< (VoltSecW - 2))))
+  `QD_ASSERT(TrnProductsAligned_A, removed_product_valid == excess_product_valid)
   `QD_ASSERT_KNOWN(TrnBalanceKnown_A, {balanced_o, settled_o})
 
 endmodule
