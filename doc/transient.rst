@@ -84,33 +84,33 @@ output is 0, so with the reset configuration nothing changes in the rest of the 
 States
 ------
 
-==============  ======================================  ======================================
-State           Undershoot                              Overshoot
-==============  ======================================  ======================================
-``TrnIdle``     Watching, no force                      Watching, no force
-``TrnDrive``    Pulses on every forceable phase         Every forceable phase forced off
-``TrnHold``     Every forceable phase forced off        Pulses on every forceable phase
-``TrnHandback`` No force, final preload                 No force, final preload
-==============  ======================================  ======================================
+================  ======================================  ======================================
+State             Undershoot                              Overshoot
+================  ======================================  ======================================
+``TrnIdle``       Watching, no force                      Watching, no force
+``TrnDrive``      Pulses on every forceable phase         Every forceable phase forced off
+``TrnHold``       Every forceable phase forced off        Pulses on every forceable phase
+``TrnHandback``   No force, final preload                 No force, final preload
+================  ======================================  ======================================
 
 A forceable phase is one that is set in ``active_i | allowed_i``. ``qd_dpwm`` acts on
 ``force_on`` only for an armed phase that is set in its own active mask, so an allowed phase
 joins the pulses in the clock in which ``qd_phase`` adds it.
 
-==============  ==============  ======================================================================
-From            To              Condition seen in clock t (state changes at the end of clock t)
-==============  ==============  ======================================================================
-any             ``TrnIdle``     run is 0 (abort, no final preload)
-``TrnIdle``     ``TrnDrive``    run, armed, and a sample's flags valid with ``under`` or ``over``
-``TrnDrive``    ``TrnHold``     charge balance reached, or 4,096 clocks in drive and hold together
-``TrnHold``     ``TrnHandback`` volt-seconds back to zero, or 4,096 clocks in drive and hold together
-``TrnHandback`` ``TrnIdle``     the second duty word in handback, or 512 clocks in handback
-==============  ==============  ======================================================================
+================  ================  ======================================================================
+From              To                Condition seen in clock t (state changes at the end of clock t)
+================  ================  ======================================================================
+any               ``TrnIdle``       run is 0 (abort, no final preload)
+``TrnIdle``       ``TrnDrive``      run, armed, and a sample's flags valid with ``under`` or ``over``
+``TrnDrive``      ``TrnHold``       charge balance reached, or 4,096 clocks in drive and hold together
+``TrnHold``       ``TrnHandback``   excess current removed, or 4,096 clocks in drive and hold together
+``TrnHandback``   ``TrnIdle``       the second duty word in handback, or 512 clocks in handback
+================  ================  ======================================================================
 
 With run at 1 the unit therefore stays active for at most 4,096 + 512 clocks (9.6 us) per entry,
-and it forces the gates for at most the first 4,096 of them.
-The direction is the one of the entry sample, with undershoot taken when both flags are set (only
-possible with a threshold of 0 or below).
+and it forces the gates for at most the first 4,096 of them. The direction is the one of the
+entry sample, with undershoot taken when both flags are set (only possible with a threshold of 0
+or below).
 
 Error and thresholds
 --------------------
@@ -132,8 +132,7 @@ Flag        Condition, thresholds seen in clock c + 1
 
 The unit is armed after reset and while run is 0. An entry disarms it, and a sample seen in idle
 with ``inside`` set re-arms it. A new transient can therefore only start after Vout has come back
-inside the exit window, so a handback that leaves a small error behind never bounces back into
-the forced state. The directed error s of a sample is ``err`` for an undershoot and ``-err`` for
+inside the exit window. The directed error s of a sample is ``err`` for an undershoot and ``-err`` for
 an overshoot.
 
 Drive
@@ -296,11 +295,14 @@ Phase shed during a load step                   ``add_all`` asks ``qd_phase`` to
                                                 allowed phase. A phase that leaves ``active_i | allowed_i``
                                                 in clock t has no force bit from clock t + 1
 Enable drop                                     Same as the fault kill: idle in the next clock, forces 0
-Duty word in the clock of the entry              The word is followed by a preload, as in drive
+Duty word and entry in one clock                No preload for that word. The first preload follows the word
+                                                of the entry sample, 5 clocks after the entry
 Entry flags and run dropping in one clock       No entry
-``cbc_i`` at the start of a pulse               The pulse ends in the next clock and the rest follows
-Configuration commit during a transient         ON and REST follow one clock later. D, the direction and P
-                                                keep the values of the entry
+``cbc_i`` in the first clock of a pulse         ``force_on`` stays set for two clocks, which is shorter than
+                                                the rise dead time that ``qd_dpwm`` waits while the low side
+                                                turns off
+Configuration commit during a transient         ON and REST follow one clock later. D and the direction keep
+                                                the values of the entry
 ==============================================  =============================================================
 
 Assertions
@@ -321,6 +323,32 @@ Assertion                   Property
 ``TrnPulseLimitEnds_A``     A pulse ends in the clock after its ``cbc_i`` flag
 ``TrnBalanceSpacing_A``     The balance pipeline is idle when a new sample's flags arrive
 ==========================  ========================================================================
+
+Measured response
+-----------------
+
+The step case ``trn_step_10_50`` of the top-level testbench (``make run-top_trn_step``) brings the
+loop up at 10 A on the C plant with bank 0, the reset dead times and minimum times and the
+reset ``TRN_*`` values with ``TRN_CTRL.EN`` set, then steps the load to 50 A and back to 10 A at
+100 A/us. It measures the plant's Vout over 60 us from each step. With ``+TRN_OFF`` the same case
+runs with the unit disabled.
+
+==================  ====================  ====================  ===========  ==========
+Step                Deviation, unit off   Deviation, unit on    1%, off      1%, on
+==================  ====================  ====================  ===========  ==========
+10 A to 50 A        204.8 mV              103.7 mV              40.8 us      never left
+50 A to 10 A        151.6 mV              108.8 mV              17.3 us      never left
+==================  ====================  ====================  ===========  ==========
+
+The targets are 360 mV and 30 us. With the unit on, each step enters twice. The first entry
+handles the step. The handback duty is the duty of the old load, which on this plant differs by
+about 350 duty LSB between 10 A and 50 A because of the dead times, and the compensator corrects
+such an offset only slowly, so Vout drifts back to the entry threshold 31 us (step up) and 52 us
+(step down) after the step, and the unit handles that second, smaller event as well. The first
+transient of the step up lasts 705 clocks (1.5 us) from the entry to idle: 304 clocks of drive,
+240 of hold and 161 of handback. The forced drive overshoots the load by
+up to 60 A, because a sample reaches the unit about 0.4 us after its conversion, and hold removes
+that excess before the handback.
 
 Interaction with qd_dpwm
 ------------------------

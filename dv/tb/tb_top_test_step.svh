@@ -35,9 +35,11 @@ end
 
 task automatic test_trn_step();
   run_case("trn_step_10_50");
+  run_case("trn_step_40v_slow_adc");
 endtask
 
 `TB_CASE_PROCESS(trn_step_10_50)
+`TB_CASE_PROCESS(trn_step_40v_slow_adc)
 
 // One step of the load, measured against the deviation and settling targets
 task automatic trn_measure_step(real load, string what);
@@ -74,6 +76,22 @@ task automatic trn_step_10_50();
   trn_measure_step(50.0, "10 A to 50 A");
   clocks(100 * ClocksPerUs);
   trn_measure_step(10.0, "50 A to 10 A");
+  loop_finish();
+  case_end();
+endtask
+
+// The same steps at 40 V input, with the Vout converter at its longest latency
+task automatic trn_step_40v_slow_adc();
+  case_begin("trn_step_40v_slow_adc");
+  loop_start(10.0, 40);
+  if (!$test$plusargs("TRN_OFF")) write_config(config_index("TRN_CTRL"), 32'h0960_0001);
+  commit_and_wait("transient on");
+  clocks(settle_us * ClocksPerUs);
+  tb_plant_vin(40.0);
+  clocks(1000 * ClocksPerUs);
+  trn_measure_step(50.0, "10 A to 50 A at 40 V");
+  clocks(100 * ClocksPerUs);
+  trn_measure_step(10.0, "50 A to 10 A at 40 V");
   loop_finish();
   case_end();
 endtask
