@@ -340,6 +340,11 @@ Step                Deviation, unit off   Deviation, unit on    1%, off      1%,
 50 A to 10 A        151.6 mV              108.8 mV              17.3 us      never left
 ==================  ====================  ====================  ===========  ==========
 
+The second case, ``trn_step_40v_slow_adc``, moves the source to 40 V after the loop has settled
+and returns every Vout conversion after the longest latency of 40 clocks. With the unit on it
+measured 124.3 mV and 1.1 us for the step up (three entries) and 149.9 mV and 20.0 us for the
+step down (two entries). It was not run with the unit off.
+
 The targets are 360 mV and 30 us. With the unit on, each step enters twice. The first entry
 handles the step. The handback duty is the duty of the old load, which on this plant differs by
 about 350 duty LSB between 10 A and 50 A because of the dead times, and the compensator corrects

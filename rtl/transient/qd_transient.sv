@@ -24,7 +24,7 @@ module qd_transient
     output preload_t                        preload_o
 );
 
-  // Longest time in drive and hold together, and in handback
+  // Bound the time in drive and hold together, and in handback
   localparam int unsigned TransientClocksMax = 4096;
   localparam int unsigned HandbackClocksMax = 512;
   localparam int unsigned HandbackWords = 1;
@@ -37,7 +37,7 @@ module qd_transient
   localparam int unsigned DeadFloor = 16;
   localparam int unsigned PulseFloor = 32;
 
-  // Inputs that the present rules do not use
+  // Collect the inputs that the present rules do not use
   logic unused_inputs;
   assign unused_inputs = ^{
     current_i,
@@ -77,7 +77,7 @@ module qd_transient
 
   assign run = cfg_i.enable && enable_i;
 
-  // Sample error and thresholds
+  // Form the sample error and compare it
   logic                 error_valid;
   logic                 error_under;
   logic                 error_over;
@@ -103,7 +103,7 @@ module qd_transient
       .handback_error_o(handback_error)
   );
 
-  // Duty reference
+  // Average the duty words
   duty_t duty_ref;
 
   qd_transient_duty u_duty (
@@ -117,7 +117,7 @@ module qd_transient
       .duty_o      (duty_ref)
   );
 
-  // Entry
+  // Decide the entry
   logic entry;
   logic entry_under;
 
@@ -125,7 +125,7 @@ module qd_transient
       (error_under || error_over);
   assign entry_under = error_under;
 
-  // Charge balance and volt-seconds
+  // Track charge balance and volt-seconds
   logic                    in_drive;
   logic                    in_hold;
   logic                    under_now;
@@ -159,13 +159,13 @@ module qd_transient
       .settled_o (settled)
   );
 
-  // Timeout
+  // Time out
   logic timeout;
 
   assign timeout = (state_q == TrnHandback) ? (clocks_q >= ClockCountW'(HandbackClocksMax - 1)) :
       (clocks_q >= ClockCountW'(TransientClocksMax - 1));
 
-  // State transitions
+  // Choose the next state
   always_comb begin
     state_d = state_q;
     if (!run) begin
@@ -189,7 +189,7 @@ module qd_transient
     end
   end
 
-  // Pulse timers
+  // Time the forced pulses
   logic        [PulseCountW-1:0] on_clocks_q;
   logic        [PulseCountW-1:0] rest_clocks_q;
   logic        [   MinTimeW-1:0] dead_sum;
@@ -240,7 +240,7 @@ module qd_transient
     );
   end
 
-  // Force masks, aligned with the state register
+  // Register the force masks with the state
   phase_mask_t forceable;
   phase_mask_t pulse_high;
 
@@ -259,7 +259,7 @@ module qd_transient
     end
   end
 
-  // Volt-second step of the forced phases
+  // Weigh the forced phases into a volt-second step
   logic [PhaseCountW-1:0] on_count;
   logic [PhaseCountW-1:0] forced_count;
   logic [      StepW-1:0] on_weight;
@@ -278,7 +278,7 @@ module qd_transient
     end
   end
 
-  // State, direction, reference and timers
+  // Hold state, direction, reference and timers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q          <= TrnIdle;
@@ -313,7 +313,7 @@ module qd_transient
     end
   end
 
-  // Compensator preload after every duty word until handback
+  // Preload the compensator after every duty word until handback
   logic pin;
 
   assign handback_pinned = handback_words_q < WordCountW'(HandbackWords);
@@ -332,7 +332,7 @@ module qd_transient
     end
   end
 
-  // Outputs
+  // Drive the outputs
   assign ctrl_o.active    = state_q != TrnIdle;
   assign ctrl_o.force_on  = force_on_q;
   assign ctrl_o.force_off = force_off_q;
@@ -340,7 +340,7 @@ module qd_transient
   assign ctrl_o.hold_swap = state_q != TrnIdle;
   assign preload_o        = preload_q;
 
-  // Time in the transient states, for the bound below
+  // Count the active clocks for the bound below
 `ifndef QD_NO_ASSERT
   logic [ClockCountW:0] active_clocks_q;
 

@@ -27,7 +27,7 @@ module qd_transient_balance
   localparam int unsigned ProductW = 2 * FactorW;
   localparam int unsigned RatioShift = DutyW - 1;
 
-  // Peak of the error since the entry
+  // Keep the peak of the error since the entry
   logic signed [RefW:0] peak_q;
   logic signed [RefW:0] error_q;
   logic                 peak_write;
@@ -59,7 +59,7 @@ module qd_transient_balance
     end
   end
 
-  // Recovered part against the ratio times the peak
+  // Compare the recovered part with the ratio times the peak
   logic                       product_valid;
   logic signed [ProductW-1:0] product;
   logic signed [ FactorW-1:0] peak_scaled;
@@ -96,7 +96,7 @@ module qd_transient_balance
 
   assign balanced_o = balanced_q;
 
-  // Volt-seconds since the newest peak
+  // Sum the volt-seconds since the newest peak
   logic signed [VoltSecW-1:0] volt_sec_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -109,7 +109,7 @@ module qd_transient_balance
     end
   end
 
-  // Lowest error since the entry, which is negative once the current has overshot the load
+  // Keep the lowest error, which turns negative once the current has passed the load
   logic signed [RefW:0] trough_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -120,7 +120,7 @@ module qd_transient_balance
     end
   end
 
-  // Share of the drive volt-seconds that stands for the excess over the load
+  // Remove the share of the drive volt-seconds that stands for the excess current
   localparam int unsigned VoltShift = VoltSecW - FactorW + 1;
   localparam int unsigned SpanShift = 5;
   localparam int unsigned SpanW = RefW + 2;

@@ -25,7 +25,7 @@ module qd_transient_error
   localparam int unsigned WindowW = VoutCodeW + 4;
   localparam int unsigned ScaledW = RefW + 5;
 
-  // Error of the sample against the reference
+  // Subtract the sample from the reference
   logic                   err_valid_q;
   logic signed [  RefW:0] err_q;
   logic signed [RefW+1:0] enter_sum;
@@ -80,7 +80,7 @@ module qd_transient_error
   assign under_error_o = under_error_q;
   assign over_error_o  = over_error_q;
 
-  // Code window of one master period, filled by the first sample as in qd_comp
+  // Keep one master period of codes, filled by the first sample as in qd_comp
   vout_code_t  [WindowLen-1:0] window_q;
   logic        [  WindowW-1:0] window_sum_q;
   logic                        window_full_q;
