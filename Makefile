@@ -16,7 +16,7 @@ WAIVERS := scripts/lint_waivers.vlt
 VFLAGS_LINT := --lint-only -Wall -Irtl/lib $(WAIVERS)
 
 # Shipped builds: name, top module and file list
-LINT_BUILDS := top dpwm sample comp regs telem
+LINT_BUILDS := top dpwm sample comp regs telem transient
 top_TOP := qd_top
 top_F := $(TOP_F)
 dpwm_TOP := qd_dpwm
@@ -29,6 +29,8 @@ regs_TOP := qd_regs
 regs_F := rtl/regs/qd_regs.f
 telem_TOP := qd_telem
 telem_F := rtl/telem/qd_telem.f
+transient_TOP := qd_transient
+transient_F := rtl/transient/qd_transient.f
 
 .PHONY: lint lint-verilator lint-slang elab test ripple-check mutants synth pnr clean \
   $(addprefix build-,model plant comp sample dpwm top standin macro) $(addprefix run-,$(TESTS))

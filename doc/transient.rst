@@ -147,8 +147,8 @@ clock in which the state is entered, so every phase is forced on together. A pul
 ``cbc_i`` of the phase is seen high. The phase then rests with ``force_off`` for
 ``REST = ceil(off_min / 16) + 1`` clocks, where
 ``off_min = max(min_off, max(dead_rise, 16) + max(dead_fall, 16) + 32)`` is the off-time minimum
-of ``qd_dpwm``, and it starts the next pulse once the rest is over and ``cbc_i`` is low. ON and
-REST are registered from the configuration of the clock before. ``qd_dpwm`` places the high-side
+of ``qd_dpwm``, and it starts the next pulse once the rest is over and ``cbc_i`` is low. ON follows
+the configuration of the clock before, and REST the configuration of three clocks before. ``qd_dpwm`` places the high-side
 rise one dead time after the low side falls, so the high-side pulse is about ``dead_rise`` shorter
 than ON.
 
@@ -191,14 +191,15 @@ phases and through the error itself, and not through the phase current samples, 
 Volt-seconds
 ~~~~~~~~~~~~
 
-In every clock t the unit registers the step
+From the force masks of every clock t the unit forms the step
 
     N    = number of phases with force_on or force_off in clock t
     Non  = number of phases with force_on in clock t
     v    = 4096 * Non - N * floor(D / 16)
     step = v for an undershoot, -v for an overshoot
 
-and the 28-bit volt-second sum V of clock t + 2 includes the step of clock t. V is 0 in idle and in
+over two register stages, and the 28-bit volt-second sum V of clock t + 3 includes the step of
+clock t. The direction and D in the step are those of clock t + 1. V is 0 in idle and in
 handback, and it is set to 0 in every clock in which P is written. V is the sum over the forced
 phases of the inductor volt-seconds since the newest peak of the error, in units of
 ``Vin / 4096`` clock per phase, so it is proportional to the change of the total inductor current
@@ -301,8 +302,8 @@ Entry flags and run dropping in one clock       No entry
 ``cbc_i`` in the first clock of a pulse         ``force_on`` stays set for two clocks, which is shorter than
                                                 the rise dead time that ``qd_dpwm`` waits while the low side
                                                 turns off
-Configuration commit during a transient         ON and REST follow one clock later. D and the direction keep
-                                                the values of the entry
+Configuration commit during a transient         ON follows one clock later and REST three. D and the
+                                                direction keep the values of the entry
 ==============================================  =============================================================
 
 Assertions

@@ -192,31 +192,32 @@ module qd_transient
   // Time the forced pulses
   logic        [PulseCountW-1:0] on_clocks_q;
   logic        [PulseCountW-1:0] rest_clocks_q;
-  logic        [   MinTimeW-1:0] dead_sum;
-  logic        [   MinTimeW-1:0] off_floor;
+  logic        [   MinTimeW-1:0] dead_sum_q;
+  logic        [   MinTimeW-1:0] off_floor_q;
   logic                          pulse_mode_d;
   logic                          pulse_mode_q;
   logic                          off_mode_d;
   logic                          pulse_start;
   phase_mask_t                   pulse_on;
 
-  assign dead_sum = MinTimeW'((cfg_dpwm_i.dead_rise > DeadW'(DeadFloor)) ? cfg_dpwm_i.dead_rise :
-                              DeadW'(DeadFloor)) +
-      MinTimeW'((cfg_dpwm_i.dead_fall > DeadW'(DeadFloor)) ? cfg_dpwm_i.dead_fall :
-                DeadW'(DeadFloor)) + MinTimeW'(PulseFloor);
-  assign off_floor = (cfg_dpwm_i.min_off > dead_sum) ? cfg_dpwm_i.min_off : dead_sum;
-
+  // Take the off-time minimum of qd_dpwm over three clocks, one carry chain each
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      dead_sum_q    <= '0;
+      off_floor_q   <= '0;
       on_clocks_q   <= PulseCountW'(1);
       rest_clocks_q <= PulseCountW'(1);
     end else begin
+      dead_sum_q <= MinTimeW'((cfg_dpwm_i.dead_rise > DeadW'(DeadFloor)) ? cfg_dpwm_i.dead_rise :
+                              DeadW'(DeadFloor)) +
+          MinTimeW'((cfg_dpwm_i.dead_fall > DeadW'(DeadFloor)) ? cfg_dpwm_i.dead_fall :
+                    DeadW'(DeadFloor)) + MinTimeW'(PulseFloor);
+      off_floor_q <= (cfg_dpwm_i.min_off > dead_sum_q) ? cfg_dpwm_i.min_off : dead_sum_q;
       on_clocks_q   <= (cfg_i.max_on == '0) ? PulseCountW'(1) :
           PulseCountW'((PulseCountW + FineW)'(cfg_i.max_on) + (PulseCountW + FineW)'(FineSteps - 1)
                        >> FineW);
-      rest_clocks_q <= PulseCountW'((PulseCountW + FineW)'(off_floor) +
-                                    (PulseCountW + FineW)'(FineSteps - 1) >> FineW) +
-          PulseCountW'(1);
+      rest_clocks_q <= PulseCountW'((PulseCountW + FineW)'(off_floor_q) +
+                                    (PulseCountW + FineW)'(2 * FineSteps - 1) >> FineW);
     end
   end
 
@@ -262,19 +263,21 @@ module qd_transient
   // Weigh the forced phases into a volt-second step
   logic [PhaseCountW-1:0] on_count;
   logic [PhaseCountW-1:0] forced_count;
-  logic [      StepW-1:0] on_weight;
-  logic [      StepW-1:0] off_weight;
+  logic [      StepW-1:0] on_weight_q;
+  logic [      StepW-1:0] off_weight_q;
 
   assign on_count     = PhaseCountW'($countones(force_on_q));
   assign forced_count = PhaseCountW'($countones(force_on_q | force_off_q));
-  assign on_weight    = StepW'(on_count) << (DutyW - DutyShift);
-  assign off_weight   = StepW'(forced_count) * StepW'(duty_ref_q >> DutyShift);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q <= '0;
+      on_weight_q  <= '0;
+      off_weight_q <= '0;
+      step_q       <= '0;
     end else begin
-      step_q <= under_q ? $signed(on_weight - off_weight) : $signed(off_weight - on_weight);
+      on_weight_q <= StepW'(on_count) << (DutyW - DutyShift);
+      off_weight_q <= StepW'(forced_count) * StepW'(duty_ref_q >> DutyShift);
+      step_q <= under_q ? $signed(on_weight_q - off_weight_q) : $signed(off_weight_q - on_weight_q);
     end
   end
 
