@@ -69,48 +69,46 @@ module qd_top
     16'd54613, 16'd43691, 16'd32768, 16'd21845, 16'd10923, 16'd0
   };
 
-  logic                            rst_sync_n;
-  qd_cfg_t                         cfg;
-  logic                            cfg_commit;
-  logic                            sw_enable;
-  logic                            fault_clear;
-  logic                            crc_error;
-  timebase_t                       timebase;
-  phase_timing_t   [NumPhases-1:0] timing;
-  vout_sample_t                    vout_clean;
-  vout_sample_t                    vout_raw;
-  phase_current_t  [NumPhases-1:0] phase_current;
-  cluster_sum_t                    cluster_sum;
-  aux_sample_t                     aux_sample;
-  adc_fault_t                      adc_fault;
-  sample_event_t                   sample_event;
-  due_tag_t                        due_tag;
-  duty_word_t                      common_duty;
-  logic                            comp_preload_out;
-  logic                            comp_bank;
-  preload_t                        preload;
-  transient_ctrl_t                 transient;
-  preload_t                        transient_preload;
-  gate_ctrl_t                      gate_ctrl;
-  trim_t           [NumPhases-1:0] trim;
-  phase_mask_t                     active_mask;
-  duty_t           [NumPhases-1:0] next_duty;
-  tag_t            [NumPhases-1:0] next_tag;
-  phase_mask_t                     next_write;
-  duty_t           [NumPhases-1:0] duty_in_use;
-  phase_mask_t                     missed;
-  phase_mask_t                     armed;
-  telem_t                          telem;
-  telem_clear_t                    telem_clear;
-  store_rsp_t                      matrix_load_rsp;
-  store_rsp_t                      offset_load_rsp;
-  logic                            en_sync;
-  phase_mask_t                     ocp_sync;
-  phase_mask_t                     zcd_sync;
-  logic                            run_d;
-  logic                            run_q;
-  logic                            rearm_d;
-  logic                            rearm_q;
+  logic                           rst_sync_n;
+  qd_cfg_t                        cfg;
+  logic                           cfg_commit;
+  logic                           sw_enable;
+  logic                           fault_clear;
+  logic                           crc_error;
+  timebase_t                      timebase;
+  phase_timing_t  [NumPhases-1:0] timing;
+  vout_sample_t                   vout_clean;
+  vout_sample_t                   vout_raw;
+  phase_current_t [NumPhases-1:0] phase_current;
+  cluster_sum_t                   cluster_sum;
+  aux_sample_t                    aux_sample;
+  adc_fault_t                     adc_fault;
+  sample_event_t                  sample_event;
+  due_tag_t                       due_tag;
+  duty_word_t                     common_duty;
+  logic                           comp_preload_out;
+  logic                           comp_bank;
+  preload_t                       preload;
+  gate_ctrl_t                     gate_ctrl;
+  trim_t          [NumPhases-1:0] trim;
+  phase_mask_t                    active_mask;
+  duty_t          [NumPhases-1:0] next_duty;
+  tag_t           [NumPhases-1:0] next_tag;
+  phase_mask_t                    next_write;
+  duty_t          [NumPhases-1:0] duty_in_use;
+  phase_mask_t                    missed;
+  phase_mask_t                    armed;
+  telem_t                         telem;
+  telem_clear_t                   telem_clear;
+  store_rsp_t                     matrix_load_rsp;
+  store_rsp_t                     offset_load_rsp;
+  logic                           en_sync;
+  phase_mask_t                    ocp_sync;
+  phase_mask_t                    zcd_sync;
+  logic                           run_d;
+  logic                           run_q;
+  logic                           rearm_d;
+  logic                           rearm_q;
 
   // Reset release
   qd_rst_sync u_rst_sync (
@@ -160,6 +158,10 @@ module qd_top
       rearm_q <= rearm_d;
     end
   end
+
+  // Transient controls
+  transient_ctrl_t transient;
+  preload_t        transient_preload;
 
   // Gate overrides, with kill and diode emulation fixed until fault and phase units are built
   assign gate_ctrl.kill            = {NumPhases{~run_q}};
