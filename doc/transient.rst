@@ -147,10 +147,10 @@ clock in which the state is entered, so every phase is forced on together. A pul
 ``cbc_i`` of the phase is seen high. The phase then rests with ``force_off`` for
 ``REST = ceil(off_min / 16) + 1`` clocks, where
 ``off_min = max(min_off, max(dead_rise, 16) + max(dead_fall, 16) + 32)`` is the off-time minimum
-of ``qd_dpwm``, and it starts the next pulse once the rest is over and ``cbc_i`` is low. ON follows
-the configuration of the clock before, and REST the configuration of three clocks before. ``qd_dpwm`` places the high-side
-rise one dead time after the low side falls, so the high-side pulse is about ``dead_rise`` shorter
-than ON.
+of ``qd_dpwm``, and it starts the next pulse once the rest is over and ``cbc_i`` is low. ON
+follows the configuration of the clock before, and REST the configuration of three clocks before.
+``qd_dpwm`` places the high-side rise one dead time after the low side falls, so the high-side
+pulse is about ``dead_rise`` shorter than ON.
 
 In clock t the timer register decides ``force_on`` and ``force_off`` of clock t + 1, so a pulse
 end seen in clock t changes the force masks in clock t + 2. The force masks of the first pulse
@@ -199,7 +199,7 @@ From the force masks of every clock t the unit forms the step
     step = v for an undershoot, -v for an overshoot
 
 over two register stages, and the 28-bit volt-second sum V of clock t + 3 includes the step of
-clock t. The direction and D in the step are those of clock t + 1. V is 0 in idle and in
+clock t. D in the step is that of clock t and the direction that of clock t + 1. V is 0 in idle and in
 handback, and it is set to 0 in every clock in which P is written. V is the sum over the forced
 phases of the inductor volt-seconds since the newest peak of the error, in units of
 ``Vin / 4096`` clock per phase, so it is proportional to the change of the total inductor current
@@ -225,8 +225,8 @@ From V, Vd, P and T of every clock t in hold the unit forms
 
 multiplies ``A * B`` and ``C * E`` in two stages, and ``enough = (A * B >= C * E)`` is seen in
 clock t + 4. Hold ends in the first clock in which V is 0 or below, or ``enough`` is set. When the
-error never went below zero, E is 0 and hold ends as soon as V has fallen below Vd, about six
-clocks after it began.
+error never went below zero, E is 0, and hold ends four clocks after the first hold clock in which
+V is no longer above Vd.
 
 Handback
 --------
