@@ -16,7 +16,7 @@ WAIVERS := scripts/lint_waivers.vlt
 VFLAGS_LINT := --lint-only -Wall -Irtl/lib $(WAIVERS)
 
 # Shipped builds: name, top module and file list
-LINT_BUILDS := top dpwm sample comp regs telem offset seq
+LINT_BUILDS := top dpwm sample comp regs telem offset seq transient
 top_TOP := qd_top
 top_F := $(TOP_F)
 dpwm_TOP := qd_dpwm
@@ -33,6 +33,8 @@ offset_TOP := qd_offset
 offset_F := rtl/offset/qd_offset.f
 seq_TOP := qd_seq
 seq_F := rtl/seq/qd_seq.f
+transient_TOP := qd_transient
+transient_F := rtl/transient/qd_transient.f
 
 .PHONY: lint lint-verilator lint-slang elab test ripple-check mutants synth pnr clean \
   $(addprefix build-,model plant comp sample dpwm top standin macro) $(addprefix run-,$(TESTS))
@@ -59,7 +61,7 @@ elab:
 # Tests: each has a build-NAME and a run-NAME rule, and run-NAME leaves
 # $(LOGS)/NAME.log and fails when its log shows a failing case.
 TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dpwm top_models top_regs \
-  top_latency top_missed top_spike top_reset top_loop macro_regs
+  top_latency top_missed top_spike top_reset top_loop top_trn_step macro_regs
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
 VBIN = $(VERILATOR) --binary -j 0 --timing --assert --x-assign unique --x-initial unique \

@@ -116,7 +116,9 @@ module qd_top
   preload_t                       seq_preload;
   fault_ctrl_t                    fault_ctrl;
   fault_event_t                   fault_event;
-  logic                           transient_active;
+  transient_ctrl_t                transient;
+  preload_t                       transient_preload;
+  logic                           balance_pause;
   phase_mask_t                    fault_kill_q;
   logic                           fault_release;
 
@@ -173,8 +175,8 @@ module qd_top
       .q_o   (inv_sync)
   );
 
-  // Transient control until that unit is built
-  assign transient_active = 1'b0;
+  // Balancing and the optimizer pause outside regulation, in diode emulation and in a transient
+  assign balance_pause = ~seq_ctrl.regulate | phase_ctrl.de_on | transient.active;
 
   // Sequencer
   qd_seq u_seq (
@@ -191,7 +193,7 @@ module qd_top
       .timebase_i   (timebase),
       .armed_i      (armed),
       .duty_i       (common_duty),
-      .transient_i  (transient_active),
+      .transient_i  (transient.active),
       .ctrl_o       (seq_ctrl),
       .preload_o    (seq_preload)
   );
@@ -232,17 +234,18 @@ module qd_top
     end
   end
 
-  // Gate overrides, with transient terms still to come
+  // Gate overrides
   assign gate_ctrl.kill            = fault_ctrl.kill | {NumPhases{~seq_ctrl.run}};
   assign gate_ctrl.cbc_limit       = ocp_sync;
-  assign gate_ctrl.force_on        = '0;
-  assign gate_ctrl.force_off       = '0;
+  assign gate_ctrl.force_on        = transient.force_on;
+  assign gate_ctrl.force_off       = transient.force_off;
   assign gate_ctrl.diode_emulation = phase_ctrl.diode_emulation |
                                      {NumPhases{seq_ctrl.soft_start}};
   assign gate_ctrl.zero_cross      = zcd_sync;
   assign gate_ctrl.rearm           = seq_ctrl.rearm | fault_release;
 
-  assign preload                   = seq_preload;
+  // Compensator preload, the sequencer's first
+  assign preload                   = seq_preload.valid ? seq_preload : transient_preload;
   assign active_mask               = phase_ctrl.active;
 
   // Late matrix rows count as missed updates
@@ -272,7 +275,7 @@ module qd_top
       .pgood_i       (seq_ctrl.pgood),
       .fault_i       (fault_ctrl.fault),
       .seq_state_i   (seq_ctrl.state),
-      .transient_i   (1'b0),
+      .transient_i   (transient.active),
       .active_mask_i (active_mask),
       .allowed_mask_i(cfg.dpwm.phase_en & fault_ctrl.allowed),
       .diode_emu_i   (phase_ctrl.de_on),
@@ -329,11 +332,32 @@ module qd_top
       .duty_max_i    (cfg.dpwm.duty_max),
       .sample_i      (vout_clean),
       .preload_i     (preload),
-      .hold_swap_i   (1'b0),
+      .hold_swap_i   (transient.hold_swap),
       .freeze_i      (~seq_ctrl.run | fault_ctrl.fault),
       .duty_o        (common_duty),
       .duty_preload_o(comp_preload_out),
       .bank_o        (comp_bank)
+  );
+
+  // Load-step response
+  qd_transient u_transient (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_sync_n),
+      .cfg_i     (cfg.transient),
+      .cfg_dpwm_i(cfg.dpwm),
+      .vref_i    (seq_ctrl.vref),
+      .sample_i  (vout_clean),
+      .current_i (phase_current),
+      .aux_i     (aux_sample),
+      .duty_i    (common_duty),
+      .timing_i  (timing),
+      .active_i  (active_mask),
+      .allowed_i (cfg.dpwm.phase_en & fault_ctrl.allowed),
+      .cbc_i     (ocp_sync),
+      .enable_i  (seq_ctrl.regulate),
+      .timebase_i(timebase),
+      .ctrl_o    (transient),
+      .preload_o (transient_preload)
   );
 
   // Phase management
@@ -346,7 +370,7 @@ module qd_top
       .current_i      (phase_current),
       .allowed_i      (cfg.dpwm.phase_en & fault_ctrl.allowed),
       .enable_i       (seq_ctrl.regulate),
-      .transient_add_i(1'b0),
+      .transient_add_i(transient.add_all),
       .zcd_i          (zcd_sync),
       .matrix_ready_i (matrix_ready),
       .offset_ready_i (offset_ready),
@@ -365,7 +389,7 @@ module qd_top
       .current_i   (phase_current),
       .load_i      (bank_load),
       .reload_i    (cfg_commit),
-      .pause_i     (phase_ctrl.de_on | ~seq_ctrl.regulate),
+      .pause_i     (balance_pause),
       .store_i     (matrix_load_rsp),
       .store_o     (matrix_load_req),
       .trim_o      (trim),
@@ -411,7 +435,7 @@ module qd_top
       .active_i    (active_mask),
       .cluster_i   (cluster_sum),
       .load_i      (bank_load),
-      .pause_i     (phase_ctrl.de_on | ~seq_ctrl.regulate),
+      .pause_i     (balance_pause),
       .store_i     (offset_load_rsp),
       .store_o     (offset_load_req),
       .offset_o    (offset),
@@ -431,7 +455,7 @@ module qd_top
       .active_mask_i (active_mask),
       .sample_event_i(sample_event),
       .missed_i      (missed_any),
-      .transient_i   (1'b0),
+      .transient_i   (transient.active),
       .clear_i       (telem_clear),
       .telem_o       (telem)
   );
@@ -449,6 +473,7 @@ module qd_top
   /* verilator lint_on UNUSEDSIGNAL */
 
   `QD_ASSERT_KNOWN(gates_known_a, {hs_o, ls_o}, clk_i, rst_sync_n)
+  `QD_ASSERT(preloads_apart_a, !(seq_preload.valid && transient_preload.valid), clk_i, rst_sync_n)
   `QD_ASSERT(gates_exclusive_a, (hs_o & ls_o) == '0, clk_i, rst_sync_n)
   `QD_ASSERT_NEXT(fault_kill_gates_low_a, fault_ctrl.kill != '0, ((hs_o | ls_o) & $past
                   (fault_ctrl.kill)) == '0, clk_i, rst_sync_n)
