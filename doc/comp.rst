@@ -4,7 +4,8 @@ Compensator
 ``qd_comp`` is the voltage compensator of the main control path. It is a direct-form 3-pole,
 3-zero filter that turns each clean Vout sample into a common duty word, clamped to the duty
 limits. The error is taken from a boxcar of one master period (the 12 newest samples), so
-output ripple that repeats every master period gives every grid sample the same error. Two
+output ripple that repeats every master period gives every grid sample the same error, and it
+passes a dead band of half a Vout code before it reaches the filter (see Dead band). Two
 coefficient banks are held in the configuration, and a swap between them is bumpless. A preload
 port lets the transient handler, the sequencer and the fault restart set the next duty.
 
@@ -60,7 +61,8 @@ Quantity           Format      Meaning
 ``code``           12 bits     Unsigned clean Vout code of the sample
 ``C1`` .. ``C11``  12 bits     Codes of the 11 samples accepted before it, ``C1`` the newest
 ``W``              16 bits     Unsigned sum of the error window
-``e``              18 bits     Signed error, integer in units of 1/256 Vout LSB
+``x``              integer     Window error, in units of 1/256 Vout LSB
+``e``              18 bits     Signed filter error, ``x`` after the dead band, same units
 ``b0`` .. ``b3``   24 bits     Signed Q4.20, duty LSBs per error LSB, active bank
 ``a1`` .. ``a3``   24 bits     Signed Q4.20, dimensionless, active bank
 ``U``              34 bits     Signed output history value, duty LSBs with 16 fraction bits
@@ -81,7 +83,8 @@ window) is kept apart from this state.
 For each accepted sample the output is computed as follows::
 
     W   = code + C1 + C2 + ... + C11
-    e   = sat_18(floor((12 * vref - 256 * W) / 2^3))
+    x   = floor((12 * vref - 256 * W) / 2^3)
+    e   = sat_18(band(x))
     acc = sat_40(b0 * e + H)
     y   = floor((acc + 2^19) / 2^20)
     u   = duty_max  if y > duty_max
@@ -92,7 +95,7 @@ For each accepted sample the output is computed as follows::
           acc              otherwise
     U   = floor(c / 2^4)
 
-``duty_o.duty`` is ``u``, rounded to the nearest duty LSB with half rounded up. The value ``U``
+``band`` is defined in Dead band. ``duty_o.duty`` is ``u``, rounded to the nearest duty LSB with half rounded up. The value ``U``
 that enters the output history is not rounded. It is the accumulator clamped to the same limits
 and truncated (rounded toward minus infinity) from 20 to 16 fraction bits. Both clamps compare
 against ``duty_max`` first, so with ``duty_min > duty_max`` a value above ``duty_max`` gives
@@ -120,11 +123,11 @@ Take a bank with the integrator pole (see Bumpless rewrite), a flat state (``U1 
 and ``E1 = E2 = E3 = e``) and a sample at the same error ``e``. Then ``acc`` is
 ``16 * U + sum(b) * e`` plus 0 to 2 LSBs from the truncation of the three ``T`` terms, and the
 history value grows by ``sum(b) * e / 16``, truncated, unless a clamp applies. A bank with
-``sum(b) = 31`` at a mean error of one code (``e = 384``) adds 744 to ``U``, which is 0.0114
-duty LSB. With ``a1 = -2^20`` and ``a2 = a3 = 0`` every ``T`` is exact, so after a preload to
-``D`` at ``e_h = 384`` sample ``k`` gives ``acc = D * 2^20 + 11904 * k``. Its output first
-reaches ``D + 1`` at ``k = 45``, the first ``k`` with ``11904 * k >= 2^19``, and ``D + 2`` at
-``k = 133``.
+``sum(b) = 31`` at a mean error of one code (``x = 384``, ``e = 192``) adds 372 to ``U``, which
+is 0.0057 duty LSB. With ``a1 = -2^20`` and ``a2 = a3 = 0`` every ``T`` is exact, so after a
+preload to ``D`` at ``e_h = 384`` sample ``k`` gives ``acc = D * 2^20 + 5952 * k``. Its output
+first reaches ``D + 1`` at ``k = 89``, the first ``k`` with ``5952 * k >= 2^19``, and ``D + 2``
+at ``k = 265``.
 
 Error window
 ------------
@@ -134,8 +137,8 @@ grid of ``qd_sample``. These are the code of the sample itself and the codes ``C
 of the 11 samples accepted before it. A ripple component that repeats every master period adds
 the same amount to ``W`` at every grid point, so each phase sees the same error whichever grid
 sample its update point takes. The factor 12 / 8 keeps the error at a resolution finer than
-1/256 code. ``e`` is 1.5 times the error of the window mean, so a mean error of one code gives
-``e = 384``, and the bank coefficients are designed for that scale and for the delay of the
+1/256 code. ``x`` is 1.5 times the error of the window mean, so a mean error of one code gives
+``x = 384``, and the bank coefficients are designed for that scale and for the delay of the
 window.
 
 Every accepted sample shifts its code into the window once its error is formed (``C11`` is
@@ -149,15 +152,43 @@ one of the copies, and the window holds 12 measured codes from the twelfth sampl
 following samples, all with ``vref = 768101`` (3000 codes and 101/256), show the fill and the
 rounding toward minus infinity.
 
-=============================================  ====  =====  ===============================
-Sample                                         Code  W      e
-=============================================  ====  =====  ===============================
-First after reset                              2990  35880  3991 (from 3991.5)
-Second                                         2978  35868  4375 (from 4375.5)
-Twelfth, 2978 from the second on               2978  35748  8215 (from 8215.5)
-Thirteenth                                     2978  35736  8599 (from 8599.5)
-First after reset                              3001  36012  -233 (from -232.5)
-=============================================  ====  =====  ===============================
+=============================================  ====  =====  =====================  ======
+Sample                                         Code  W      x                      e
+=============================================  ====  =====  =====================  ======
+First after reset                              2990  35880  3991 (from 3991.5)     3799
+Second                                         2978  35868  4375 (from 4375.5)     4183
+Twelfth, 2978 from the second on               2978  35748  8215 (from 8215.5)     8023
+Thirteenth                                     2978  35736  8599 (from 8599.5)     8407
+First after reset                              3001  36012  -233 (from -232.5)     -41
+=============================================  ====  =====  =====================  ======
+
+Dead band
+---------
+
+The filter sees only the part of the window error that lies outside a band of half a code on
+either side of the reference::
+
+    band(x) = x - 192   if x > 192
+              x + 192   if x < -192
+              0         otherwise
+
+The band keeps the loop free of limit cycles without dither. An integrating loop settles only
+where its error is zero, so at least one on-time that the DPWM can place must give a zero error.
+One fine step of on-time moves Vout by Vin / 19200 at the nominal period, which is 2.5 mV at 48 V
+and 3.1 mV at 60 V, the top of the input range. A single ADC sample has a zero bin one code
+(4 mV) wide, wider than the step. The window mean, however, resolves 1/12 code, and the Vout
+ripple spreads the 12 codes over several values, so the bin of the mean is far narrower than a
+fine step. No on-time then gives zero error, and the integrator moves the on-time between the
+two fine steps around the set point forever. With the band, every window sum whose mean lies
+within half a code of the reference gives ``e = 0``. That zero bin is 12 or 13 consecutive values
+of ``W``, at least one code of Vout, so it holds at least one fine step of on-time at every
+input voltage up to 76 V.
+
+The band subtracts its width instead of cutting the error to zero below it, so ``e`` is
+continuous in ``x``. Each step of ``W`` changes ``e`` by at most 32, as it did without the band,
+and the proportional part of the filter never jumps when the error leaves the band. Outside the
+band the loop gain is unchanged. In steady state the mean of the grid samples sits anywhere within
+half a code (2 mV) of the reference, and the duty then stays constant.
 
 Timing of a sample
 ------------------
@@ -204,7 +235,7 @@ the first of these rules that applies.
 
 1. With a preload pending, the unit rewrites the state with the preload's duty and error, using
    the new bank if a swap was just made.
-2. With a swap due, the unit rewrites the state with ``D = u`` and ``e_h = e`` of this sample,
+2. With a swap due, the unit rewrites the state with ``D = u`` and ``e_r = e`` of this sample,
    so the filter continues from its last output.
 3. With ``freeze_i`` low, the histories shift (``E3 = E2``, ``E2 = E1``, ``E1 = e``, and
    likewise the output history with the history value ``U`` of this sample) and ``H`` is
@@ -218,25 +249,27 @@ A held swap stays due and is applied at the first commit at which ``hold_swap_i`
 Bumpless rewrite
 ----------------
 
-A rewrite with duty ``D`` and error ``e_h`` uses the coefficients of the active bank::
+A rewrite with duty ``D`` and filter error ``e_r`` uses the coefficients of the active bank::
 
-    B  = b0 * e_h + b1 * e_h + b2 * e_h + b3 * e_h
+    B  = b0 * e_r + b1 * e_r + b2 * e_r + b3 * e_r
     R  = floor((B + 2^19) / 2^20)
     Ur = sat_18(D - R)
-    E1 = E2 = E3 = e_h
+    E1 = E2 = E3 = e_r
     U1 = U2 = U3 = Ur * 2^16
 
 ``R`` is rounded to the nearest duty LSB with half rounded up, and the history is rewritten with
 a whole duty. ``H`` is then recomputed from the new state with the formula above, in which every
 ``Ul`` is 0. ``|R|`` can reach ``2^22`` with extreme coefficients, so ``Ur`` is saturated to the
-18 bits of the whole part. ``e_h`` is in the units of ``e``, so a handback at the present error
-passes the error of the newest window (384 per code of mean error) and not the error of one
-sample.
+18 bits of the whole part. For a preload, ``e_h`` is a window error in the units of ``x``
+(384 per code of mean error), so a handback at the present error passes the window error of the
+newest sample and not the error of one sample. The unit passes it through the band, and the
+rewrite uses ``e_r = band(e_h)``. A swap rewrites with the filter error ``e_r = e`` of its
+sample, which has passed the band already.
 
 Every bank must have an integrator pole at exactly z = 1, that is ``a1 + a2 + a3 = -2^20`` in
-coefficient LSBs. Then ``T(a, Ur * 2^16) = a * Ur`` and ``S = B - b0 * e_h + 2^20 * Ur``, and if
-neither ``Ur`` nor ``H`` is saturated, the next sample at error ``e_h`` gives ``y = Ur + R = D``
-exactly, before the clamp.
+coefficient LSBs. Then ``T(a, Ur * 2^16) = a * Ur`` and ``S = B - b0 * e_r + 2^20 * Ur``, and if
+neither ``Ur`` nor ``H`` is saturated, the next sample at filter error ``e_r`` gives
+``y = Ur + R = D`` exactly, before the clamp.
 Both hold at every error when ``|b0 + b1 + b2 + b3|`` is at most ``2^19`` and
 ``|b1 + b2 + b3|`` at most ``2^20`` (0.5 and 1.0), which the banks of the coefficient script
 meet with a wide margin. A bank that violates the integrator condition is still rewritten by the
@@ -302,6 +335,42 @@ A swap and a preload at the same commit are applied in that order, so the bank c
 preload's rewrite uses the new bank. The swap's own rewrite is then not made. A preload started
 outside a commit uses ``bank`` as it is and never applies a swap.
 
+Run schedule
+------------
+
+Both runs follow one schedule of 20 steps. A rewrite run starts at step 0 and a shift run at
+step 6, and both end at step 19. A product issued to the multiplier in step k is added to the
+44-bit accumulator in step k + 3, and the high half of the last addition settles one step later.
+The names are those of ``comp_step_e`` in ``qd_pkg``.
+
+====  ====================  ==========================================  ==============================
+Step  Name                  Rewrite run                                 Shift run
+====  ====================  ==========================================  ==============================
+0     ``StepRewriteB0``     Clear to 2^19, issue b0 with ``e_r``
+1     ``StepRewriteB1``     Issue b1 with ``e_r``
+2     ``StepRewriteB2``     Issue b2 with ``e_r``
+3     ``StepRewriteB3``     Issue b3 with ``e_r``, add b0
+4     ``StepRewriteAddB1``  Add b1
+5     ``StepRewriteAddB2``  Add b2
+6     ``StepShiftA1``       Add b3                                      Clear to 0, issue a1 with Ul1
+7     ``StepShiftA2``                                                   Issue a2 with Ul2
+8     ``StepRound``         ``Ur`` from the settled sum                 Issue a3 with Ul3
+9     ``StepSumB1``         Clear to 0, issue b1 with ``e_r``           Issue b1 with E1, add a1 Ul1
+10    ``StepSumB2``         Issue b2 with ``e_r``                       Issue b2 with E2, add a2 Ul2
+11    ``StepSumB3``         Issue b3 with ``e_r``                       Issue b3 with E3, add a3 Ul3
+12    ``StepSumA1``         Issue a1 with ``Ur``, add b1                Issue a1 with Uh1, add b1
+13    ``StepSumA2``         Issue a2 with ``Ur``, add b2                Issue a2 with Uh2, add b2
+14    ``StepSumA3``         Issue a3 with ``Ur``, add b3                Issue a3 with Uh3, add b3
+15    ``StepAddA1``         Add a1                                      Add a1
+16    ``StepAddA2``         Add a2                                      Add a2
+17    ``StepAddA3``         Add a3                                      Add a3
+18    ``StepSettle``        High half settles                           High half settles
+19    ``StepLast``          Write ``H`` and the histories               Write ``H``
+====  ====================  ==========================================  ==============================
+
+Every a product is subtracted, and a fraction product is shifted right by 16 bits before it is
+subtracted.
+
 Coefficient reads
 -----------------
 
@@ -314,7 +383,7 @@ the inactive bank and swap. A model that needs the exact clocks can use these.
 Product                                Clock in which the coefficient and operand are read
 =====================================  =====================================================
 b0 of a sample                         c
-Rewrite, b0 to b3 with ``e_h``         s to s + 3
+Rewrite, b0 to b3 with ``e_r``         s to s + 3
 Precompute in a rewrite run            s + 9 to s + 14 (b1, b2, b3, a1, a2, a3)
 Fraction products in a shift run       s to s + 2 (a1, a2, a3 with ``Ul``)
 Precompute in a shift run              s + 3 to s + 8 (b1, b2, b3, a1, a2, a3 with ``Uh``)
@@ -348,12 +417,15 @@ The error window is 11 code registers and a running sum ``V = C1 + ... + C11``. 
 sample the registers shift, and ``code - C11`` is registered and added to ``V`` in the next
 clock. The first sample after reset loads its code into all 11 registers, sets ``V`` to 10 times
 its code and registers the code itself as the difference, so ``V`` holds 11 times the code one
-clock later. Because ``256 * W`` is a multiple of 8, the error equals
+clock later. Because ``256 * W`` is a multiple of 8, the window error equals
 ``floor(3 * vref / 2) - 32 * W``. In every clock, in reset too, the unit registers
 ``F = vref + floor(vref / 2) - 32 * V`` from the reference of that clock. The accept stage then
-forms ``F - 32 * code``, or ``F - 256 * code - 128 * code`` for the first sample after reset
-(when ``V`` is 0). Each of these stages is one compressor level and one 22-bit carry chain, and
-the saturation follows. ``V`` and ``F`` are settled from clock a + 3 after a sample accepted in
+forms ``x - 192`` and ``x + 192`` side by side, each as ``F - 32 * code`` (or
+``F - 256 * code - 128 * code`` for the first sample after reset, when ``V`` is 0) with the band
+as a fourth term. Each of these sums is one compressor level and one 22-bit carry chain. The
+band picks the first sum when it is above zero, the second when it is below zero, and 0
+otherwise, and the saturation follows. The preload error passes the same band in the run
+sequencer, with a 19-bit adder on each side, as it is loaded for a run. ``V`` and ``F`` are settled from clock a + 3 after a sample accepted in
 clock a, long before the next sample can be accepted.
 
 The run sequencer accumulates its terms in 44 bits with the carry registered between two 22-bit

@@ -42,8 +42,18 @@ void qd_comp_window_push(qd_comp_window_t *window, int64_t code) {
   window->code[0] = code;
 }
 
+int64_t qd_comp_window_error(int64_t vref, int64_t sum) {
+  return floor_shift(QD_COMP_WINDOW * vref - 256 * sum, 3);
+}
+
+int64_t qd_comp_dead_band(int64_t error) {
+  if (error > QD_COMP_DEAD_BAND) return error - QD_COMP_DEAD_BAND;
+  if (error < -QD_COMP_DEAD_BAND) return error + QD_COMP_DEAD_BAND;
+  return 0;
+}
+
 int64_t qd_comp_error(int64_t vref, int64_t sum) {
-  return qd_saturate_signed(floor_shift(QD_COMP_WINDOW * vref - 256 * sum, 3), ERROR_BITS);
+  return qd_saturate_signed(qd_comp_dead_band(qd_comp_window_error(vref, sum)), ERROR_BITS);
 }
 
 int64_t qd_comp_accumulate(const qd_comp_core_t *core, int64_t b0, int64_t error) {
@@ -283,7 +293,7 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
   /* take a preload request */
   if (in->preload_valid) {
     int64_t duty = in->preload_duty & 0xFFFF;
-    int64_t error = qd_sign_extend(in->preload_error, ERROR_BITS);
+    int64_t error = qd_comp_dead_band(qd_sign_extend(in->preload_error, ERROR_BITS));
 
     if (comp->in_flight) {
       set_pending(comp, duty, error);

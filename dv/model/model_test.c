@@ -891,36 +891,37 @@ static void comp_window_clock_cases(qd_comp_t *comp) {
   comp_set_bank(comp, 0, memoryless);
   qd_comp_reset(comp);
 
-  /* vref = 768101: e = 3991, 4375, then 8215 at the twelfth and 8599 at the thirteenth */
+  /* vref = 768101: window errors 3991, 4375, then 8215 at the twelfth and 8599 at the
+     thirteenth, each 192 less after the band, and the word is 4 e */
   word = comp_window_sample(comp, 2990, 768101, 768101, 768101, 0);
-  CHECK_EQ("window first sample", word, 15964);
+  CHECK_EQ("window first sample", word, 15196);
   word = comp_window_sample(comp, 2978, 768101, 768101, 768101, 0);
-  CHECK_EQ("window second sample", word, 17500);
+  CHECK_EQ("window second sample", word, 16732);
   for (n = 3; n <= 12; n++) word = comp_window_sample(comp, 2978, 768101, 768101, 768101, 0);
-  CHECK_EQ("window twelfth sample", word, 32860);
+  CHECK_EQ("window twelfth sample", word, 32092);
   word = comp_window_sample(comp, 2978, 768101, 768101, 768101, 0);
-  CHECK_EQ("window thirteenth sample", word, 34396);
+  CHECK_EQ("window thirteenth sample", word, 33628);
 
-  /* vref is sampled in clock c - 1: 768000 gives e = (9216000 - 9148416) / 8 = 8448 */
+  /* vref is sampled in clock c - 1: 768000 gives (9216000 - 9148416) / 8 = 8448, e = 8256 */
   word = comp_window_sample(comp, 2978, 768000, 768000, 768101, 0);
-  CHECK_EQ("vref of clock c not used", word, 33792);
+  CHECK_EQ("vref of clock c not used", word, 33024);
   word = comp_window_sample(comp, 2978, 768000, 768101, 768000, 0);
-  CHECK_EQ("vref of clock c - 1 used", word, 34396);
+  CHECK_EQ("vref of clock c - 1 used", word, 33628);
   word = comp_window_sample(comp, 2978, 768101, 768000, 768000, 0);
-  CHECK_EQ("vref settled", word, 33792);
+  CHECK_EQ("vref settled", word, 33024);
 
-  /* the window shifts while frozen: k codes of 2990 give e = 8448 - 384 k */
+  /* the window shifts while frozen: k codes of 2990 give e = 8256 - 384 k */
   for (n = 1; n <= 6; n++) {
     word = comp_window_sample(comp, 2990, 768000, 768000, 768000, 1);
-    CHECK_EQ("window shifts while frozen", word, 33792 - 1536 * n);
+    CHECK_EQ("window shifts while frozen", word, 33024 - 1536 * n);
   }
   word = comp_window_sample(comp, 2990, 768000, 768000, 768000, 0);
-  CHECK_EQ("window after the freeze", word, 23040);
+  CHECK_EQ("window after the freeze", word, 22272);
 
   /* reset empties the window */
   qd_comp_reset(comp);
   word = comp_window_sample(comp, 2990, 768101, 768101, 768101, 0);
-  CHECK_EQ("window refilled after reset", word, 15964);
+  CHECK_EQ("window refilled after reset", word, 15196);
 }
 
 static void test_comp(void) {
@@ -940,7 +941,7 @@ static void test_comp(void) {
   int clock;
   int n;
   int bump_errors = 0;
-  int duty[200];
+  int duty[300];
 
   printf("compensator arithmetic and timing\n");
   memset(&comp, 0, sizeof(comp));
@@ -949,16 +950,31 @@ static void test_comp(void) {
   qd_comp_reset(&comp);
 
   /* window error: (12 * 768000 - 256 * 12 * 2999) / 8 = 3072 / 8 */
-  CHECK_EQ("error of one code", qd_comp_error(3000 * 256, 12 * 2999), 384);
+  CHECK_EQ("window error of one code", qd_comp_window_error(3000 * 256, 12 * 2999), 384);
+  /* 12 * 768101 = 9217212; 256 * 35880 = 9185280, 31932 / 8 = 3991.5 */
+  CHECK_EQ("window error rounds down", qd_comp_window_error(768101, 35880), 3991);
+  /* 256 * 36012 = 9219072, -1860 / 8 = -232.5 */
+  CHECK_EQ("window error rounds down negative", qd_comp_window_error(768101, 36012), -233);
+
+  /* dead band of half a code: 192 and less give 0, the rest loses 192 */
+  CHECK_EQ("dead band edge", qd_comp_dead_band(192), 0);
+  CHECK_EQ("dead band negative edge", qd_comp_dead_band(-192), 0);
+  CHECK_EQ("dead band above", qd_comp_dead_band(193), 1);
+  CHECK_EQ("dead band below", qd_comp_dead_band(-193), -1);
+  CHECK_EQ("error of one code", qd_comp_error(3000 * 256, 12 * 2999), 192);
+  /* W = 35994: 32 * 6 = 192 sits on the edge, W = 35993 gives 224 - 192 */
+  CHECK_EQ("error at half a code", qd_comp_error(3000 * 256, 35994), 0);
+  CHECK_EQ("error at seven twelfths", qd_comp_error(3000 * 256, 35993), 32);
+  CHECK_EQ("error at minus half a code", qd_comp_error(3000 * 256, 36006), 0);
+  CHECK_EQ("error at minus seven twelfths", qd_comp_error(3000 * 256, 36007), -32);
+  CHECK_EQ("error rounds down", qd_comp_error(768101, 35880), 3799);
+  CHECK_EQ("error rounds down negative", qd_comp_error(768101, 36012), -41);
   CHECK_EQ("error saturates low", qd_comp_error(0, 12 * 4095), -131072);
   CHECK_EQ("error saturates high", qd_comp_error((1 << 20) - 1, 0), 131071);
-  /* 12 * 768101 = 9217212; 256 * 35880 = 9185280, 31932 / 8 = 3991.5 */
-  CHECK_EQ("error rounds down", qd_comp_error(768101, 35880), 3991);
-  /* 256 * 36012 = 9219072, -1860 / 8 = -232.5 */
-  CHECK_EQ("error rounds down negative", qd_comp_error(768101, 36012), -233);
-  /* 12 * 87380 / 8 = 131070 and 12 * 87381 / 8 = 131071.5, both inside the 18 bits */
-  CHECK_EQ("error below the limit", qd_comp_error(87380, 0), 131070);
-  CHECK_EQ("error at the limit", qd_comp_error(87381, 0), 131071);
+  /* 12 * 87508 / 8 = 131262 and 12 * 87509 / 8 = 131263.5, 131070 and 131071 after the band */
+  CHECK_EQ("error below the limit", qd_comp_error(87508, 0), 131070);
+  CHECK_EQ("error at the limit", qd_comp_error(87509, 0), 131071);
+  CHECK_EQ("error above the limit", qd_comp_error(87510, 0), 131071);
 
   /* window fill and shift */
   memset(&window, 0, sizeof(window));
@@ -970,7 +986,7 @@ static void test_comp(void) {
   qd_comp_window_push(&window, 2978);
   CHECK_EQ("copies gone", qd_comp_window_sum(&window, 2978), 35736);
 
-  /* error of one code from the first sample: b0 * e = 4 * 2^20 * 384 = 1536 * 2^20 */
+  /* error of one code from the first sample: b0 * e = 4 * 2^20 * 192 = 768 * 2^20 */
   in = comp_idle();
   in.sample_valid = 1;
   in.code = 2999;
@@ -991,7 +1007,7 @@ static void test_comp(void) {
     in.sample_valid = 0;
   }
   CHECK_EQ("valid at c + 7", comp.out.valid, 1);
-  CHECK_EQ("first output", comp.out.duty, 1536);
+  CHECK_EQ("first output", comp.out.duty, 768);
   CHECK_EQ("tag carried", comp.out.tag, 77);
 
   /* clamp at the minimum with a negative error */
@@ -1132,36 +1148,41 @@ static void test_comp(void) {
     if (comp.out.valid && clock == 66) CHECK_EQ("in-flight word not flagged", comp.out.preload, 0);
   }
 
-  /* one code of mean error (e = 384) on b0 = 31, a1 = -2^20 after a preload to 20000: H = 16 U,
-     so acc(k) = 20000 * 2^20 + 11904 k and U(k) = 20000 * 2^16 + 744 k (0.0114 LSB per sample).
-     y first moves when 11904 k >= 2^19, at k = 45, and again when 11904 k >= 3 * 2^19, at
-     k = 133 */
-  comp_integrator_run(&comp, 200, 2999, -1, duty);
-  CHECK_EQ("integrator first change", comp_first_change(duty, 200, 20000), 45);
-  CHECK_EQ("integrator one LSB up", duty[44], 20001);
-  CHECK_EQ("integrator before second step", duty[131], 20001);
-  CHECK_EQ("integrator two LSB up", duty[132], 20002);
-  CHECK_EQ("integrator history", comp.core.output[0], 1310868800LL);
+  /* one code of mean error (window error 384, 192 after the band) on b0 = 31, a1 = -2^20 after
+     a preload to 20000 at the same error: H = 16 U, so acc(k) = 20000 * 2^20 + 5952 k and
+     U(k) = 20000 * 2^16 + 372 k (0.0057 LSB per sample). y first moves when 5952 k >= 2^19, at
+     k = 89, and again when 5952 k >= 3 * 2^19, at k = 265 */
+  comp_integrator_run(&comp, 300, 2999, -1, duty);
+  CHECK_EQ("integrator first change", comp_first_change(duty, 300, 20000), 89);
+  CHECK_EQ("integrator one LSB up", duty[88], 20001);
+  CHECK_EQ("integrator before second step", duty[263], 20001);
+  CHECK_EQ("integrator two LSB up", duty[264], 20002);
+  CHECK_EQ("integrator history", comp.core.output[0], 1310831600LL);
 
-  /* the same downwards: y = 20000 + floor((2^19 - 11904 k) / 2^20) leaves 20000 at k = 45 */
-  comp_integrator_run(&comp, 200, 3001, -1, duty);
-  CHECK_EQ("integrator first change down", comp_first_change(duty, 200, 20000), 45);
-  CHECK_EQ("integrator one LSB down", duty[44], 19999);
-  CHECK_EQ("integrator two LSB down", duty[132], 19998);
-  CHECK_EQ("integrator history down", comp.core.output[0], 1310571200LL);
+  /* the same downwards: y = 20000 + floor((2^19 - 5952 k) / 2^20) leaves 20000 at k = 89 */
+  comp_integrator_run(&comp, 300, 3001, -1, duty);
+  CHECK_EQ("integrator first change down", comp_first_change(duty, 300, 20000), 89);
+  CHECK_EQ("integrator one LSB down", duty[88], 19999);
+  CHECK_EQ("integrator two LSB down", duty[264], 19998);
+  CHECK_EQ("integrator history down", comp.core.output[0], 1310608400LL);
+
+  /* inside the band the integrator stops: half a code of mean error leaves 20000 and U */
+  comp_integrator_run(&comp, 300, 3000, -1, duty);
+  CHECK_EQ("integrator holds at zero error", comp_first_change(duty, 300, 20000), 0);
+  CHECK_EQ("integrator history at zero error", comp.core.output[0], 1310720000LL);
 
   /* shift run of the sample at clock 40 starts in s = 48: a1 is read for the fraction product
-     in s and for the whole product in s + 6; U1 = 20000 * 2^16 + 744 */
+     in s and for the whole product in s + 6; U1 = 20000 * 2^16 + 372 */
   comp_integrator_run(&comp, 2, 2999, 48, duty);
   CHECK_EQ("fraction read in s, duty", duty[1], 20000);
-  CHECK_EQ("fraction read in s, history", comp.core.output[0], 1310720744LL);
-  /* H = -floor(-2^20 * 744 / 2^16) = 11904, acc = 23808 rounds to 0 */
+  CHECK_EQ("fraction read in s, history", comp.core.output[0], 1310720372LL);
+  /* H = -floor(-2^20 * 372 / 2^16) = 5952, acc = 11904 rounds to 0 */
   comp_integrator_run(&comp, 2, 2999, 54, duty);
   CHECK_EQ("whole read in s + 6, duty", duty[1], 0);
-  CHECK_EQ("whole read in s + 6, history", comp.core.output[0], 1488);
+  CHECK_EQ("whole read in s + 6, history", comp.core.output[0], 744);
   comp_integrator_run(&comp, 2, 2999, 57, duty);
   CHECK_EQ("no read in s + 9, duty", duty[1], 20000);
-  CHECK_EQ("no read in s + 9, history", comp.core.output[0], 1310721488LL);
+  CHECK_EQ("no read in s + 9, history", comp.core.output[0], 1310720744LL);
 
   comp_window_clock_cases(&comp);
 }

@@ -342,6 +342,7 @@ long long qd_sched_after_clock(int rise, long long coarse, int fine, int own_aft
 #define QD_COMP_SHIFT_RUN 14
 #define QD_COMP_REWRITE_RUN 20
 #define QD_COMP_WINDOW 12
+#define QD_COMP_DEAD_BAND 192
 
 /* Coefficients, sign-extended from 24 bits */
 typedef struct {
@@ -368,8 +369,12 @@ typedef struct {
 /* Transaction-level arithmetic */
 int64_t qd_comp_window_sum(const qd_comp_window_t *window, int64_t code);
 void qd_comp_window_push(qd_comp_window_t *window, int64_t code);
-/* Error from the reference and the sum of the 12 newest codes, 1/256 LSB, 1.5 times the
-   error of the window mean */
+/* Window error from the reference and the sum of the 12 newest codes, 1/256 LSB, 1.5 times
+   the error of the window mean, not saturated */
+int64_t qd_comp_window_error(int64_t vref, int64_t sum);
+/* Part of an error outside the dead band of +-QD_COMP_DEAD_BAND */
+int64_t qd_comp_dead_band(int64_t error);
+/* Filter error: the window error through the dead band, saturated to 18 bits */
 int64_t qd_comp_error(int64_t vref, int64_t sum);
 int64_t qd_comp_accumulate(const qd_comp_core_t *core, int64_t b0, int64_t error);
 int64_t qd_comp_unclamped(const qd_comp_core_t *core, int64_t b0, int64_t error);

@@ -33,35 +33,6 @@ module qd_comp_run
     output logic                       busy_o
 );
 
-  // Run schedule, a shift run enters at StepShiftClear
-  localparam int unsigned StepW = 5;
-  localparam logic [StepW-1:0] StepRewriteClear = 5'd0;
-  localparam logic [StepW-1:0] StepRewriteB1 = 5'd1;
-  localparam logic [StepW-1:0] StepRewriteB2 = 5'd2;
-  localparam logic [StepW-1:0] StepRewriteB3 = 5'd3;
-  localparam logic [StepW-1:0] StepRewriteIssueLast = 5'd3;
-  localparam logic [StepW-1:0] StepRewriteAddFirst = 5'd3;
-  localparam logic [StepW-1:0] StepRewriteAddLast = 5'd6;
-  localparam logic [StepW-1:0] StepShiftClear = 5'd6;
-  localparam logic [StepW-1:0] StepFractionA1 = 5'd6;
-  localparam logic [StepW-1:0] StepFractionA2 = 5'd7;
-  localparam logic [StepW-1:0] StepFractionA3 = 5'd8;
-  localparam logic [StepW-1:0] StepFractionAddFirst = 5'd9;
-  localparam logic [StepW-1:0] StepFractionAddLast = 5'd11;
-  localparam logic [StepW-1:0] StepRound = 5'd8;
-  localparam logic [StepW-1:0] StepSumClear = 5'd9;
-  localparam logic [StepW-1:0] StepSumB1 = 5'd9;
-  localparam logic [StepW-1:0] StepSumB2 = 5'd10;
-  localparam logic [StepW-1:0] StepSumB3 = 5'd11;
-  localparam logic [StepW-1:0] StepSumA1 = 5'd12;
-  localparam logic [StepW-1:0] StepSumA2 = 5'd13;
-  localparam logic [StepW-1:0] StepSumA3 = 5'd14;
-  localparam logic [StepW-1:0] StepSumIssueLast = 5'd14;
-  localparam logic [StepW-1:0] StepSumAddFirst = 5'd12;
-  localparam logic [StepW-1:0] StepPoleAddFirst = 5'd15;
-  localparam logic [StepW-1:0] StepSumAddLast = 5'd17;
-  localparam logic [StepW-1:0] StepLast = 5'd19;
-
   // The six full products lie within +-2^40 and the three fraction terms within +-2^23, so the
   // exact sum fits in 44 bits.
   localparam int unsigned SumW = 44;
@@ -72,6 +43,9 @@ module qd_comp_run
 
   typedef logic signed [HistoryW-1:0] history_t;
   typedef logic signed [ErrorW-1:0] whole_t;
+
+  localparam int unsigned ErrorWideW = ErrorW + 1;
+  typedef logic signed [ErrorWideW-1:0] error_wide_t;
 
   // State
   error_t                   error_history_q     [HistoryDepth];
@@ -89,7 +63,7 @@ module qd_comp_run
 
   // Run
   logic                     run_q;
-  logic        [ StepW-1:0] step_q;
+  comp_step_e               step_q;
   logic                     rewrite_q;
   logic                     by_commit_q;
   logic                     use_preload_q;
@@ -107,6 +81,9 @@ module qd_comp_run
   logic                     abandon;
   logic                     run_end;
   duty_t                    preload_duty;
+  error_t                   preload_raw;
+  error_wide_t              preload_above;
+  error_wide_t              preload_below;
   error_t                   preload_error;
 
   logic                     issue_step;
@@ -120,8 +97,8 @@ module qd_comp_run
   logic                     acc_settled;
   logic signed [RoundW-1:0] round_sum;
   logic signed [RoundW-1:0] rewrite_output_wide;
-  logic                     rewrite_output_fits;
   whole_t                   rewrite_output_sat;
+  logic                     rewrite_output_fits;
   acc_t                     sum_sat;
 
   // Select the active bank
@@ -141,12 +118,26 @@ module qd_comp_run
   assign run_end        = run_q && (step_q == StepLast) && !abandon;
 
   assign preload_duty   = preload_i.valid ? preload_i.duty : pending_duty_q;
-  assign preload_error  = preload_i.valid ? preload_i.error : pending_error_q;
+  assign preload_raw    = preload_i.valid ? preload_i.error : pending_error_q;
+
+  // Pass the preload error through the dead band of the sample path
+  assign preload_above  = ErrorWideW'(preload_raw) - ErrorWideW'(CompDeadBand);
+  assign preload_below  = ErrorWideW'(preload_raw) + ErrorWideW'(CompDeadBand);
+
+  always_comb begin
+    if (!preload_above[ErrorWideW-1] && (preload_above != '0)) begin
+      preload_error = error_t'(preload_above);
+    end else if (preload_below[ErrorWideW-1]) begin
+      preload_error = error_t'(preload_below);
+    end else begin
+      preload_error = '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q           <= 1'b0;
-      step_q          <= '0;
+      step_q          <= StepRewriteB0;
       rewrite_q       <= 1'b0;
       by_commit_q     <= 1'b0;
       use_preload_q   <= 1'b0;
@@ -154,7 +145,7 @@ module qd_comp_run
       rewrite_error_q <= '0;
     end else if (commit_rewrite || commit_shift) begin
       run_q           <= 1'b1;
-      step_q          <= commit_rewrite ? StepRewriteClear : StepShiftClear;
+      step_q          <= commit_rewrite ? StepRewriteB0 : StepShiftA1;
       rewrite_q       <= commit_rewrite;
       by_commit_q     <= 1'b1;
       use_preload_q   <= want_preload;
@@ -162,7 +153,7 @@ module qd_comp_run
       rewrite_error_q <= want_preload ? preload_error : commit_error_i;
     end else if (preload_start) begin
       run_q           <= 1'b1;
-      step_q          <= StepRewriteClear;
+      step_q          <= StepRewriteB0;
       rewrite_q       <= 1'b1;
       by_commit_q     <= 1'b0;
       use_preload_q   <= 1'b1;
@@ -171,7 +162,7 @@ module qd_comp_run
     end else if (abandon || run_end) begin
       run_q <= 1'b0;
     end else if (run_q) begin
-      step_q <= step_q + 1'b1;
+      step_q <= comp_step_e'(step_q + 1'b1);
     end
   end
 
@@ -204,10 +195,11 @@ module qd_comp_run
     end
   end
 
-  // Pick the product for this step
-  assign issue_step = run_q && ((rewrite_q ? (step_q <= StepRewriteIssueLast) :
-                                  ((step_q >= StepFractionA1) && (step_q <= StepFractionA3))) ||
-                                 ((step_q >= StepSumClear) && (step_q <= StepSumIssueLast)));
+  // Pick the product for this step: b with e_h in a rewrite, a with the fractions in a shift,
+  // then the six history products in both
+  assign issue_step = run_q && ((rewrite_q ? (step_q <= StepRewriteB3) :
+                                  ((step_q >= StepShiftA1) && (step_q <= StepRound))) ||
+                                 ((step_q >= StepSumB1) && (step_q <= StepSumA3)));
   assign issue_o = issue_step && !abandon;
 
   always_comb begin
@@ -217,15 +209,16 @@ module qd_comp_run
       StepRewriteB1: issue_coef_o = bank_coef.b1;
       StepRewriteB2: issue_coef_o = bank_coef.b2;
       StepRewriteB3: issue_coef_o = bank_coef.b3;
-      StepFractionA1: begin
+      StepShiftA1: begin
         issue_coef_o = bank_coef.a1;
         issue_data_o = history_fraction[0];
       end
-      StepFractionA2: begin
+      StepShiftA2: begin
         issue_coef_o = bank_coef.a2;
         issue_data_o = history_fraction[1];
       end
-      StepFractionA3: begin
+      // A shift run issues its last fraction product in the rounding step of a rewrite run
+      StepRound: begin
         issue_coef_o = bank_coef.a3;
         issue_data_o = history_fraction[2];
       end
@@ -257,16 +250,16 @@ module qd_comp_run
     endcase
   end
 
-  // Form the term, fraction products shifted and a products negated
-  assign clear_step = run_q && ((step_q == StepRewriteClear) ||
-                                (step_q == (rewrite_q ? StepSumClear : StepShiftClear)));
+  // Add each product three steps after its issue, fraction products shifted and a products
+  // negated
+  assign clear_step = run_q && ((step_q == StepRewriteB0) ||
+                                (step_q == (rewrite_q ? StepSumB1 : StepShiftA1)));
   assign add_step = run_q && (rewrite_q ?
-      (((step_q >= StepRewriteAddFirst) && (step_q <= StepRewriteAddLast)) ||
-       ((step_q >= StepSumAddFirst) && (step_q <= StepSumAddLast))) :
-      ((step_q >= StepFractionAddFirst) && (step_q <= StepSumAddLast)));
-  assign fraction_step = !rewrite_q && (step_q >= StepFractionAddFirst) &&
-                         (step_q <= StepFractionAddLast);
-  assign pole_step = fraction_step || (step_q >= StepPoleAddFirst);
+      (((step_q >= StepRewriteB3) && (step_q <= StepShiftA1)) ||
+       ((step_q >= StepSumA1) && (step_q <= StepAddA3))) :
+      ((step_q >= StepSumB1) && (step_q <= StepAddA3)));
+  assign fraction_step = !rewrite_q && (step_q >= StepSumB1) && (step_q <= StepSumB3);
+  assign pole_step = fraction_step || (step_q >= StepAddA1);
   assign magnitude = fraction_step ? SumW'(product_i >>> HistoryFracW) : SumW'(product_i);
   assign term = pole_step ? ~magnitude : magnitude;
 
@@ -276,7 +269,7 @@ module qd_comp_run
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear_step),
-      .clear_value_i((step_q == StepRewriteClear) ? RoundHalf : '0),
+      .clear_value_i((step_q == StepRewriteB0) ? RoundHalf : '0),
       .add_i        (add_step),
       .term_i       (term),
       .carry_i      (pole_step),
@@ -289,18 +282,8 @@ module qd_comp_run
   assign rewrite_output_wide = $signed({{(RoundW - DutyW) {1'b0}}, rewrite_duty_q}) - round_sum;
 
   // Saturate to the history width
-  assign rewrite_output_fits = (rewrite_output_wide[RoundW-1:ErrorW-1] == '0) ||
-                               (rewrite_output_wide[RoundW-1:ErrorW-1] == '1);
-
-  always_comb begin
-    if (rewrite_output_fits) begin
-      rewrite_output_sat = rewrite_output_wide[ErrorW-1:0];
-    end else if (rewrite_output_wide[RoundW-1]) begin
-      rewrite_output_sat = {1'b1, {(ErrorW - 1) {1'b0}}};
-    end else begin
-      rewrite_output_sat = {1'b0, {(ErrorW - 1) {1'b1}}};
-    end
-  end
+  assign rewrite_output_sat = whole_t'(sat_signed(sat_value_t'(rewrite_output_wide), ErrorW));
+  assign rewrite_output_fits = (rewrite_output_sat == whole_t'(rewrite_output_wide));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -311,15 +294,7 @@ module qd_comp_run
   end
 
   // Saturate the history sum to 40 bits
-  always_comb begin
-    if (acc_sum[SumW-1:AccW-1] == '0 || acc_sum[SumW-1:AccW-1] == '1) begin
-      sum_sat = acc_sum[AccW-1:0];
-    end else if (acc_sum[SumW-1]) begin
-      sum_sat = {1'b1, {(AccW - 1) {1'b0}}};
-    end else begin
-      sum_sat = {1'b0, {(AccW - 1) {1'b1}}};
-    end
-  end
+  assign sum_sat = acc_t'(sat_signed(sat_value_t'(acc_sum), AccW));
 
   // Update the state at a commit and at the end of a run
   always_ff @(posedge clk_i or negedge rst_ni) begin

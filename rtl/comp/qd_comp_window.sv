@@ -22,6 +22,7 @@ module qd_comp_window
   // The error (12 * vref - 256 * sum) / 8 is formed as 3/2 * vref - 32 * sum
   localparam int unsigned ScaledW = RefW + 2;
   localparam int unsigned CodeShift = RefFracW - 3;
+  localparam logic signed [ScaledW-1:0] DeadBandScaled = ScaledW'(CompDeadBand);
 
   // The first sample after reset counts 12 times, as 256 + 128 times its code
   localparam int unsigned FillHighShift = RefFracW;
@@ -43,8 +44,9 @@ module qd_comp_window
   logic [ScaledW-1:0] code_fill_low;
   logic [ScaledW-1:0] code_high;
   logic [ScaledW-1:0] code_low;
-  logic signed [ScaledW-1:0] scaled;
-  logic [ScaledW-ErrorW:0] scaled_top;
+  logic signed [ScaledW-1:0] scaled_above;
+  logic signed [ScaledW-1:0] scaled_below;
+  logic signed [ScaledW-1:0] banded;
 
   // Shift in every accepted code, also while the filter is frozen
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -96,21 +98,23 @@ module qd_comp_window
   assign code_high = filled_q ? code_window : code_fill_high;
   assign code_low = filled_q ? '0 : code_fill_low;
 
-  // Three terms map to one compressor level and one carry chain
-  assign scaled = base_q - $signed(code_high) - $signed(code_low);
+  // Form the error minus and plus the dead band side by side. Each sum is one compressor level
+  // and one carry chain, so the band adds no adder to the accept clock.
+  assign scaled_above = base_q - $signed(code_high) - $signed(code_low) - DeadBandScaled;
+  assign scaled_below = base_q - $signed(code_high) - $signed(code_low) + DeadBandScaled;
 
-  // Saturate to the error width
-  assign scaled_top = scaled[ScaledW-1:ErrorW-1];
-
+  // Keep only the part of the error outside the dead band
   always_comb begin
-    if (scaled_top == '0 || scaled_top == '1) begin
-      error_o = scaled[ErrorW-1:0];
-    end else if (scaled[ScaledW-1]) begin
-      error_o = {1'b1, {(ErrorW - 1) {1'b0}}};
+    if (!scaled_above[ScaledW-1] && (scaled_above != '0)) begin
+      banded = scaled_above;
+    end else if (scaled_below[ScaledW-1]) begin
+      banded = scaled_below;
     end else begin
-      error_o = {1'b0, {(ErrorW - 1) {1'b1}}};
+      banded = '0;
     end
   end
+
+  assign error_o = error_t'(sat_signed(sat_value_t'(banded), ErrorW));
 
   // Sum of the stored codes for the check
   function automatic logic [TotalW-1:0] stored_sum(vout_code_t codes[StoredDepth]);

@@ -43,6 +43,34 @@ package qd_pkg;
   localparam int unsigned AuxReqSpacing = 48;
   localparam int unsigned AdcLatencyMax = 40;
 
+  // Half width of the compensator's error dead band, half a Vout code in window error units
+  localparam int unsigned CompDeadBand = 192;
+
+  // Compensator run steps. A rewrite run starts at StepRewriteB0 and a shift run at
+  // StepShiftA1, and a product issued in one step is added three steps later.
+  typedef enum logic [4:0] {
+    StepRewriteB0 = 5'd0,
+    StepRewriteB1 = 5'd1,
+    StepRewriteB2 = 5'd2,
+    StepRewriteB3 = 5'd3,
+    StepRewriteAddB1 = 5'd4,
+    StepRewriteAddB2 = 5'd5,
+    StepShiftA1 = 5'd6,
+    StepShiftA2 = 5'd7,
+    StepRound = 5'd8,
+    StepSumB1 = 5'd9,
+    StepSumB2 = 5'd10,
+    StepSumB3 = 5'd11,
+    StepSumA1 = 5'd12,
+    StepSumA2 = 5'd13,
+    StepSumA3 = 5'd14,
+    StepAddA1 = 5'd15,
+    StepAddA2 = 5'd16,
+    StepAddA3 = 5'd17,
+    StepSettle = 5'd18,
+    StepLast = 5'd19
+  } comp_step_e;
+
   // Main path latency in clocks
   localparam int unsigned SampleLatency = 6;
   localparam int unsigned CompLatency = 7;
@@ -506,6 +534,33 @@ package qd_pkg;
   localparam logic [11:0] AddrLogEntry = 12'h02C;
 
   localparam logic [31:0] IdValue = 32'h5144_0100;
+
+  // Signed saturation
+  localparam int unsigned SatW = 64;
+  typedef logic signed [SatW-1:0] sat_value_t;
+
+  // Limit a sign-extended value to the range of a signed word of the given width. The caller
+  // passes a constant width, so only the equality of the top bits remains in the logic.
+  function automatic sat_value_t sat_signed(sat_value_t value, int unsigned width);
+    sat_value_t top;
+    sat_value_t high_bits;
+    top = ~((sat_value_t'(1) <<< (width - 1)) - sat_value_t'(1));
+    high_bits = value & top;
+    if ((high_bits == '0) || (high_bits == top)) begin
+      return value;
+    end else if (value[SatW-1]) begin
+      return top;
+    end else begin
+      return ~top;
+    end
+  endfunction
+
+  // Dead times below DeadTimeMin fine steps act as DeadTimeMin in every unit
+  localparam dead_t DeadTimeMin = dead_t'(16);
+
+  function automatic dead_t dead_time_effective(dead_t programmed);
+    return (programmed < DeadTimeMin) ? DeadTimeMin : programmed;
+  endfunction
 
   // verilator lint_on UNUSEDPARAM
 
