@@ -61,6 +61,11 @@ module tb_top_gates (
   longint       on_sum = 0;
   longint       on_count = 0;
 
+  // High-side pulses per phase while pulse_log is set: end in fine steps and width
+  bit           pulse_log = 1'b0;
+  longint       pulse_end           [6] [$];
+  longint       pulse_width         [6] [$];
+
   // Edge log for the model tests
   typedef struct {
     int     phase;
@@ -131,6 +136,10 @@ module tb_top_gates (
       if (hs_rise[k] != Never) begin
         on_sum += at - hs_rise[k];
         on_count++;
+        if (pulse_log) begin
+          pulse_end[k].push_back(at);
+          pulse_width[k].push_back(at - hs_rise[k]);
+        end
       end
       hs_fall[k] = at;
     end

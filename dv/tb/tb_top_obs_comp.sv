@@ -18,34 +18,19 @@ module tb_top_obs_comp
     input logic         duty_preload_o,
     input logic         bank_o
 );
-  import "DPI-C" function void qd_dpi_comp_reset(input int unit_index);
-  import "DPI-C" function void qd_dpi_comp_coef(
-    input int unit_index,
-    input int bank,
-    input int index,
-    input int value
-  );
-  import "DPI-C" function longint qd_dpi_comp_clock(
-    input int unit_index,
-    input int sample_valid,
-    input int code,
-    input int tag,
-    input int vref,
-    input int preload_valid,
-    input int preload_duty,
-    input int preload_error,
-    input int hold_swap,
-    input int freeze,
-    input int bank_sel,
-    input int duty_min,
-    input int duty_max
-  );
+  `include "qd_model_dpi.svh"
 
   localparam int Instance = 0;
 
   bit        in_reset = 1'b1;
   longint    expected;
   cfg_comp_t cfg_q;
+
+  // Accepted sample in flight, for the transaction record
+  ref_t      vref_before = '0;
+  ref_t      record_vref;
+  int        record_code;
+  bit        record_preload;
 
   // Load the coefficients of both banks into the model
   function automatic void load_coefficients(cfg_comp_t cfg);
@@ -63,10 +48,33 @@ module tb_top_obs_comp
     end
   endfunction
 
+  // Record each accepted sample with what the filter needs, and the duty word it gave. The
+  // record holds the reference of the clock before the sample, as the filter uses it.
+  function automatic void record_transaction();
+    if (sample_i.valid === 1'b1) begin
+      record_code = int'(sample_i.code);
+      record_vref = vref_before;
+      if (comp_log) begin
+        comp_sample_at.push_back(cycle);
+        comp_sample_code.push_back(int'(sample_i.code));
+      end
+    end
+    if (preload_i.valid === 1'b1 || cfg_i.bank_sel !== bank_o) record_preload = 1'b1;
+    if (float_record != 0 && duty_o.valid === 1'b1) begin
+      $fwrite(float_record, "sample %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, duty_o.tag,
+              record_code, record_vref, freeze_i, duty_min_i, duty_max_i, duty_o.duty,
+              record_preload);
+      record_preload = 1'b0;
+    end
+  endfunction
+
   // Compare the outputs of this clock with the model, then advance it with the inputs
   always @(posedge clk_i) begin
     if (!rst_ni) begin
+      if (!in_reset && float_record != 0) $fwrite(float_record, "reset %0d\n", cycle);
       in_reset = 1'b1;
+      record_preload = 1'b0;
+      vref_before = vref_i;
     end else begin
       if (in_reset) begin
         qd_dpi_comp_reset(Instance);
@@ -100,6 +108,7 @@ module tb_top_obs_comp
                 ));
         end
         if (valid) comp_words++;
+        record_transaction();
         if (duty_o.valid === 1'b1) comp_last_duty = int'(duty_o.duty);
         if (comp_log && duty_o.valid === 1'b1) comp_duties.push_back(int'(duty_o.duty));
       end
@@ -107,6 +116,7 @@ module tb_top_obs_comp
         load_coefficients(cfg_i);
         cfg_q = cfg_i;
       end
+      vref_before = vref_i;
       expected = qd_dpi_comp_clock(
         Instance,
         int'(sample_i.valid),

@@ -20,13 +20,7 @@ module tb_top_obs_dpwm
     input phase_mask_t         missed_o,
     input phase_mask_t         armed_o
 );
-  import "DPI-C" function int qd_dpi_duty_phase(
-    input int common,
-    input int trim,
-    input int trim_limit,
-    input int duty_min,
-    input int duty_max
-  );
+  `include "qd_model_dpi.svh"
 
   typedef struct {
     longint at;
@@ -38,6 +32,7 @@ module tb_top_obs_dpwm
     longint at;
     bit     missed;
     duty_t  duty;
+    tag_t   tag;
   } update_t;
 
   write_t         writes          [$];
@@ -123,6 +118,17 @@ module tb_top_obs_dpwm
         entry = updates[k].pop_front();
         dpwm_updates++;
         if (dpwm_log) dpwm_duties[k].push_back(int'(duty_o[k]));
+        if (float_record != 0)
+          $fwrite(
+              float_record,
+              "latch %0d %0d %0d %0d %0d %0d\n",
+              cycle,
+              k,
+              duty_o[k],
+              entry.tag,
+              entry.missed,
+              timing_o[k].on_time
+          );
         if (entry.missed) dpwm_missed++;
         if (missed_o[k] !== entry.missed || duty_o[k] !== entry.duty) begin
           dpwm_errors++;
@@ -147,6 +153,7 @@ module tb_top_obs_dpwm
         entry.at     = cycle + 1;
         entry.missed = due_i.valid && age < 0;
         entry.duty   = entry.missed ? duty_o[k] : next_duty_o[k];
+        entry.tag    = next_tag_o[k];
         updates[k].push_back(entry);
       end
     end

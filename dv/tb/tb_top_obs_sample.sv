@@ -21,28 +21,7 @@ module tb_top_obs_sample
     input adc_fault_t          adc_fault_o,
     input due_tag_t            due_tag_o
 );
-  import "DPI-C" function void qd_dpi_sample_reset(input int unit_index);
-  import "DPI-C" function void qd_dpi_sample_config(
-    input int unit_index,
-    input int slew_limit,
-    input int escape_run,
-    input int taint_warn_run,
-    input int rail_run,
-    input int vout_stuck_span
-  );
-  import "DPI-C" function void qd_dpi_sample_duty(
-    input int unit_index,
-    input int duty
-  );
-  import "DPI-C" function int qd_dpi_sample_vout(
-    input int unit_index,
-    input int received,
-    input int code,
-    input int tainted,
-    input int active_count
-  );
-  import "DPI-C" function void qd_dpi_sample_dropped(input int unit_index);
-  import "DPI-C" function int qd_dpi_sample_vout_stuck(input int unit_index);
+  `include "qd_model_dpi.svh"
 
   localparam int Instance = 0;
   localparam int OwnDelay = 4;
@@ -94,6 +73,11 @@ module tb_top_obs_sample
   int              master_period;
   bit              point_zero_seen;
 
+  // Dead time in use, at least 16 fine steps whatever is programmed
+  function automatic int dead_in_use(int programmed);
+    return (programmed < 16) ? 16 : programmed;
+  endfunction
+
   // Whether clock t lies in the window of an edge at fine time e
   function automatic bit in_window(bit rise, logic [19:0] edge_at, logic [15:0] t);
     logic signed [19:0] d;
@@ -102,8 +86,9 @@ module tb_top_obs_sample
     ahead  = 16 * int'(cfg_sample_i.own_before);
     behind = 16 * int'(cfg_sample_i.own_after);
     d      = signed'({t, 4'h0} - edge_at);
-    if (rise) return int'(d) >= -(ahead + int'(cfg_dpwm_i.dead_rise)) && int'(d) <= behind;
-    return int'(d) >= -ahead && int'(d) <= behind + int'(cfg_dpwm_i.dead_fall);
+    if (rise)
+      return int'(d) >= -(ahead + dead_in_use(int'(cfg_dpwm_i.dead_rise))) && int'(d) <= behind;
+    return int'(d) >= -ahead && int'(d) <= behind + dead_in_use(int'(cfg_dpwm_i.dead_fall));
   endfunction
 
   // Update the recent edges from this clock's bus and compute own() four clocks ahead

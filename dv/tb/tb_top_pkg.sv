@@ -37,6 +37,13 @@ package tb_top_pkg;
 
   int comp_duties[$];
 
+  // Accepted clean codes and their clocks while comp_log is set
+  longint comp_sample_at[$];
+  int comp_sample_code[$];
+
+  // Transaction record for the floating-point comparison, open while nonzero
+  int float_record = 0;
+
   // DPWM duty path and update points, published by its observer
   int dpwm_observers = 0;
   longint dpwm_errors = 0;

@@ -3,39 +3,7 @@
 module qd_comp_tb;
   import qd_pkg::*;
 
-  import "DPI-C" function void qd_dpi_comp_reset(input int model_id);
-  import "DPI-C" function void qd_dpi_comp_coef(
-    input int model_id,
-    input int bank,
-    input int index,
-    input int value
-  );
-  import "DPI-C" function longint qd_dpi_comp_clock(
-    input int model_id,
-    input int sample_valid,
-    input int code,
-    input int tag,
-    input int vref,
-    input int preload_valid,
-    input int preload_duty,
-    input int preload_error,
-    input int hold_swap,
-    input int freeze,
-    input int bank_sel,
-    input int duty_min,
-    input int duty_max
-  );
-  import "DPI-C" function longint qd_dpi_comp_rewrite_output(
-    input longint b0,
-    input longint b1,
-    input longint b2,
-    input longint b3,
-    input longint a1,
-    input longint a2,
-    input longint a3,
-    input int duty,
-    input int error
-  );
+  `include "qd_model_dpi.svh"
 
   localparam int unsigned Spacing = 32;
   localparam int unsigned DutyMaxDefault = 45875;
@@ -126,16 +94,36 @@ module qd_comp_tb;
     if (!condition) fail(what);
   endfunction
 
-  // Error of a sample with this code and the reference of the clock before
-  function automatic int window_error(int code, int vref_value);
+  // Window error of a sample with this code and the reference of the clock before, before the
+  // dead band and not saturated
+  function automatic longint window_error_wide(int code, int vref_value);
     longint total;
-    longint scaled;
     total = (window_codes.size() == 0) ? 12 * longint'(code) : longint'(code);
     foreach (window_codes[i]) total += longint'(window_codes[i]);
-    scaled = (12 * longint'(vref_value) - 256 * total) >>> 3;
-    if (scaled > 131071) return 131071;
-    if (scaled < -131072) return -131072;
-    return int'(scaled);
+    return (12 * longint'(vref_value) - 256 * total) >>> 3;
+  endfunction
+
+  function automatic int saturate_error(longint value);
+    if (value > 131071) return 131071;
+    if (value < -131072) return -131072;
+    return int'(value);
+  endfunction
+
+  // Part of an error outside the dead band of half a code
+  function automatic longint dead_band(longint value);
+    if (value > 192) return value - 192;
+    if (value < -192) return value + 192;
+    return 0;
+  endfunction
+
+  // Window error as a preload passes it
+  function automatic int window_error(int code, int vref_value);
+    return saturate_error(window_error_wide(code, vref_value));
+  endfunction
+
+  // Error that enters the filter
+  function automatic int filter_error(int code, int vref_value);
+    return saturate_error(dead_band(window_error_wide(code, vref_value)));
   endfunction
 
   // Shift a code in, the first one after reset fills the window
@@ -211,11 +199,11 @@ module qd_comp_tb;
       // check the error of the sample accepted one clock earlier against the window
       if (error_pending) begin
         check(int'(dut.error_q) == error_expected, $sformatf(
-              "window error %0d expected %0d", dut.error_q, error_expected));
+              "filter error %0d expected %0d", dut.error_q, error_expected));
       end
       error_pending = 1'b0;
       if (sample.valid && cycle - window_last_accept >= longint'(Spacing)) begin
-        error_expected = window_error(int'(sample.code), vref_before);
+        error_expected = filter_error(int'(sample.code), vref_before);
         window_push(int'(sample.code));
         window_last_accept = cycle;
         error_pending = 1'b1;
@@ -448,14 +436,15 @@ module qd_comp_tb;
     send_preload(20000, direction * 384);
     wait_clocks(30);
 
-    // With the error history at e and U(0) = 20000 * 2^16, H = 21 e + 16 U, so
-    // acc(k) = 20000 * 2^20 + 11904 k direction and U grows by 744 (0.0114 LSB) per sample.
-    // The rounded duty first moves when 11904 k passes 2^19, at k = 45, and again at k = 133.
+    // The band leaves e = 192. With the error history at e and U(0) = 20000 * 2^16,
+    // H = 21 e + 16 U, so acc(k) = 20000 * 2^20 + 5952 k direction and U grows by 372
+    // (0.0057 LSB) per sample. The rounded duty first moves when 5952 k passes 2^19, at k = 89,
+    // and again at k = 265.
     first_change = 0;
-    for (int k = 1; k <= 200; k++) begin
+    for (int k = 1; k <= 300; k++) begin
       sample_and_wait(code_for_error(direction), 40);
-      duty_expected = 20000 + direction * ((k >= 133) ? 2 : (k >= 45) ? 1 : 0);
-      history_expected = 64'd20000 * 65536 + longint'(direction * 744 * k);
+      duty_expected = 20000 + direction * ((k >= 265) ? 2 : (k >= 89) ? 1 : 0);
+      history_expected = 64'd20000 * 65536 + longint'(direction * 372 * k);
       history_seen = longint'(dut.u_run.output_history_q[0]);
       check(last_word == duty_expected, $sformatf(
             "sample %0d gave %0d expected %0d", k, last_word, duty_expected));
@@ -468,10 +457,42 @@ module qd_comp_tb;
              longint'(dut.u_run.output_history_q[0]) - longint'(dut.u_run.output_history_q[1]));
   endtask
 
+  // Mean errors of 6 and 7 twelfths of a code, from a window of 2999 and 3000 codes
+  task automatic band_run(int below, int step);
+    longint history_start;
+    longint history_seen;
+    int pattern[12];
+    foreach (pattern[i]) pattern[i] = (i < below) ? 2999 : 3000;
+    repeat (24) sample_and_wait(pattern[0], 40);
+    for (int n = 0; n < 12; n++) sample_and_wait(pattern[n], 40);
+    send_preload(20000, next_error(pattern[0]));
+    wait_clocks(30);
+    history_start = 64'd20000 * 65536;
+    for (int k = 1; k <= 120; k++) begin
+      sample_and_wait(pattern[(k-1)%12], 40);
+      history_seen = longint'(dut.u_run.output_history_q[0]);
+      check(history_seen == history_start + longint'(step * k), $sformatf(
+            "%0d of 12 codes low, sample %0d: history %0d expected %0d",
+            below,
+            k,
+            history_seen,
+            history_start + longint'(step * k)
+            ));
+    end
+    $display("  %0d of 12 codes below the reference: history step %0d, duty %0d", below,
+             longint'(dut.u_run.output_history_q[0]) - longint'(dut.u_run.output_history_q[1]),
+             last_word);
+  endtask
+
   task automatic test_integrator();
     begin_test("integrator");
     integrator_run(1);
     integrator_run(-1);
+
+    // Half a code of mean error (window error 192) stops the integrator, 7/12 of a code
+    // (224, 32 after the band) moves U by 31 * 32 / 16 = 62 per sample
+    band_run(6, 0);
+    band_run(7, 62);
     end_test();
   endtask
 
@@ -749,44 +770,46 @@ module qd_comp_tb;
     vref <= ref_t'(768101);
     wait_clocks(2);
 
-    // a sample in the first clock after reset sees W = 12 * 2990, e = 31932 / 8 = 3991.5
+    // a sample in the first clock after reset sees W = 12 * 2990, a window error of 31932 / 8 = 3991.5
+    // and e = 3799 after the band
     rst_ni <= 1'b0;
     wait_clocks(2);
     rst_ni <= 1'b1;
     send_sample(2990);
     wait_clocks(39);
-    check(last_word == 15964, $sformatf("first sample gave %0d expected 15964", last_word));
+    check(last_word == 15196, $sformatf("first sample gave %0d expected 15196", last_word));
 
-    // one copy leaves per sample: e = 4375, then 8215 at the twelfth and 8599 at the thirteenth
+    // one copy leaves per sample: window errors 4375, then 8215 at the twelfth and 8599 at the
+    // thirteenth, each 192 less after the band
     sample_and_wait(2978, 40);
-    check(last_word == 17500, $sformatf("second sample gave %0d expected 17500", last_word));
+    check(last_word == 16732, $sformatf("second sample gave %0d expected 16732", last_word));
     repeat (10) sample_and_wait(2978, 40);
-    check(last_word == 32860, $sformatf("twelfth sample gave %0d expected 32860", last_word));
+    check(last_word == 32092, $sformatf("twelfth sample gave %0d expected 32092", last_word));
     sample_and_wait(2978, 40);
-    check(last_word == 34396, $sformatf("thirteenth sample gave %0d expected 34396", last_word));
+    check(last_word == 33628, $sformatf("thirteenth sample gave %0d expected 33628", last_word));
 
-    // vref is sampled in clock c - 1, and 768000 gives e = 8448
+    // vref is sampled in clock c - 1, and 768000 gives a window error of 8448, e = 8256
     vref <= ref_t'(768000);
     sample_and_wait(2978, 40);
-    check(last_word == 34396, $sformatf("vref of clock c used, gave %0d", last_word));
+    check(last_word == 33628, $sformatf("vref of clock c used, gave %0d", last_word));
     sample_and_wait(2978, 40);
-    check(last_word == 33792, $sformatf("settled vref gave %0d expected 33792", last_word));
+    check(last_word == 33024, $sformatf("settled vref gave %0d expected 33024", last_word));
     vref <= ref_t'(768101);
     @(posedge clk_i);
     vref <= ref_t'(768000);
     sample_and_wait(2978, 40);
-    check(last_word == 34396, $sformatf("vref of clock c - 1 not used, gave %0d", last_word));
+    check(last_word == 33628, $sformatf("vref of clock c - 1 not used, gave %0d", last_word));
 
-    // the window shifts while frozen: k codes of 2990 give e = 8448 - 384 k
+    // the window shifts while frozen: k codes of 2990 give e = 8256 - 384 k
     freeze <= 1'b1;
     for (int k = 1; k <= 6; k++) begin
       sample_and_wait(2990, 40);
-      check(last_word == 33792 - 1536 * k, $sformatf(
-            "frozen sample %0d gave %0d expected %0d", k, last_word, 33792 - 1536 * k));
+      check(last_word == 33024 - 1536 * k, $sformatf(
+            "frozen sample %0d gave %0d expected %0d", k, last_word, 33024 - 1536 * k));
     end
     freeze <= 1'b0;
     sample_and_wait(2990, 40);
-    check(last_word == 23040, $sformatf("sample after the freeze gave %0d", last_word));
+    check(last_word == 22272, $sformatf("sample after the freeze gave %0d", last_word));
     end_test();
   endtask
 
@@ -797,7 +820,7 @@ module qd_comp_tb;
     int fill_high = 0;
     begin_test("ripple");
 
-    // 10 codes below the reference: e = 12 * 256 * 10 / 8 = 3840 and y = 4 e = 15360
+    // 10 codes below the reference: 12 * 256 * 10 / 8 = 3840, e = 3648 and y = 4 e = 14592
     cfg.bank0 <= proportional_bank();
     cfg.bank1 <= proportional_bank();
     wait_clocks(2);
@@ -807,11 +830,11 @@ module qd_comp_tb;
         fill_low  = (last_word < fill_low) ? last_word : fill_low;
         fill_high = (last_word > fill_high) ? last_word : fill_high;
       end else begin
-        check(last_word == 15360, $sformatf(
-              "ripple sample %0d gave %0d expected 15360", n + 1, last_word));
+        check(last_word == 14592, $sformatf(
+              "ripple sample %0d gave %0d expected 14592", n + 1, last_word));
       end
     end
-    $display("  words %0d to %0d while the window fills, then 15360", fill_low, fill_high);
+    $display("  words %0d to %0d while the window fills, then 14592", fill_low, fill_high);
 
     // around the reference on bank 0: e = 0, so after a preload to 21000 at e_h = 0 the state
     // stays flat and every word is 21000

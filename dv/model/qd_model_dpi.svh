@@ -1,0 +1,135 @@
+// Reference model entry points
+
+// Include inside each module that calls the model. The file has no include guard, because
+// every module scope needs its own declarations.
+
+// Sampling
+import "DPI-C" function void qd_dpi_sample_reset(input int unit_index);
+import "DPI-C" function void qd_dpi_sample_config(
+  input int unit_index,
+  input int slew_limit,
+  input int escape_run,
+  input int taint_warn_run,
+  input int rail_run,
+  input int vout_stuck_span
+);
+import "DPI-C" function void qd_dpi_sample_duty(
+  input int unit_index,
+  input int duty
+);
+import "DPI-C" function int qd_dpi_sample_vout(
+  input int unit_index,
+  input int received,
+  input int code,
+  input int tainted,
+  input int active_count
+);
+import "DPI-C" function void qd_dpi_sample_dropped(input int unit_index);
+import "DPI-C" function int qd_dpi_sample_vout_stuck(input int unit_index);
+import "DPI-C" function int qd_dpi_sample_taint_run(input int unit_index);
+import "DPI-C" function int qd_dpi_grid_offset(
+  input int period,
+  input int point
+);
+import "DPI-C" function int qd_dpi_grid_choose(
+  input int current,
+  input longint record_low,
+  input longint record_high,
+  input int grid_auto,
+  input int grid_pos,
+  input int grid_min,
+  input int grid_max
+);
+
+// Current and auxiliary scheduling
+import "DPI-C" function void qd_dpi_sched_reset(input int unit_index);
+import "DPI-C" function void qd_dpi_sched_config(
+  input int unit_index,
+  input int iph_lead,
+  input int own_before,
+  input int own_after,
+  input int inv_after,
+  input int inv_late,
+  input int dead_rise,
+  input int dead_fall,
+  input int rail_run,
+  input int iph_stuck_run,
+  input int iph_stuck_on,
+  input int temp_every
+);
+import "DPI-C" function void qd_dpi_sched_bus(
+  input int unit_index,
+  input int phase,
+  input int rise,
+  input int rise_valid,
+  input int fall,
+  input int fall_valid,
+  input int on_time
+);
+import "DPI-C" function void qd_dpi_sched_iph(
+  input int unit_index,
+  input int phase,
+  input int valid,
+  input int code
+);
+import "DPI-C" function void qd_dpi_sched_step(
+  input int unit_index,
+  input int now,
+  input int active,
+  input int strobe_pin,
+  input int grid_point,
+  input int aux_valid,
+  input int aux_code
+);
+import "DPI-C" function int qd_dpi_sched_out(
+  input int unit_index,
+  input int field
+);
+import "DPI-C" function int qd_dpi_sched_own(
+  input int unit_index,
+  input longint clock
+);
+
+// Compensator
+import "DPI-C" function void qd_dpi_comp_reset(input int unit_index);
+import "DPI-C" function void qd_dpi_comp_coef(
+  input int unit_index,
+  input int bank,
+  input int index,
+  input int value
+);
+import "DPI-C" function longint qd_dpi_comp_clock(
+  input int unit_index,
+  input int sample_valid,
+  input int code,
+  input int tag,
+  input int vref,
+  input int preload_valid,
+  input int preload_duty,
+  input int preload_error,
+  input int hold_swap,
+  input int freeze,
+  input int bank_sel,
+  input int duty_min,
+  input int duty_max
+);
+import "DPI-C" function longint qd_dpi_comp_rewrite_output(
+  input longint b0,
+  input longint b1,
+  input longint b2,
+  input longint b3,
+  input longint a1,
+  input longint a2,
+  input longint a3,
+  input int duty,
+  input int error
+);
+
+// Duty path
+import "DPI-C" function int qd_dpi_duty_phase(
+  input int common,
+  input int trim,
+  input int trim_limit,
+  input int duty_min,
+  input int duty_max
+);
