@@ -61,7 +61,7 @@ Name                      Value    Meaning
 ``DitherMax``             48       Highest dither amplitude, in clocks
 ``PlanCount``             2        Master count at which the next master period is planned
 ``UpdateLeadMin``         32       Lowest update lead, in clocks
-``DeadMin``               16       Lowest dead time, in fine steps
+``DeadTimeMin``           16       Lowest dead time, in fine steps (``qd_pkg``)
 ``PulseMin``              32       Lowest minimum on-time, in fine steps
 ``ScheduleLatency``       6        Clocks from the update point to the new edges on the bus
 ``DutyPathLatency``       2        Clocks from the common duty valid to the next-duty register
@@ -207,8 +207,8 @@ Before the first update point after reset the sequencer uses the values of all-z
 ==============  ===================================================
 Value           Definition, fine steps
 ==============  ===================================================
-``dr``          ``max(dead_rise, DeadMin)``
-``df``          ``max(dead_fall, DeadMin)``
+``dr``          ``max(dead_rise, DeadTimeMin)``
+``df``          ``max(dead_fall, DeadTimeMin)``
 ``on_min``      ``max(min_on, PulseMin)``
 ``off_min``     ``max(min_off, dr + df + PulseMin)``
 ``blank``       ``max(leb, on_min)``

@@ -43,7 +43,6 @@ module qd_dpwm_channel
     output logic          armed_o
 );
 
-  localparam dead_t DeadMin = dead_t'(16);
   localparam min_time_t PulseMin = min_time_t'(32);
   localparam int unsigned ProductW = DutyW + PeriodW;
   localparam int unsigned OnShift = DutyW - FineW;
@@ -185,8 +184,8 @@ module qd_dpwm_channel
   end
 
   // Widen the period parameters
-  assign dead_rise_eff = (dead_rise_i < DeadMin) ? DeadMin : dead_rise_i;
-  assign dead_fall_eff = (dead_fall_i < DeadMin) ? DeadMin : dead_fall_i;
+  assign dead_rise_eff = dead_time_effective(dead_rise_i);
+  assign dead_fall_eff = dead_time_effective(dead_fall_i);
   assign on_min_eff = (min_on_i < PulseMin) ? PulseMin : min_on_i;
   assign off_floor = min_time_t'(dead_rise_eff) + min_time_t'(dead_fall_eff) + PulseMin;
   assign off_min_eff = (min_off_i < off_floor) ? off_floor : min_off_i;
@@ -194,8 +193,8 @@ module qd_dpwm_channel
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_q      <= ModeTrailing;
-      dead_rise_q <= DeadMin;
-      dead_fall_q <= DeadMin;
+      dead_rise_q <= DeadTimeMin;
+      dead_fall_q <= DeadTimeMin;
       on_min_q    <= PulseMin;
       off_min_q   <= OffMinReset;
       blank_q     <= PulseMin;

@@ -363,7 +363,7 @@ module qd_dpwm_gate
   `QD_ASSERT_NEXT(GateKillOff_A, kill_i, !hs_q && !ls_q)
   `QD_ASSERT_IMPL(
       GateMinimumsSane_A, 1'b1,
-      (on_min_i >= min_time_t'(32)) && (off_min_i >= min_time_t'(32)) && (dead_rise_i >= dead_t'(16)) && (dead_fall_i >= dead_t'(16)))
+      (on_min_i >= min_time_t'(32)) && (off_min_i >= min_time_t'(32)) && (dead_rise_i >= DeadTimeMin) && (dead_fall_i >= DeadTimeMin))
   `QD_COVER(GateTruncate_C, truncate)
   `QD_COVER(GateDiodeEmulation_C, de_on && ls_q)
   `QD_COVER(GateLsScheduledRise_C, ls_sched_rise && running_i)

@@ -25,7 +25,6 @@ module qd_sample_own
   localparam int unsigned NumSources = 2 * NumPhases;
   localparam int unsigned NumCands = 2 * NumSources;
   localparam int unsigned BoundW = 13;
-  localparam dead_t DeadMin = 8'd16;
 
   logic          [NumSources-1:0] bus_valid;
   qd_fine_time_t [NumSources-1:0] bus_time;
@@ -61,9 +60,9 @@ module qd_sample_own
   qd_fine_time_t                  low_fall_2q;
   logic          [    BoundW-1:0] high_fall_2q;
 
-  // Widen the dead times as the channel does
-  assign dead_rise = (dead_rise_i < DeadMin) ? DeadMin : dead_rise_i;
-  assign dead_fall = (dead_fall_i < DeadMin) ? DeadMin : dead_fall_i;
+  // Use the dead times of the channels
+  assign dead_rise = dead_time_effective(dead_rise_i);
+  assign dead_fall = dead_time_effective(dead_fall_i);
 
   // Flatten the bus into sources
   always_comb begin
