@@ -85,6 +85,7 @@ struct HeaderRegister {
   uint32_t list_addr;
   uint32_t list_fields;
   uint32_t fields;
+  int access;
 };
 
 struct HeaderField {
@@ -95,10 +96,11 @@ struct HeaderField {
 };
 
 // Registers in the order of the register map, configuration words from the header's own list
-#define TB_REG_RESET(reg) {#reg, QD_##reg##_ADDR, true, QD_##reg##_RESET, false, -1, 0, 0, 0},
-#define TB_REG_PLAIN(reg) {#reg, QD_##reg##_ADDR, false, 0, false, -1, 0, 0, 0},
+#define TB_REG_RESET(reg) \
+  {#reg, QD_##reg##_ADDR, true, QD_##reg##_RESET, false, -1, 0, 0, 0, QD_##reg##_ACCESS},
+#define TB_REG_PLAIN(reg) {#reg, QD_##reg##_ADDR, false, 0, false, -1, 0, 0, 0, QD_##reg##_ACCESS},
 #define TB_REG_CONFIG(reg, addr, fields) \
-  {#reg, QD_##reg##_ADDR, true, QD_##reg##_RESET, true, -1, addr, fields, QD_##reg##_FIELDS},
+  {#reg, QD_##reg##_ADDR, true, QD_##reg##_RESET, true, -1, addr, fields, QD_##reg##_FIELDS, -1},
 
 HeaderRegister header_registers[] = {
     TB_REG_RESET(ID)
@@ -114,26 +116,26 @@ HeaderRegister header_registers[] = {
     TB_REG_RESET(LOG_TIME)
     TB_REG_RESET(LOG_ENTRY)
     QD_CFG_WORD_LIST(TB_REG_CONFIG)
-    TB_REG_PLAIN(TLM_VOUT)
-    TB_REG_PLAIN(TLM_VIN)
-    TB_REG_PLAIN(TLM_TEMP)
-    TB_REG_PLAIN(TLM_ITOTAL)
-    TB_REG_PLAIN(TLM_IPH0)
-    TB_REG_PLAIN(TLM_IPH1)
-    TB_REG_PLAIN(TLM_IPH2)
-    TB_REG_PLAIN(TLM_IPH3)
-    TB_REG_PLAIN(TLM_IPH4)
-    TB_REG_PLAIN(TLM_IPH5)
-    TB_REG_PLAIN(TLM_VOUT_MINMAX)
-    TB_REG_PLAIN(TLM_ITOT_MINMAX)
-    TB_REG_PLAIN(TLM_ENERGY_LO)
-    TB_REG_PLAIN(TLM_ENERGY_HI)
-    TB_REG_PLAIN(CNT_REJECT)
-    TB_REG_PLAIN(CNT_MISSED)
-    TB_REG_PLAIN(CNT_TRANSIENT)
-    TB_REG_PLAIN(CNT_PHASE_CHANGE)
-    TB_REG_PLAIN(CNT_TAINT)
-    TB_REG_PLAIN(CNT_MISSING)
+    TB_REG_RESET(TLM_VOUT)
+    TB_REG_RESET(TLM_VIN)
+    TB_REG_RESET(TLM_TEMP)
+    TB_REG_RESET(TLM_ITOTAL)
+    TB_REG_RESET(TLM_IPH0)
+    TB_REG_RESET(TLM_IPH1)
+    TB_REG_RESET(TLM_IPH2)
+    TB_REG_RESET(TLM_IPH3)
+    TB_REG_RESET(TLM_IPH4)
+    TB_REG_RESET(TLM_IPH5)
+    TB_REG_RESET(TLM_VOUT_MINMAX)
+    TB_REG_RESET(TLM_ITOT_MINMAX)
+    TB_REG_RESET(TLM_ENERGY_LO)
+    TB_REG_RESET(TLM_ENERGY_HI)
+    TB_REG_RESET(CNT_REJECT)
+    TB_REG_RESET(CNT_MISSED)
+    TB_REG_RESET(CNT_TRANSIENT)
+    TB_REG_RESET(CNT_PHASE_CHANGE)
+    TB_REG_RESET(CNT_TAINT)
+    TB_REG_RESET(CNT_MISSING)
 };
 
 // Fields under the names of the register document, so that a name the header lacks
@@ -298,6 +300,9 @@ const HeaderConstant header_constants[] = {
     {"TLM_FRAC_BITS", QD_TLM_FRAC_BITS},
     {"CRC32_INIT", QD_CRC32_INIT},
     {"CRC32_POLY", QD_CRC32_POLY},
+    {"ACCESS_RO", QD_ACCESS_RO},
+    {"ACCESS_RW", QD_ACCESS_RW},
+    {"ACCESS_W1C", QD_ACCESS_W1C},
 };
 
 const int header_register_count = sizeof(header_registers) / sizeof(header_registers[0]);
@@ -448,6 +453,11 @@ int tb_header_writable(int index, int* value) {
 // Access type: 1 for a shadowed configuration word, 0 where the header does not say
 int tb_header_access(int index) {
   return valid_register(index) && header_registers[index].config_word >= 0 ? 1 : 0;
+}
+
+// Access type of a control, status or telemetry register, -1 for a configuration word
+int tb_header_plain_access(int index) {
+  return valid_register(index) ? header_registers[index].access : -1;
 }
 
 // Position in the CRC order, -1 for a register outside the configuration words

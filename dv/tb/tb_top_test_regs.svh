@@ -990,6 +990,7 @@ import "DPI-C" function int tb_header_writable(
   output int value
 );
 import "DPI-C" function int tb_header_access(input int index);
+import "DPI-C" function int tb_header_plain_access(input int index);
 import "DPI-C" function int tb_header_config_word(input int index);
 import "DPI-C" function int tb_header_field_count();
 import "DPI-C" function string tb_header_field_register(input int index);
@@ -1027,8 +1028,8 @@ localparam int NumPlainRegisters = 32;
 localparam int NumPlainFields = 39;
 
 // Control, status and telemetry registers of the register map. STATUS follows its inputs and
-// STORE_DATA is a RAM word, and the min/max registers read their empty interval after reset,
-// so none of them has a fixed reset value.
+// STORE_DATA is a RAM word, so neither has a fixed reset value. The min/max registers read
+// their empty interval after reset.
 plain_register_t plain_registers[NumPlainRegisters] = '{
     '{"ID", AddrId, DocReadOnly, 1'b1, 32'h5144_0100, 32'hFFFF_FFFF},
     '{"CTRL", AddrCtrl, DocReadWrite, 1'b1, 32'h0, 32'h0000_003F},
@@ -1052,8 +1053,8 @@ plain_register_t plain_registers[NumPlainRegisters] = '{
     '{"TLM_IPH3", 12'h31C, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
     '{"TLM_IPH4", 12'h320, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
     '{"TLM_IPH5", 12'h324, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
-    '{"TLM_VOUT_MINMAX", AddrTlmVoutMinmax, DocReadOnly, 1'b0, 32'h0, 32'h0FFF_0FFF},
-    '{"TLM_ITOT_MINMAX", AddrTlmItotMinmax, DocReadOnly, 1'b0, 32'h0, 32'h3FFF_3FFF},
+    '{"TLM_VOUT_MINMAX", AddrTlmVoutMinmax, DocReadOnly, 1'b1, 32'h0000_0FFF, 32'h0FFF_0FFF},
+    '{"TLM_ITOT_MINMAX", AddrTlmItotMinmax, DocReadOnly, 1'b1, 32'h2000_1FFF, 32'h3FFF_3FFF},
     '{"TLM_ENERGY_LO", AddrTlmEnergyLo, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
     '{"TLM_ENERGY_HI", AddrTlmEnergyHi, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
     '{"CNT_REJECT", AddrCntReject, DocReadOnly, 1'b1, 32'h0, 32'hFFFF_FFFF},
@@ -1149,8 +1150,9 @@ endfunction
 
 // Compare one register of the register map with the header, and count what the header leaves out
 function automatic void header_compare(
-    string name, logic [11:0] addr, bit config_register, int config_word, bit reset_fixed,
-    logic [31:0] reset, logic [31:0] bits, ref bit matched[], ref string unstated[$]);
+    string name, logic [11:0] addr, bit config_register, int config_word, doc_access_e access,
+    bit reset_fixed, logic [31:0] reset, logic [31:0] bits, ref bit matched[],
+    ref string unstated[$]);
   int index;
   int value;
   index = tb_header_index(name);
@@ -1184,6 +1186,15 @@ function automatic void header_compare(
       check(value == int'(bits), $sformatf(
             "%s: header writable bits 0x%08h, register map 0x%08h", name, value, bits));
     else error($sformatf("%s: header gives no writable bits for a configuration word", name));
+  end else if (tb_header_plain_access(index) >= 0) begin
+    string wanted;
+    int    code;
+    wanted = (access == DocReadOnly) ? "ACCESS_RO" : (access == DocReadWrite) ? "ACCESS_RW" :
+        "ACCESS_W1C";
+    if (tb_header_constant(wanted, code) != 0)
+      check(tb_header_plain_access(index) == code, $sformatf(
+            "%s: header access %0d, register map %s", name, tb_header_plain_access(index), wanted));
+    else error($sformatf("%s: header has no constant %s", name, wanted));
   end else begin
     unstated.push_back({name, " access"});
   end
@@ -1234,12 +1245,12 @@ task automatic regs_header();
 
   // Compare every register of the map
   foreach (config_words[i])
-    header_compare(config_words[i].name, config_words[i].addr, 1'b1, i, 1'b1, config_words[i].reset,
-                   config_words[i].mask, matched, unstated);
+    header_compare(config_words[i].name, config_words[i].addr, 1'b1, i, DocReadWrite, 1'b1,
+                   config_words[i].reset, config_words[i].mask, matched, unstated);
   foreach (plain_registers[i])
     header_compare(plain_registers[i].name, plain_registers[i].addr, 1'b0, -1,
-                   plain_registers[i].reset_fixed, plain_registers[i].reset,
-                   plain_registers[i].bits, matched, unstated);
+                   plain_registers[i].access, plain_registers[i].reset_fixed,
+                   plain_registers[i].reset, plain_registers[i].bits, matched, unstated);
   foreach (matched[i])
     check(matched[i], $sformatf("%s: in the header but not in the register map", tb_header_name(i)
           ));
