@@ -55,10 +55,11 @@ elab:
 # Tests: each has a build-NAME and a run-NAME rule, and run-NAME leaves
 # $(LOGS)/NAME.log and fails when its log shows a failing case.
 TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dpwm top_models top_regs \
-  top_latency top_missed top_spike top_reset top_loop macro_regs
+  top_latency top_missed top_spike top_reset top_loop top_dead macro_regs \
+  $(addprefix top_float_,light nominal full vin_low vin_high)
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
-VBIN = $(VERILATOR) --binary -j 0 --timing --assert --x-assign unique --x-initial unique \
+VBIN = $(VERILATOR) --binary -j 0 --timing --assert --x-assign unique --x-initial unique -Idv/model \
   -CFLAGS -O2
 RAND = +verilator+rand+reset+2
 
@@ -142,7 +143,7 @@ run-dpwm: build-dpwm
 # Top-level testbench: the block with its observers, and the converter
 # models alone against the plant
 VTOP = $(VERILATOR) --binary --timing --assert -O2 --timescale 1ps/1ps --x-assign unique \
-  --x-initial unique -Wno-fatal -Idv/tb -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/plant -CFLAGS -I$(CURDIR)/sw \
+  --x-initial unique -Wno-fatal -Idv/tb -Idv/model -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/plant -CFLAGS -I$(CURDIR)/sw \
   -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" -j 0 --top-module tb_top
 
 build-top:
@@ -178,6 +179,15 @@ run-top_models: build-standin
 	  $(TALLY) $(LOGS)/top_models.log
 
 run-top_loop: $(BUILD)/tb/loop_expect.txt
+
+# Settled closed loop at an operating point, replayed through the floating-point compensator
+run-top_float_%: build-top
+	@mkdir -p $(LOGS)
+	$(BUILD)/tb/top/tb_top +TEST=float +POINT=$* +FLOAT_RECORD=$(LOGS)/top_float_$*.rec $(TOP_ARGS) \
+	  > $(LOGS)/top_float_$*.sv.log 2>&1; \
+	  $(PYTHON) dv/scripts/comp_response.py --compare $(LOGS)/top_float_$*.rec \
+	  --sv-log $(LOGS)/top_float_$*.sv.log > $(LOGS)/top_float_$*.log 2>&1; \
+	  $(TALLY) $(LOGS)/top_float_$*.log
 
 run-top_%: build-top
 	@mkdir -p $(LOGS)

@@ -35,6 +35,9 @@ comp_s1, s2     ``qd_comp`` unit bench, every output clock-exact against the mod
 sample_s1, s3   ``qd_sample`` unit bench, every output clock-exact against the model
 dpwm            ``qd_dpwm`` unit bench, edge cells, invariants and the model, 26 tests
 top_*           Top-level testbench below
+top_float_*     Closed loop at 10 A, 45 A and 60 A at 48 V, and at 45 A at 36 V and 60 V,
+                replayed through the floating-point compensator (``comp_response.py
+                --compare``), every latched duty in a 300 us window within 2 LSB
 ==============  ===========================================================================
 
 The unit benches of ``qd_comp``, ``qd_sample`` and ``qd_dpwm`` drive the unit's ports with
@@ -186,6 +189,15 @@ loop_steady            Regulation at 45 A, duty in use of every phase within   A
                        2 LSB of the floating-point response                    loop
 loop_reference_step    Steps to 12.1 V and back                                Closed loop            top-loop
 loop_load_step         45 A to 50 A at 10 A/us                                 Closed loop            top-loop
+loop_constant_on_time  Over 1 ms at 48 V and 45 A every high-side pulse keeps  No limit cycle         top-loop
+                       its width at the pins, except after a change of the
+                       clean Vout codes
+loop_float             Settled loop at one operating point, every accepted     Steady-state duty      top-float-*
+                       sample and every latched duty recorded and replayed     within 2 LSB
+                       through the floating-point compensator of the scripts
+dead_below_minimum     Dead times of 7 and 0 fine steps act as 16 at the       Dead time, one rule    top-dead
+                       plant, blanking windows and current samples against
+                       the model
 latency_sweep          Path latency on every sample with Vout latencies from   MainPathLatency        top-latency
                        1 to 40 clocks and 2% missing conversions
 missed_late_valids     10% of valids 41 to 90 clocks late: CNT_MISSING and     Missed updates         top-missed

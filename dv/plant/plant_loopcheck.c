@@ -19,6 +19,7 @@
 #define DUTY_MAX 45875.0
 #define VREF_CODE 3000
 #define ERR_LIMIT 131071
+#define DEAD_BAND 192
 #define QUEUE 64
 
 static int passed;
@@ -102,7 +103,8 @@ static void watch_start(loop_t *loop)
     loop->watch = 1;
 }
 
-/* Window error as the block forms it: (12 vref - 256 S) >>> 3, saturated to 18 bits */
+/* Filter error as the block forms it: (12 vref - 256 S) >>> 3 through the dead band of half a
+   code, saturated to 18 bits */
 
 static double window_error(const loop_t *loop)
 {
@@ -110,6 +112,12 @@ static double window_error(const loop_t *loop)
     for (int j = 0; j < GRID_POINTS; j++) sum += loop->window[j];
     long scaled = GRID_POINTS * (long)VREF_CODE * 256 - 256 * sum;
     long err = scaled >= 0 ? scaled / 8 : -((-scaled + 7) / 8);
+    if (err > DEAD_BAND)
+        err -= DEAD_BAND;
+    else if (err < -DEAD_BAND)
+        err += DEAD_BAND;
+    else
+        err = 0;
     if (err > ERR_LIMIT) err = ERR_LIMIT;
     if (err < -ERR_LIMIT - 1) err = -ERR_LIMIT - 1;
     return (double)err;
@@ -261,11 +269,14 @@ static void test_step(double expect)
     check(deviation <= 0.36, "deviation (V)", deviation, 0.36);
     check(settle <= 30e-6, "time to stay within 1% (us)", settle * 1e6, 30.0);
 
-    /* The on-time is truncated to whole fine steps, half a step is 1.7 duty LSB on average */
+    /* The on-time is truncated to whole fine steps, half a step is 1.7 duty LSB on average. The
+       dead band lets the loop rest anywhere within half a code (2 mV) of the reference, which
+       is 2.73 duty LSB at 48 V, so the settled duty may lie that much further from the model. */
     double truncation = 0.5 * 65536.0 / (PERIOD * FINE);
+    double band = 0.5 * 4e-3 * 65536.0 / 48.0;
     if (expect >= 0.0)
-        check(fabs(mean_duty - expect - truncation) <= 4.0, "settled duty vs model (LSB)", mean_duty,
-              expect + truncation);
+        check(fabs(mean_duty - expect - truncation) <= 4.0 + band, "settled duty vs model (LSB)",
+              fabs(mean_duty - expect - truncation), 4.0 + band);
     check(plant_shoot_through() == 0, "shoot-through intervals", plant_shoot_through(), 0.0);
 }
 

@@ -4,6 +4,7 @@
 import argparse
 import json
 import os
+import re
 import sys
 
 # Keep BLAS on one thread, the matrices are tiny
@@ -25,6 +26,19 @@ WINDOW = pm.GRID_POINTS
 ERR_SHIFT = 3
 ERR_SCALE = WINDOW / (1 << ERR_SHIFT)
 ERR_LIMIT = (1 << 17) - 1
+
+# Dead band of the filter error, half a code
+DEAD_BAND = 192
+
+
+def dead_band(error):
+    """Part of a window error outside the band of half a code on either side of zero."""
+    if error > DEAD_BAND:
+        return error - DEAD_BAND
+    if error < -DEAD_BAND:
+        return error + DEAD_BAND
+    return 0
+
 
 # Loop timing assumed by the model, in clocks
 TIMING = {
@@ -54,8 +68,8 @@ def vref_code(volts):
 
 
 def window_error(vref, codes):
-    """Compensator error from the reference code and the newest 12 codes, as the block forms it."""
-    value = (WINDOW * vref - pm.ERR_FRAC * int(sum(codes))) >> ERR_SHIFT
+    """Filter error from the reference code and the newest 12 codes, as the block forms it."""
+    value = dead_band((WINDOW * vref - pm.ERR_FRAC * int(sum(codes))) >> ERR_SHIFT)
     return max(-ERR_LIMIT - 1, min(ERR_LIMIT, value))
 
 
@@ -422,6 +436,142 @@ def step_response(bank, i0=10.0, i1=50.0, slew=100.0, vin=pm.VIN_NOM, vref=pm.VO
     }
 
 
+class FloatCompensator:
+    """The compensator of doc/comp.rst with the filter in floating point.
+
+    The window error and its dead band are integer measurements and are formed exactly. The
+    filter, its clamp and the clamped output history are floating point, with no rounding.
+    """
+
+    def __init__(self, bank):
+        self.b = bank['b']
+        self.a = bank['a']
+        self.reset()
+
+    def reset(self):
+        self.window = []
+        self.e_hist = [0.0] * 3
+        self.u_hist = [0.0] * 3
+
+    def sample(self, code, vref, freeze, duty_min, duty_max):
+        if not self.window:
+            self.window = [code] * (WINDOW - 1)
+        err = float(window_error(vref, [code] + self.window))
+        self.window = [code] + self.window[:WINDOW - 2]
+        u = self.b[0] * err + sum(self.b[j + 1] * self.e_hist[j] - self.a[j + 1] * self.u_hist[j] for j in range(3))
+        if u > duty_max:
+            u = float(duty_max)
+        elif u < duty_min:
+            u = float(duty_min)
+        if not freeze:
+            self.e_hist = [err] + self.e_hist[:2]
+            self.u_hist = [u] + self.u_hist[:2]
+        return u
+
+
+def compare_record(path, sv_log=None, bank_index=0, limit=2.0):
+    """Replay the samples of a closed-loop record through the floating-point compensator and
+    compare every duty latched in the steady-state window with it. Returns the number of
+    failures, and prints the case result and the closing line."""
+    bank = load_banks()[bank_index]
+    comp = FloatCompensator(bank)
+    samples = []
+    latches = []
+    window = None
+    point = 'unknown'
+    problems = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            field = line.split()
+            if not field:
+                continue
+            if field[0] == 'point':
+                point = field[1]
+                print(f'operating point {point}: {float(field[2]):g} V, {float(field[3]):g} A')
+            elif field[0] == 'reset':
+                samples.append(('reset',))
+            elif field[0] == 'sample':
+                clock, tag, code, vref, freeze, dmin, dmax, duty, other = (int(v) for v in field[1:10])
+                if other:
+                    problems.append(f'line {number}: a preload or bank swap, which the replay does not model')
+                samples.append((clock, tag, code, vref, freeze, dmin, dmax, duty))
+            elif field[0] == 'latch':
+                latches.append(tuple(int(v) for v in field[1:7]))
+            elif field[0] == 'window' and len(field) == 3:
+                window = (int(field[1]), int(field[2]))
+            else:
+                problems.append(f'line {number}: cannot parse "{line.strip()}"')
+    if window is None:
+        problems.append('no steady-state window in the record')
+
+    # Replay every accepted sample from reset on
+    print(f'replaying {sum(1 for s in samples if s[0] != "reset")} accepted samples')
+    by_tag = {}
+    in_window = []
+    for entry in samples:
+        if entry[0] == 'reset':
+            comp.reset()
+            by_tag = {}
+            continue
+        clock, tag, code, vref, freeze, dmin, dmax, duty = entry
+        u = comp.sample(code, vref, freeze, dmin, dmax)
+        by_tag.setdefault(tag, []).append((clock, u))
+        if window and window[0] <= clock <= window[1]:
+            in_window.append(duty - u)
+
+    # Compare each latched duty with the floating-point duty of its sample
+    worst = 0.0
+    compared = 0
+    over = 0
+    for clock, phase, duty, tag, missed, _ in latches:
+        if not window or not window[0] <= clock <= window[1]:
+            continue
+        if missed:
+            problems.append(f'clock {clock}: phase {phase} missed its update')
+            continue
+        earlier = [u for at, u in by_tag.get(tag, []) if at <= clock]
+        if not earlier:
+            problems.append(f'clock {clock}: phase {phase} latched tag {tag} with no sample')
+            continue
+        deviation = abs(duty - earlier[-1])
+        compared += 1
+        worst = max(worst, deviation)
+        if deviation > limit:
+            over += 1
+            if over <= 10:
+                print(f'  clock {clock}: phase {phase} latched {duty}, floating point {earlier[-1]:.3f}')
+    if in_window:
+        print(f'{len(in_window)} duty words in the window, RTL minus floating point from '
+              f'{min(in_window):.3f} to {max(in_window):.3f} LSB')
+    print(f'{compared} latched duties compared, largest deviation {worst:.3f} LSB (limit {limit:g}), '
+          f'{over} over the limit')
+    if compared == 0:
+        problems.append('no latched duty in the window')
+    for problem in problems[:10]:
+        print(f'  {problem}')
+
+    ok = not problems and over == 0
+    print(f'{"PASS" if ok else "FAIL"} float_{point}: steady-state duty against the floating-point compensator')
+
+    # Add the testbench's own totals
+    passed, failed = (1, 0) if ok else (0, 1)
+    if sv_log:
+        closing = None
+        with open(sv_log, errors='replace') as handle:
+            for line in handle:
+                match = re.match(r'^(?:\w+:\s*)?(\d+) passed, (\d+) failed', line)
+                if match:
+                    closing = match
+        if closing is None:
+            print(f'{sv_log}: no closing line')
+            failed += 1
+        else:
+            passed += int(closing.group(1))
+            failed += int(closing.group(2))
+    print(f'{passed} passed, {failed} failed')
+    return failed
+
+
 def main():
     parser = argparse.ArgumentParser(description='Floating-point response of the voltage loop')
     parser.add_argument('--vin', type=float, default=pm.VIN_NOM)
@@ -436,7 +586,13 @@ def main():
     parser.add_argument('--slew', type=float, default=100.0, help='A/us')
     parser.add_argument('--bank', type=int, default=0)
     parser.add_argument('--print-duty', action='store_true', help='print only the mean duty code')
+    parser.add_argument('--compare', metavar='RECORD',
+                        help='replay a closed-loop record and compare its latched duties')
+    parser.add_argument('--sv-log', help='testbench log whose totals join those of --compare')
     args = parser.parse_args()
+
+    if args.compare:
+        return 1 if compare_record(args.compare, args.sv_log, args.bank) else 0
 
     if args.step:
         bank = load_banks()[args.bank]

@@ -136,14 +136,15 @@ endfunction
 // Bring the loop up from a prebiased output at a load
 // The floating-point response puts the grid at position 50, so the cases that compare with
 // it fix the grid there, and the others leave the automatic choice on.
-task automatic loop_start(real load, int vout_latency = 20, bit grid_fixed = 1'b1);
+task automatic loop_start(real load, int vout_latency = 20, bit grid_fixed = 1'b1,
+                          real vin = 48.0);
   int start_error;
   if (!load_expectations()) return;
   void'($value$plusargs("SETTLE_US=%d", settle_us));
   progress_on   = 1'b1;
   path_check_on = 1'b0;
   reset_dut();
-  start_error = tb_plant_start(48.0, load, VoutTarget, int'($urandom));
+  start_error = tb_plant_start(vin, load, VoutTarget, int'($urandom));
   check(start_error == 0, "plant start failed");
   regs_model_reset();
   observer_clear();
@@ -277,7 +278,7 @@ task automatic plant_records(bit cut_pulses);
       "  plant records: dead times from %0d (rise) and %0d (fall) fine steps, pulses from %0d, %0d clocks of shoot-through",
       dead_rise_min, dead_fall_min, on_min, tb_plant_shoot_through());
   check_eq(tb_plant_shoot_through(), 0, "clocks of shoot-through in the plant");
-  check(dead_rise_min >= 96 && dead_fall_min >= 64,
+  check(dead_rise_min >= u_gates.dead_rise && dead_fall_min >= u_gates.dead_fall,
         "plant saw a dead time below its programmed value");
   if (!cut_pulses) check(on_min >= 320, "plant saw a pulse below the minimum on-time");
 endtask
@@ -309,9 +310,12 @@ task automatic test_loop();
   run_case("loop_steady");
   run_case("loop_reference_step");
   run_case("loop_load_step");
+  run_case("loop_constant_on_time");
 endtask
 
 `TB_CASE_PROCESS(loop_steady)
+`TB_CASE_PROCESS(loop_constant_on_time)
+`TB_CASE_PROCESS(loop_float)
 `TB_CASE_PROCESS(loop_reference_step)
 `TB_CASE_PROCESS(loop_load_step)
 `TB_CASE_PROCESS(latency_sweep)
@@ -336,6 +340,151 @@ task automatic loop_steady();
            iph_sum[0] / real'(vout_count), iph_sum[1] / real'(vout_count),
            iph_sum[2] / real'(vout_count), iph_sum[3] / real'(vout_count),
            iph_sum[4] / real'(vout_count), iph_sum[5] / real'(vout_count));
+  check(vout_min > VoutTarget * 0.99 && vout_max < VoutTarget * 1.01,
+        "Vout outside 1% in steady state");
+  loop_finish();
+  case_end();
+endtask
+
+// No limit cycle: in steady state every phase keeps its on-time, and a pulse may change only
+// after the clean Vout stream changed. A changed code stays in the window for 12 samples and in
+// the filter history for 3 more, its duty word reaches a phase at its next update point and the
+// pulse ends within the period after, and the on-time moves back one period later. So a move
+// is counted as following a change within 15 grid intervals and 3 periods of the longest
+// master period, plus the path.
+localparam longint MoveWindow = 15 * 104 + 3 * 1248 + 100;
+
+task automatic loop_constant_on_time();
+  longint changes[$];
+  int     moves = 0;
+  int     explained = 0;
+  int     pulses = 0;
+  case_begin("loop_constant_on_time");
+  loop_start(LoadNominal);
+  clocks(settle_us * ClocksPerUs);
+
+  // Record the clean codes and the high-side pulses at the pins
+  comp_sample_at.delete();
+  comp_sample_code.delete();
+  foreach (u_gates.pulse_end[k]) begin
+    u_gates.pulse_end[k].delete();
+    u_gates.pulse_width[k].delete();
+  end
+  comp_log = 1'b1;
+  u_gates.pulse_log = 1'b1;
+  clocks(1000 * ClocksPerUs);
+  comp_log = 1'b0;
+  u_gates.pulse_log = 1'b0;
+  comp_duties.delete();
+
+  // Find the samples whose code differs from the code one master period earlier
+  for (int n = 12; n < comp_sample_code.size(); n++)
+    if (comp_sample_code[n] != comp_sample_code[n-12]) changes.push_back(comp_sample_at[n]);
+
+  // Every change of a pulse width must follow a stream change
+  for (int k = 0; k < 6; k++) begin
+    int widths[longint];
+    pulses += u_gates.pulse_width[k].size();
+    foreach (u_gates.pulse_width[k][i]) widths[u_gates.pulse_width[k][i]] = 1;
+    for (int i = 1; i < u_gates.pulse_width[k].size(); i++) begin
+      if (u_gates.pulse_width[k][i] != u_gates.pulse_width[k][i-1]) begin
+        longint at;
+        bit     found;
+        at = u_gates.pulse_end[k][i] / FineSteps;
+        found = 1'b0;
+        foreach (changes[j]) if (changes[j] <= at && changes[j] > at - MoveWindow) found = 1'b1;
+        moves++;
+        if (found) explained++;
+        else
+          error($sformatf(
+                "phase %0d on-time moved from %0d to %0d fine steps in clock %0d without a change of the clean Vout codes",
+                k, u_gates.pulse_width[k][i-1], u_gates.pulse_width[k][i], at));
+      end
+    end
+    $display("  phase %0d: %0d pulses, %0d distinct on-times", k, u_gates.pulse_width[k].size(),
+             widths.num());
+  end
+  $display("  %0d clean samples over 1 ms, %0d differ from one master period earlier",
+           comp_sample_code.size(), changes.size());
+  $display("  %0d on-time moves over %0d pulses, %0d of them after a change of the clean codes",
+           moves, pulses, explained);
+  check(pulses > 6 * 300, "fewer high-side pulses than expected over 1 ms");
+  check(comp_sample_code.size() > 4000, "fewer clean samples than expected over 1 ms");
+  check_eq(moves - explained, 0, "on-time moves without a change of the clean codes");
+  loop_finish();
+  case_end();
+endtask
+
+// Operating points of the floating-point comparison: input voltage and load
+task automatic float_point(string point, output real vin, output real load);
+  case (point)
+    "light": begin
+      vin  = 48.0;
+      load = 10.0;
+    end
+    "nominal": begin
+      vin  = 48.0;
+      load = LoadNominal;
+    end
+    "full": begin
+      vin  = 48.0;
+      load = 60.0;
+    end
+    "vin_low": begin
+      vin  = 36.0;
+      load = LoadNominal;
+    end
+    "vin_high": begin
+      vin  = 60.0;
+      load = LoadNominal;
+    end
+    default: begin
+      vin  = 0.0;
+      load = 0.0;
+    end
+  endcase
+endtask
+
+// Settled closed loop with every accepted sample and every latched duty written to a record,
+// which the floating-point compensator of the scripts then replays
+task automatic test_float();
+  run_case("loop_float");
+endtask
+
+task automatic loop_float();
+  string  point;
+  string  path;
+  real    vin;
+  real    load;
+  longint window_start;
+  case_begin("loop_float");
+  if (!$value$plusargs("POINT=%s", point)) point = "nominal";
+  if (!$value$plusargs("FLOAT_RECORD=%s", path)) path = {"build/logs/top_float_", point, ".rec"};
+  float_point(point, vin, load);
+  if (vin == 0.0) begin
+    error($sformatf("unknown operating point %s", point));
+    case_end();
+    return;
+  end
+  float_record = $fopen(path, "w");
+  if (float_record == 0) begin
+    error($sformatf("cannot write the record %s", path));
+    case_end();
+    return;
+  end
+  $display("  operating point %s: %.1f V, %.1f A, record %s", point, vin, load, path);
+  $fwrite(float_record, "point %s %.3f %.3f\n", point, vin, load);
+  loop_start(load, 20, 1'b1, vin);
+  clocks(settle_us * ClocksPerUs);
+  window_start = cycle;
+  vout_window();
+  clocks(300 * ClocksPerUs);
+  vout_watch = 1'b0;
+  $fwrite(float_record, "window %0d %0d\n", window_start, cycle);
+  $fclose(float_record);
+  float_record = 0;
+  $display("  plant Vout %.4f V mean, %.4f to %.4f V over the window", vout_sum / real'(vout_count),
+           vout_min, vout_max);
   check(vout_min > VoutTarget * 0.99 && vout_max < VoutTarget * 1.01,
         "Vout outside 1% in steady state");
   loop_finish();
