@@ -412,6 +412,7 @@ module tb_top;
   `include "tb_top_test_regs.svh"
   `include "tb_top_test_loop.svh"
   `include "tb_top_test_step.svh"
+  `include "tb_top_test_dead.svh"
 `endif
 
   // Run the selected test
@@ -436,6 +437,8 @@ module tb_top;
       "spike": test_spike();
       "reset": test_reset();
       "trn_step": test_trn_step();
+      "float": test_float();
+      "dead": test_dead();
 `endif
       default: begin
         case_begin(test);
