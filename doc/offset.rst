@@ -73,6 +73,13 @@ Field                  Register        Meaning
 The step reset value of 1023 is just under 1/64 of the period. Every field is read in the clock
 in which the rule below uses it.
 
+The estimate uses only periods in which no cluster sum was tainted. A valley sample is taken
+``iph_lead`` clocks before its turn-on, and it is tainted when it falls inside the blanking window
+of the low-side turn-off, which opens ``own_before`` clocks plus the rise dead time before the
+turn-on. You must therefore set ``SMP_LEAD.IPH_LEAD`` above ``SMP_BLANK.OWN_BEFORE`` plus
+``ceil(max(PWM_DEAD.RISE, 16) / 16)`` before you enable the optimizer. The reset values (8 against
+4 + 6) do not meet this, and with them the descent never completes a measurement.
+
 Offsets and banks
 -----------------
 

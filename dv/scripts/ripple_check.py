@@ -18,8 +18,10 @@ TARGET = 1.10
 SUM_LSB = pm.IPH_LSB
 P = pm.PERIOD_CLOCKS
 
-# Sampling registers at their reset values (SMP_LEAD, SMP_BLANK, PWM_DEAD)
-RTL_SAMPLING = {'lead': 8, 'own_after': 24, 'dead_fall': 64}
+# Sampling registers (SMP_LEAD, SMP_BLANK, PWM_DEAD). IPH_LEAD is raised from its reset value of 8
+# to 12, above OWN_BEFORE plus the rise dead time (10 clocks), because a valley sample inside the
+# low-side turn-off window is tainted and the optimizer then never gets a clean period.
+RTL_SAMPLING = {'lead': 12, 'own_after': 24, 'dead_fall': 64}
 
 # Constants of the offset optimizer estimate
 SPACING = 16

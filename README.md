@@ -80,7 +80,7 @@ requirements.
 | Steady-state duty within 2 LSB of the floating-point model | missed: mean duty 16,428.5 against 16,426.4, but single phase duties up to 74.7 LSB away at 45 A; 50 LSB phase spread in the floating-point loop on the plant | `make test` (top_loop, loopsteady) |
 | 10 A to 50 A step, at most 360 mV and within 1% in 30 us | 192 mV and 13.8 us with the floating-point compensator on the C plant; not measured on the RTL, which lacks the transient unit | `make test` (loopcheck) |
 | Kill to safe state, at most 8 clocks from the pin | 16 to 31 fine steps inside `qd_dpwm`, so at most 5.94 clocks with the 4 clocks before it | `make test` (dpwm) |
-| Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum | estimate of `qd_sample` and `qd_offset` 1.021 times at its worst tied minimum (estimate model on the plant); not yet measured in closed loop on the RTL | `make ripple-check` |
+| Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum | estimate of `qd_sample` and `qd_offset` 1.013 times at its worst tied minimum, with `SMP_LEAD.IPH_LEAD` 12 (estimate model on the plant); not yet measured in closed loop on the RTL | `make ripple-check` |
 | 480 MHz at the slow ASAP7 corner | 103,263 cells, 18,676 um2; setup slack +669 ps at the slow corner and +1,181 ps at the fast corner, before placement with an ideal clock (hold -69 ps, not yet meaningful) | `make synth` |
 
 ## Known issues
@@ -111,7 +111,7 @@ Missed targets and open cases:
   and single duties spread by up to 75 LSB. Two attempts were made: a one-master-period window on
   the error took the spread from about 800 LSB to 75 LSB.
 - The shed-to-four ripple target is checked only on the estimate model of `make ripple-check`
-  (1.021 times the brute-force minimum at the worst point where the estimate is lowest). The
+  (1.013 times the brute-force minimum at the worst point where the estimate is lowest, with `SMP_LEAD.IPH_LEAD` raised to 12). The
   closed-loop test of the optimizer on the plant is not written yet.
 - The 10 A to 50 A step target is not measured on the RTL, because the transient unit is not
   built. The compensator alone in floating point on the plant gives 192 mV and 13.8 us.
