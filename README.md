@@ -113,8 +113,9 @@ Missed targets and open cases:
 - The shed-to-four ripple target is checked only on the estimate model of `make ripple-check`
   (1.013 times the brute-force minimum at the worst point where the estimate is lowest, with
   `SMP_LEAD.IPH_LEAD` raised to 12). The closed-loop test of the optimizer on the plant is not
-  written yet. With the reset value of `SMP_LEAD.IPH_LEAD` (8) every valley sample falls in the
-  low-side turn-off window and is tainted, so the optimizer never completes a measurement.
+  written yet. By the blanking rule of `qd_sample`, with the reset value of `SMP_LEAD.IPH_LEAD` (8)
+  every valley sample falls in the low-side turn-off window and is tainted, so the optimizer
+  never completes a measurement.
 - The 10 A to 50 A step target is not measured on the RTL, because the transient unit is not
   built. The compensator alone in floating point on the plant gives 192 mV and 13.8 us.
 - Missed-update counting is shown at zero only at the top level. A missing Vout conversion is
