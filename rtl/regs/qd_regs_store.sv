@@ -194,13 +194,20 @@ module qd_regs_store
 
     `QD_ASSERT(LoadBurstBounded_A, burst_q <= BurstCountW'(StoreBurstMax))
 `endif
-    `QD_ASSERT_IMPL(LoadLatency_A, load_rsp_q.valid, $past(load_read, StoreLoadLatency))
     `QD_ASSERT_IMPL(LoadAddrInRange_A, load[store].valid, 32'(load[store].addr) < Depth)
     `QD_ASSERT_KNOWN(LoadValidKnown_A, load[store].valid)
   end
 
   assign matrix_load_o = load_rsp[StoreMatrix];
   assign offset_load_o = load_rsp[StoreOffset];
+
+  // Keep the latency checks out of the generate loop. Verilator 5.052 shares the $past history
+  // of one signal name across the iterations of a generate loop, so a check there reads the
+  // other store's requests.
+  `QD_ASSERT_IMPL(MatrixLoadLatency_A, matrix_load_o.valid,
+                  $past(matrix_load_i.valid && !matrix_load_i.write, StoreLoadLatency))
+  `QD_ASSERT_IMPL(OffsetLoadLatency_A, offset_load_o.valid,
+                  $past(offset_load_i.valid && !offset_load_i.write, StoreLoadLatency))
 
   `QD_ASSERT_IMPL(OpAddrInRange_A, op_valid_i,
                   32'(op_i.addr) < (op_i.store_sel ? OffsetWords : MatrixWords))
