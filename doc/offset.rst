@@ -219,6 +219,11 @@ that clock. Windows that are not clean are skipped, so a period
 with a tainted sum is measured again rather than averaged with a gap. The sum is 22 bits and
 the measurement ends in the clock in which its last window result is passed.
 
+A measurement gives up when 16 windows of its periods have been passed as not clean before Q
+clean ones. It then ends in the clock of the 16th such window. A trial that gives up counts as not
+better, and a baseline that gives up starts its sweep again in the next clock, with delta
+unchanged. This keeps the descent moving when an edge pattern taints a sample in every period.
+
 Timing
 ~~~~~~
 
@@ -249,22 +254,32 @@ read in clock c0, the first clock of its check, except the active set, which is 
 Bound. The signed 16-bit difference of the candidate offset and the bank offset of its phase is
 below ``-bound`` or above ``bound``.
 
-Sample window. An edge of one active phase falls within ``window_guard`` clocks of a sampling
-instant of another active phase, where one of the two is the stepped phase. The unit places the
-edges as ``qd_dpwm`` does, with P = ``timebase_i.period``, ``on_k = timing_i[k].on_time`` and
-the candidate offsets o_k:
+Sample window. A sampling instant of one active phase falls inside the blanking window of an edge
+of another active phase, widened by ``window_guard`` clocks on each side, while the two edges
+behind them are far enough apart to be sampled in different clusters. One of the two phases is
+the stepped phase. The unit places the edges as ``qd_dpwm`` does, with P = ``timebase_i.period``,
+``on_k = timing_i[k].on_time`` and the candidate offsets o_k:
 
 #. ``s_k = floor(o_k * P / 65536)``.
 #. The turn-on relative to the boundary is 0 (trailing, and ``mode`` 3), ``16 P - on_k``
    (leading) or ``8 P - floor(on_k / 2)`` (dual).
 #. ``R_k = (16 s_k + rel) mod 16 P`` and ``F_k = (R_k + on_k) mod 16 P``.
-#. The sampling instants are ``(R_k - 16 L) mod 16 P`` and ``(F_k - 16 L) mod 16 P``, with L
-   the ``iph_lead`` setting.
+#. The sampling instants are ``V_k = (R_k - 16 L) mod 16 P`` for the turn-on and
+   ``K_k = (F_k - 16 L) mod 16 P`` for the turn-off, with L the ``iph_lead`` setting.
 
-A phase with ``on_k`` of 0 has no edges and no instants. For an edge X of phase j and an instant
-Y of phase k (j and k active and different, and one of them the stepped phase), with
-``d = (X - Y) mod 16 P``, the candidate is rejected when ``d < 16 G`` or ``d > 16 P - 16 G`` for
-G = ``window_guard``. A guard of 0 rejects nothing.
+A phase with ``on_k`` of 0 has no edges and no instants. Let G be ``window_guard``, b and a the
+``own_before`` and ``own_after`` settings, and ``dr = max(dead_rise, 16)`` and
+``df = max(dead_fall, 16)``. Take an edge X of phase j and an instant Y of phase k, where j and k
+are active and different and one of them is the stepped phase, and let Z be the edge of phase k
+that Y belongs to. With ``d = (Y - X) mod 16 P`` and ``e = (Z - X) mod 16 P``, the candidate is
+rejected when both of the following hold:
+
+* Y is in the window of X: ``d <= 16 (a + G)`` or ``d >= 16 P - 16 (b + G) - dr`` when X is a
+  turn-on, and ``d <= 16 (a + G) + df`` or ``d >= 16 P - 16 (b + G)`` when X is a turn-off.
+* X and Z are apart: ``M <= e <= 16 P - M`` with ``M = 16 max(16 - G, 0)``.
+
+Edges closer than M share one cluster, whose samples are taken before the first and after the
+last of them, so they never blank each other's samples.
 
 Starting and stopping
 ~~~~~~~~~~~~~~~~~~~~~

@@ -26,6 +26,8 @@ module qd_offset
   localparam int unsigned DeltaW = 10;
   localparam int unsigned SettleW = 6;
   localparam int unsigned CheckCountW = 4;
+  localparam int unsigned DirtyW = 5;
+  localparam logic [DirtyW-1:0] DirtyMax = DirtyW'(16);
   localparam offset_t [NumPhases-1:0] EvenOffsets = {
     16'd54613, 16'd43691, 16'd32768, 16'd21845, 16'd10923, 16'd0
   };
@@ -77,6 +79,9 @@ module qd_offset
   logic                             counted;
   measure_t                         total_next;
   logic                             measure_done;
+  logic                             unclean;
+  logic                             abandon;
+  logic           [     DirtyW-1:0] dirty_q;
   logic                             better;
   logic                             check_start;
   logic                             check_done;
@@ -143,6 +148,10 @@ module qd_offset
       .mode_i       (cfg_dpwm_i.mode),
       .lead_i       (cfg_sample_i.iph_lead),
       .guard_i      (cfg_i.window_guard),
+      .own_before_i (cfg_sample_i.own_before),
+      .own_after_i  (cfg_sample_i.own_after),
+      .dead_rise_i  (cfg_dpwm_i.dead_rise),
+      .dead_fall_i  (cfg_dpwm_i.dead_fall),
       .done_o       (check_done),
       .pass_o       (check_pass)
   );
@@ -192,9 +201,12 @@ module qd_offset
         !(($signed(result.period - first_q)) < 0);
     total_next = total_q + measure_t'(result.estimate);
     measure_done = counted && ((count_q + SettleW'(1)) >= measure_q);
+    unclean = run && (state_q == OfsMeasure) && result.valid && !result.clean &&
+        !(($signed(result.period - first_q)) < 0);
+    abandon = unclean && ((dirty_q + DirtyW'(1)) >= DirtyMax);
     better = !baseline_q && ($signed((MeasureW + 1)'(result.estimate)) < headroom_q);
 
-    advance = (measure_done && !baseline_q) ||
+    advance = ((measure_done || abandon) && !baseline_q) ||
         (run && (state_q == OfsCheck) && check_done && !check_pass);
     advance_better = measure_done && better;
     sweep_end = (measure_done && baseline_q && !any_free_held_q) ||
@@ -218,7 +230,9 @@ module qd_offset
           end
         end
         OfsMeasure: begin
-          if (measure_done) begin
+          if (abandon && baseline_q) begin
+            state_d = OfsSweep;
+          end else if (measure_done || abandon) begin
             state_d = sweep_end ? OfsSweep : OfsCheck;
           end
         end
@@ -254,6 +268,7 @@ module qd_offset
       measure_q       <= '0;
       first_q         <= '0;
       count_q         <= '0;
+      dirty_q         <= '0;
       total_q         <= '0;
       reference_q     <= '0;
       headroom_q      <= '0;
@@ -292,6 +307,7 @@ module qd_offset
             if (timebase_i.master_start) begin
               first_q    <= period + PeriodIdW'(3) + PeriodIdW'(settle_q);
               count_q    <= '0;
+              dirty_q    <= '0;
               total_q    <= '0;
               headroom_q <= {1'b0, reference_q};
             end
@@ -301,6 +317,12 @@ module qd_offset
               count_q    <= count_q + SettleW'(1);
               total_q    <= total_next;
               headroom_q <= headroom_q - (MeasureW + 1)'(result.estimate);
+            end
+            if (unclean) begin
+              dirty_q <= dirty_q + DirtyW'(1);
+            end
+            if (abandon) begin
+              measuring_q <= 1'b0;
             end
             if (measure_done) begin
               measuring_q <= 1'b0;
