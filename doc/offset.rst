@@ -66,7 +66,7 @@ Field                  Register        Meaning
 ``delta_floor``        OFS_STEP.FLOOR  Smallest step that halving reaches
 ``bound``              OFS_BOUND       Largest distance of an offset from its bank value
                        .BOUND
-``window_guard``       OFS_BOUND       Half width of a sample window, in clocks
+``window_guard``       OFS_BOUND       Margin added to each side of a blanking window, in clocks
                        .GUARD
 =====================  ==============  ===============================================================
 
@@ -211,13 +211,13 @@ Measurements
 
 A measurement makes its offsets the target. They reach ``offset_o`` at the first master start
 in or after the first clock in which the target shows them, and that master start begins master
-period m, the apply period. It then sums the
-estimates E of the first Q clean windows of periods m + 2 + S and later, where S is
-``settle_periods`` and Q is ``measure_periods`` (0 read as 1), both read in the clock in which
-the sweep starts and held for the sweep. The held and free phases also come from ``active_i`` of
-that clock. Windows that are not clean are skipped, so a period
-with a tainted sum is measured again rather than averaged with a gap. The sum is 22 bits and
-the measurement ends in the clock in which its last window result is passed.
+period m, the apply period. The measurement then sums the estimates E of the first Q clean
+windows of periods m + 2 + S and later, where S is ``settle_periods`` and Q is
+``measure_periods`` (0 read as 1), both read in the clock in which the sweep starts and held for
+the sweep. The held and free phases also come from ``active_i`` of that clock. Windows that are
+not clean are skipped, so a period with a tainted sum is measured again rather than averaged
+with a gap. The sum is 22 bits, and the measurement ends in the clock in which its last window
+result is passed.
 
 A measurement gives up when 16 windows of its periods have been passed as not clean before Q
 clean ones. It then ends in the clock of the 16th such window. A trial that gives up counts as not
@@ -268,14 +268,14 @@ the stepped phase. The unit places the edges as ``qd_dpwm`` does, with P = ``tim
    ``K_k = (F_k - 16 L) mod 16 P`` for the turn-off, with L the ``iph_lead`` setting.
 
 A phase with ``on_k`` of 0 has no edges and no instants. Let G be ``window_guard``, b and a the
-``own_before`` and ``own_after`` settings, and ``dr = max(dead_rise, 16)`` and
-``df = max(dead_fall, 16)``. Take an edge X of phase j and an instant Y of phase k, where j and k
+``own_before`` and ``own_after`` settings, and ``tr = max(dead_rise, 16)`` and
+``tf = max(dead_fall, 16)``. Take an edge X of phase j and an instant Y of phase k, where j and k
 are active and different and one of them is the stepped phase, and let Z be the edge of phase k
 that Y belongs to. With ``d = (Y - X) mod 16 P`` and ``e = (Z - X) mod 16 P``, the candidate is
 rejected when both of the following hold:
 
-* Y is in the window of X: ``d <= 16 (a + G)`` or ``d >= 16 P - 16 (b + G) - dr`` when X is a
-  turn-on, and ``d <= 16 (a + G) + df`` or ``d >= 16 P - 16 (b + G)`` when X is a turn-off.
+* Y is in the window of X: ``d <= 16 (a + G)`` or ``d >= 16 P - 16 (b + G) - tr`` when X is a
+  turn-on, and ``d <= 16 (a + G) + tf`` or ``d >= 16 P - 16 (b + G)`` when X is a turn-off.
 * X and Z are apart: ``M <= e <= 16 P - M`` with ``M = 16 max(16 - G, 0)``.
 
 Edges closer than M share one cluster, whose samples are taken before the first and after the
