@@ -334,27 +334,29 @@ reset ``TRN_*`` values with ``TRN_CTRL.EN`` set, then steps the load to 50 A and
 100 A/us. It measures the plant's Vout over 60 us from each step. With ``+TRN_OFF`` the same case
 runs with the unit disabled.
 
-==================  ====================  ====================  ===========  ==========
+==================  ====================  ====================  ===========  ===========
 Step                Deviation, unit off   Deviation, unit on    1%, off      1%, on
-==================  ====================  ====================  ===========  ==========
-10 A to 50 A        204.8 mV              103.7 mV              40.8 us      never left
-50 A to 10 A        151.6 mV              108.8 mV              17.3 us      never left
-==================  ====================  ====================  ===========  ==========
+==================  ====================  ====================  ===========  ===========
+10 A to 50 A        204.8 mV              104.7 mV              40.8 us      never left
+50 A to 10 A        151.6 mV              166.6 mV              17.3 us      45.9 us
+==================  ====================  ====================  ===========  ===========
 
 The second case, ``trn_step_40v_slow_adc``, moves the source to 40 V after the loop has settled
 and returns every Vout conversion after the longest latency of 40 clocks. With the unit on it
-measured 124.3 mV and 1.1 us for the step up (three entries) and 149.9 mV and 20.0 us for the
-step down (two entries). It was not run with the unit off.
+measured 178.0 mV and 58.5 us for the step up and 141.4 mV and 11.4 us for the step down. It was
+not run with the unit off.
 
-The targets are 360 mV and 30 us. With the unit on, each step enters twice. The first entry
-handles the step. The handback duty is the duty of the old load, which on this plant differs by
-about 350 duty LSB between 10 A and 50 A because of the dead times, and the compensator corrects
-such an offset only slowly, so Vout drifts back to the entry threshold 31 us (step up) and 52 us
-(step down) after the step, and the unit handles that second, smaller event as well. The first
-transient of the step up lasts 705 clocks (1.5 us) from the entry to idle: 304 clocks of drive,
-240 of hold and 161 of handback. The forced drive overshoots the load by
-up to 60 A, because a sample reaches the unit about 0.4 us after its conversion, and hold removes
-that excess before the handback.
+The deviation target of 360 mV is met in all four steps, and the 30 us settling target is missed
+in two of them, so both cases are listed as known issues. The first entry handles the step in
+about 1.5 us. The handback duty is the duty of the old load, which on this plant differs by about
+350 duty LSB between 10 A and 50 A because of the dead times, and the compensator corrects such
+an offset only slowly. Vout therefore drifts after the handback, in some runs back to the entry
+threshold, where the unit handles a second, smaller event, and in others out of the 1% band for
+longer than 30 us. The forced drive overshoots the load by up to 60 A, because a sample reaches
+the unit about 0.4 us after its conversion, and hold removes that excess before the handback.
+The outcome is sensitive to small changes of timing: a revision whose volt-second step had one
+register stage less measured 108.8 mV with no exit from the 1% band for the step down of the
+first case.
 
 Interaction with qd_dpwm
 ------------------------
