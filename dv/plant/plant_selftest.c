@@ -269,6 +269,69 @@ static void test_saturation(void)
     check(slope_high > 2.0 * slope_low, "saturated slope over unsaturated slope", slope_high / slope_low, 2.0);
 }
 
+static void test_fault_injection(void)
+{
+    printf("Fault injection: shorted turns, saturation set at run time, overvoltage source\n");
+
+    /* Shorted turns on phase 4 scale its winding by a quarter of the inductance */
+    plant_init(7, 0);
+    plant_set_vout(12.0);
+    plant_set_winding_fault(4, 0.25);
+    double worst = 0.0;
+    for (int n = 0; n < 200; n++) {
+        double before[NP], scale[NP], v[NP], want[NP];
+        double vout = plant_vout();
+        for (int k = 0; k < NP; k++) before[k] = plant_iph(k);
+        plant_step(1 << 4, 0x3F & ~(1 << 4), 0, 0);
+        for (int k = 0; k < NP; k++) {
+            double mid = 0.5 * (before[k] + plant_iph(k));
+            scale[k] = (k == 4) ? 0.5 : 1.0;
+            double node = (k == 4) ? par->vin_nom - mid * par->r_hs : -mid * par->r_ls;
+            v[k] = node - 0.5 * (vout + plant_vout()) - par->dcr[k] * mid;
+        }
+        solve_l(scale, v, want);
+        double err = fabs((plant_iph(4) - before[4]) / T_CLK - want[4]) / fabs(want[4]);
+        if (err > worst) worst = err;
+    }
+    check(worst < 2e-3, "phase 4 slope with shorted turns, worst rel.", worst, 2e-3);
+
+    /* Saturation switched on at run time matches the option of plant_init */
+    double with_option = 0.0, at_run_time = 0.0;
+    for (int pass = 0; pass < 2; pass++) {
+        plant_init(3, pass ? 0 : PLANT_OPT_SAT | PLANT_OPT_SAT_PHASE(2));
+        if (pass) plant_set_saturation(2);
+        plant_set_vout(12.0);
+        for (int n = 0; n < 2000; n++) plant_step(1 << 2, 0x3F & ~(1 << 2), 0, 0);
+        if (pass)
+            at_run_time = plant_iph(2);
+        else
+            with_option = plant_iph(2);
+    }
+    check_near("saturation set at run time, phase 2 current", at_run_time, with_option, 1e-12);
+
+    /* An overvoltage source charges the idle output through its resistance */
+    const double source = 14.0, ohms = 1e-3;
+    plant_init(8, 0);
+    plant_set_vout(12.0);
+    plant_set_overvoltage(source, ohms);
+    double tau = (ohms + par->esr) * par->c_out;
+    worst = 0.0;
+    for (int n = 1; n <= 2400; n++) {
+        plant_step(0, 0, 0, 0);
+        double vc = source - (source - 12.0) * exp(-plant_time() / tau);
+        double want = vc + par->esr * (source - vc) / (ohms + par->esr);
+        double err = fabs(plant_vout() - want);
+        if (err > worst) worst = err;
+    }
+    check(worst < 1e-4, "overvoltage source charge curve, worst error (V)", worst, 1e-4);
+    check_near("source current after 5 us (A)", plant_source_current(),
+               (source - 12.0) * exp(-plant_time() / tau) / (ohms + par->esr), 0.5);
+    plant_set_overvoltage(0.0, 0.0);
+    double held = plant_vout();
+    for (int n = 0; n < 100; n++) plant_step(0, 0, 0, 0);
+    check_near("source off, output holds (V)", plant_vout(), held, 1e-9);
+}
+
 static void test_stimulus(void)
 {
     printf("Load, source, temperature, prebias\n");
@@ -517,6 +580,7 @@ int main(int argc, char **argv)
     test_diode();
     test_induced();
     test_saturation();
+    test_fault_injection();
     test_stimulus();
     test_noise();
 

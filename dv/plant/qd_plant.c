@@ -84,6 +84,11 @@ static struct {
     double dip_rise;
     double rise;
 
+    int wound_phase;
+    double wound_factor;
+    double ov_volts;
+    double ov_ohms;
+
     uint64_t rng;
     double rate;
     double burst_prob;
@@ -211,17 +216,27 @@ static double temperature(void)
 
 static double sat_scale(int k, double amps)
 {
-    if (!(st.options & PLANT_OPT_SAT) || k != st.sat_phase) return 1.0;
+    double wound = (k == st.wound_phase) ? 1.0 / sqrt(st.wound_factor) : 1.0;
+    if (!(st.options & PLANT_OPT_SAT) || k != st.sat_phase) return wound;
     double mag = fabs(amps);
     double factor = 1.0;
     if (mag >= params.sat_full)
         factor = params.sat_floor;
     else if (mag > params.sat_knee)
         factor = 1.0 - (1.0 - params.sat_floor) * (mag - params.sat_knee) / (params.sat_full - params.sat_knee);
-    return 1.0 / sqrt(factor);
+    return wound / sqrt(factor);
 }
 
 /* Circuit equations */
+
+/* Current of the overvoltage source into the output node, through its resistance and a diode */
+
+static double source_into(double vc, double net)
+{
+    if (st.ov_ohms <= 0.0) return 0.0;
+    double amps = (st.ov_volts - vc - params.esr * net) / (st.ov_ohms + params.esr);
+    return amps > 0.0 ? amps : 0.0;
+}
 
 static double vin_of(const state_t *x, double t)
 {
@@ -251,7 +266,9 @@ static void derivative(const state_t *x, double t, const int *mode, int active, 
     double scale[NP];
 
     for (int k = 0; k < NP; k++) sum += x->i[k];
-    double vout = x->vc + params.esr * (sum - iload);
+    double net = sum - iload;
+    net += source_into(x->vc, net);
+    double vout = x->vc + params.esr * net;
 
     /* Form the winding voltages */
     for (int k = 0; k < NP; k++) {
@@ -267,7 +284,7 @@ static void derivative(const state_t *x, double t, const int *mode, int active, 
             for (int c = 0; c < NP; c++) acc += st.linv[active][r][c] * rhs[c];
         dx->i[r] = acc * scale[r];
     }
-    dx->vc = (sum - iload) / params.c_out;
+    dx->vc = net / params.c_out;
     dx->vin = 0.0;
     if (st.options & PLANT_OPT_VIN_RES) dx->vin = ((source_at(t) - x->vin) / params.r_src - iin) / params.c_in;
     *pin = vin * iin;
@@ -301,7 +318,8 @@ static int classify(int *mode)
         int changed = 0;
         derivative(&st.x, st.t, mode, active, &dx, &pin, &pout);
         for (int k = 0; k < NP; k++) sum += st.x.i[k];
-        double vout = st.x.vc + params.esr * (sum - ramp_at(&st.load, st.t));
+        double net = sum - ramp_at(&st.load, st.t);
+        double vout = st.x.vc + params.esr * (net + source_into(st.x.vc, net));
         double vin = vin_of(&st.x, st.t);
         for (int f = 0; f < NP; f++) {
             if (mode[f] != MODE_FLOAT) continue;
@@ -479,6 +497,8 @@ void plant_init(int seed, int options)
     st.vin_set = params.vin_nom;
     st.x.vin = params.vin_nom;
     st.ambient.from = st.ambient.to = params.t_ambient;
+    st.wound_phase = -1;
+    st.wound_factor = 1.0;
     st.rng = 0x9E3779B97F4A7C15ULL ^ ((uint64_t)(unsigned)seed * 0xBF58476D1CE4E5B9ULL);
     if (st.rng == 0) st.rng = 1;
     for (int k = 0; k < NP; k++) {
@@ -514,6 +534,34 @@ void plant_set_vout(double volts)
     double sum = 0.0;
     for (int k = 0; k < NP; k++) sum += st.x.i[k];
     st.x.vc = volts - params.esr * (sum - ramp_at(&st.load, st.t));
+}
+
+void plant_set_saturation(int phase)
+{
+    if (phase < 0 || phase >= NP) {
+        st.options &= ~PLANT_OPT_SAT;
+        return;
+    }
+    st.options |= PLANT_OPT_SAT;
+    st.sat_phase = phase;
+}
+
+void plant_set_winding_fault(int phase, double factor)
+{
+    st.wound_phase = (phase >= 0 && phase < NP && factor > 0.0) ? phase : -1;
+    st.wound_factor = st.wound_phase >= 0 ? factor : 1.0;
+}
+
+void plant_set_overvoltage(double volts, double ohms)
+{
+    st.ov_volts = volts;
+    st.ov_ohms = (volts > 0.0 && ohms > 0.0) ? ohms : 0.0;
+}
+
+double plant_source_current(void)
+{
+    double net = plant_itotal() - ramp_at(&st.load, st.t);
+    return source_into(st.x.vc, net);
 }
 
 void plant_set_ambient(double celsius, double slew_c_per_ms)
@@ -613,7 +661,8 @@ void plant_step(int hs_mask, int ls_mask, int hs_fine, int ls_fine)
 
 double plant_vout(void)
 {
-    return st.x.vc + params.esr * (plant_itotal() - ramp_at(&st.load, st.t));
+    double net = plant_itotal() - ramp_at(&st.load, st.t);
+    return st.x.vc + params.esr * (net + source_into(st.x.vc, net));
 }
 
 double plant_iph(int phase)

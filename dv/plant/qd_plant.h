@@ -64,6 +64,12 @@ void plant_set_strobes(double rate_hz, double burst_prob, double burst_spacing_n
 void plant_set_spikes(double fraction, double run_fraction, double before_ns, double after_ns);
 void plant_strobe_burst(double delay_ns, int count, double spacing_ns);
 
+/* Fault injection: saturating winding, shorted turns, overvoltage source; phase -1 or 0 V clears */
+void plant_set_saturation(int phase);
+void plant_set_winding_fault(int phase, double factor);
+void plant_set_overvoltage(double volts, double ohms);
+double plant_source_current(void);
+
 /* One clock of gate activity, fine codes packed four bits per phase */
 void plant_step(int hs_mask, int ls_mask, int hs_fine, int ls_fine);
 

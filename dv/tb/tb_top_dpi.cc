@@ -64,6 +64,14 @@ void tb_plant_spikes(double fraction, double run_fraction, double before, double
 // One inverter edge a number of clocks from now
 void tb_plant_edge(double clocks) { plant_strobe_burst(clocks * 1e9 / PLANT_CLOCK_HZ, 1, 0.0); }
 
+// Fault injection in the plant
+void tb_plant_saturation(int phase) { plant_set_saturation(phase); }
+void tb_plant_winding_fault(int phase, double factor) { plant_set_winding_fault(phase, factor); }
+void tb_plant_overvoltage(double volts, double ohms) { plant_set_overvoltage(volts, ohms); }
+void tb_plant_vin_dip(double depth, double fall_us, double hold_us, double rise_us) {
+  plant_vin_dip(depth, fall_us, hold_us, rise_us);
+}
+
 // Gate records of the plant for an independent check of the edges
 int tb_plant_shoot_through() { return plant_shoot_through(); }
 int tb_plant_min_dead(int phase, int edge) { return plant_min_dead(phase, edge); }
