@@ -55,7 +55,8 @@ elab:
 # Tests: each has a build-NAME and a run-NAME rule, and run-NAME leaves
 # $(LOGS)/NAME.log and fails when its log shows a failing case.
 TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dpwm top_models top_regs \
-  top_latency top_missed top_spike top_reset top_loop macro_regs
+  top_latency top_missed top_spike top_reset top_loop macro_regs top_fault top_fault_spike \
+  top_fault_long top_seq top_hiccup
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
 VBIN = $(VERILATOR) --binary -j 0 --timing --assert --x-assign unique --x-initial unique \
@@ -178,6 +179,8 @@ run-top_models: build-standin
 	  $(TALLY) $(LOGS)/top_models.log
 
 run-top_loop: $(BUILD)/tb/loop_expect.txt
+run-top_fault run-top_fault_spike run-top_fault_long run-top_seq run-top_hiccup: \
+  $(BUILD)/tb/loop_expect.txt
 
 run-top_%: build-top
 	@mkdir -p $(LOGS)

@@ -37,7 +37,9 @@ Review of the plan
        or a current peak equal to its valley while the on-time is above a minimum. Tainted
        samples neither count nor reset.
      - Sample unit bench: noiseless steady code for 2 ms of samples (no fault) and a stuck
-       mid-code while the duty moves (fault).
+       mid-code while the duty moves (fault). Top level: ``fault_adc_steady``, 2 ms of noiseless
+       closed loop with the fault manager at its reset configuration (no ADC fault), then a Vout
+       code stuck at mid-scale under a reference step (Vout ADC fault, latch).
    * - 3
      - A run of four tainted full-scale spikes reaches the escape limit, the filter accepts 4095
        and reseeds, and the loop sees 16 V for about 1.5 us.
@@ -66,16 +68,20 @@ Review of the plan
      - A kill resets the channel to off with a zero next duty and cleared timers. The channel is
        re-armed only at its own boundary after a new duty has arrived. The high side rises only
        at a scheduled turn-on or a force-on (assertion).
-     - DPWM unit bench, kill released off a boundary with the duty at its clamp. The top-level
-       hiccup-and-restart test comes with ``qd_fault`` and ``qd_seq``, which are not built yet.
+     - DPWM unit bench, kill released off a boundary with the duty at its clamp. Top level:
+       ``hiccup_clamp_restart`` (duty at its clamp at 16 V input, cycle-by-cycle trip, restart
+       with every channel's first pulse at its own period start, one clock apart at least, and
+       below the stale clamp duty, every gate invariant checked) and ``hiccup_retry_latch``.
    * - 7
      - The 8-clock safe-state budget counted from the synchronized flag reaches 12 clocks from the
        pin, and an unscheduled kill edge meets the fine-code setup rule.
      - high
      - The budget is counted from the pin or from ``vout_valid_i`` and includes the synchronizer,
        the minimum deglitch and the frozen fine delay.
-     - DPWM unit bench measures kill to gate in fine steps. The pin-to-gate measurement for every
-       fault class comes with ``qd_fault``, which is not built yet.
+     - DPWM unit bench measures kill to gate in fine steps. Top level: ``fault_pin_to_gate``
+       (fast overvoltage pin at each of the 16 fine steps of a clock, minimum deglitch, and a
+       deglitch of 4 as a stated extension) and the safe-state time of every table row with a
+       budget (overcurrent pin, overvoltage and undervoltage samples), at most 128 fine steps.
    * - 8
      - Phases added for a load step wait for bank loads and two boundaries, about 4.8 us against a
        0.4 us load ramp.
@@ -90,7 +96,9 @@ Review of the plan
      - The expected CRC is shadowed and committed with the set. A commit restarts the pass, and
        the comparison is made only at the end of a full pass.
      - Top-level register test: back-to-back commits with CRC checking on (no mismatch) and a
-       corrupted active word (mismatch).
+       corrupted active word (mismatch). ``fault_crc_commit``: twelve back-to-back commits with
+       the converter running give no fault event, and a flipped active bit gives the CRC fault
+       with its latch response and the gates in the safe state.
    * - 10
      - A ripple estimate built from each phase's own peak minus valley moves away from the optimum
        on a coupled array.
@@ -105,7 +113,9 @@ Review of the plan
      - medium-high
      - A per-bank expected-slope coefficient for each phase, stored with the offsets, times
        (Vin - Vout) times the on-time.
-     - Comes with ``qd_fault``, which is not built yet.
+     - ``fault_saturation``: at six and at four phases, with each phase's coefficient computed
+       from the plant's own current rise, a ratio of 1.25 gives no trip, and phase 2 with a
+       saturating inductor is turned off.
 
 Second review of the plan
 -------------------------

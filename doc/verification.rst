@@ -86,9 +86,9 @@ closed-loop cases read. It needs NumPy and SciPy. Run a test with
    build/tb/top/tb_top +TEST=loop +verilator+rand+reset+2 +verilator+seed+1 \
      +verilator+error+limit+10000
 
-``+TEST`` selects ``regs``, ``loop``, ``latency``, ``missed``, ``spike`` or ``reset`` in the
-top-level build and ``models`` in the stand-in build. ``+CASE=name`` runs one case of the test,
-``+ERROR_LIMIT=n`` prints more errors per case, ``+PROGRESS`` prints the loop state every 50 us
+``+TEST`` selects ``regs``, ``loop``, ``latency``, ``missed``, ``spike``, ``reset``, ``fault``,
+``fault_spike``, ``fault_long``, ``seq`` or ``hiccup`` in the top-level build and ``models`` in the stand-in build. ``+CASE=name`` runs one case of the test,
+``+ROW=fault_ovp_latch`` runs one row of the fault table, ``+ERROR_LIMIT=n`` prints more errors per case, ``+PROGRESS`` prints the loop state every 50 us
 instead of every 250 us, and ``+LOOP_EXPECT=file`` reads another expectation file. The error
 limit plusarg of Verilator keeps the simulation running after an assertion, so that the case that
 contains it fails and the others still run.
@@ -125,6 +125,40 @@ phase are never on together, that every dead time is at least its programmed val
 high-side pulse or off interval is shorter than its minimum, except a pulse cut by kill or reset.
 The plant keeps its own records of the shortest dead times and pulses, and every closed-loop case
 checks them too.
+
+Protection and sequencing
+-------------------------
+
+The fault and sequencer cases drive the block only at its ports and read it through the register
+map. Their expected values come from the fault and sequencer documents, from the plant and from
+the testbench's own rules. The observer of ``qd_regs`` also publishes the status inputs of the
+register block (sequencer state, power good, fault, active and allowed masks) and every
+``fault_event_i`` with the count of master period starts before it, and the observer of
+``qd_dpwm`` publishes the armed mask, the rearm pulse and each phase's period starts.
+
+The plant has four fault injections, each off by default so that every other case runs as
+before: shorted turns that scale one winding's inductance, the saturating winding switched on at
+run time, an overvoltage source (a source voltage through a resistance and a diode into the
+output node), and the trapezoidal Vin dip. The prebias is the plant's start voltage. The
+comparator models take a forced level on every overcurrent pin and on the overvoltage pin, which a
+case raises at any fine step of a clock.
+
+The safe-state timer starts at the comparator pin, in fine steps, or at the start of the clock in
+which the faulting sample's ``vout_valid_i`` is high, and stops at the last falling edge of a gate
+of the affected phases as the edge cells place it, fine code included. The faulting sample is
+found by the testbench's own run counter over the received conversions and its own taint
+decision. The limit is 8 clocks (128 fine steps). A deglitch count above one clock adds its
+extra clocks to the limit and is reported as an extension.
+
+The sequencer expectation FSM (``tb_top_seq_expect``) runs beside the design for the long
+timers, as the parallel verification FSM of the paper Comprehensive & Configurable Ethernet IP
+Verification Strategy (section V) does. It follows the state at the register port and checks
+every transition against the transition table, predicts the soft-start level and the reference
+at every master period start from the active configuration and checks the compensator's
+``vref_i`` exactly two clocks later, predicts the clock in which soft start is done and soft stop
+is empty, and predicts power good clock by clock from its own count of master periods inside the
+window. A transition or power-good edge more than two clocks away from its prediction fails the
+case.
 
 Checks in every closed-loop case
 --------------------------------
@@ -195,6 +229,47 @@ spike_inverter         10% full-scale spikes at inverter edges for 2 ms,       R
 reset_closed_loop      Reset during APB traffic with the loop running,         Reset                  top-reset
                        outputs at reset values, an access in the first clock
                        after reset, regulation again
+fault_<code>_<resp>    One row per fault source and response that applies to   Faults, log,           top-fault
+                       it (57 rows): event, LOG_ENTRY, LOG_TIME, IRQ_STATUS,   interrupts
+                       ``irq_o``, ``fault_o``, STATUS, safe-state time where
+                       a budget applies, held kill, other phases switching,
+                       hiccup end and restart
+fault_pin_to_gate      Fast overvoltage pin at each fine step of a clock to    Review 7               top-fault
+                       both gates low, fine-resolved, 8 clocks; deglitch 4
+                       as a stated extension
+fault_crc_commit       Twelve back-to-back commits with CRC checking on and    Review 9               top-fault
+                       the converter running, then a flipped active bit
+fault_log_overflow     Seventeen events: 16 entries with their timestamps,     Fault log              top-fault
+                       overflow count 1, LOG_OVERFLOW interrupt
+fault_spike_target     10% full-scale spikes for 2 ms with the fault manager   Spike target,          top-fault-spike
+                       at reset configuration: Vout within 0.5%, no event,     missed updates
+                       0 missed updates, then a real overvoltage trips
+                       within 2 us under the spikes
+fault_strobe_          Continuous inverter strobes while a real overvoltage    Corner case            top-fault-spike
+overvoltage            rises: the fast comparator trips within 2 us, no
+                       tainted sample counts
+fault_adc_steady       2 ms noiseless closed loop: no ADC fault; a Vout code   Review 2               top-fault-long
+                       stuck at mid-scale while the duty moves trips
+fault_vin_dip          Dip to 16.5 V holds the duty at its clamp: no input     Corner case            top-fault-long
+                       undervoltage, no windup, recovery; dip to 10 V trips
+fault_faulted_phase    Shorted turns on phase 4: phase-off, five phases        Corner case            top-fault-long
+                       regulate within 1%
+fault_saturation       Six and four phases: no trip without saturation, a      Review 11              top-fault-long
+                       saturating inductor trips its phase-off
+seq_cold_start         Soft start from 0 V (800 periods), power good after     Sequencing             top-seq
+                       400 periods, soft stop (800 periods), expectation FSM
+seq_prebias_below      Soft start from 6 V: Vout never 50 mV below the         Prebias                top-seq
+                       prebias, no phase current below -0.5 A
+seq_prebias_above      Prebias 13 V: reference starts at the target, no        Corner case            top-seq
+                       discharge through the low side
+seq_track_margin       Margining by +-30 codes, tracking below, above and      Sequencing             top-seq
+                       released, reference checked every period
+seq_stop_restart       Enable dropped in soft start and returned in soft       Sequencing             top-seq
+                       stop: no rearm, the ramp turns around
+hiccup_clamp_restart   Hiccup with the duty at its clamp, each channel         Review 6               top-hiccup
+                       restarts at its own boundary, below the stale duty
+hiccup_retry_latch     A fault that stays: three restarts, then the latch,     Hiccup, latch          top-hiccup
+                       released by FAULT_CLR
 =====================  ======================================================  =====================  ==============
 
 Cases for the units that are not built yet are fixed now and are added with their units.
@@ -211,12 +286,6 @@ shed_to_four_ripple       Ripple within 10% of the brute-force minimum within   
                           300 periods after shedding to four phases at 25% duty
 step_from_two_phases      10 A to 50 A from two active phases, every allowed      Review 8
                           phase joins the force-on at once
-hiccup_restart            Hiccup release off a boundary with the duty at its      Review 6
-                          clamp, no short pulse, clean restart
-pin_to_gate               Pin to safe state for every fault class, at most 8      Review 7
-                          clocks, fine-resolved
-saturation_per_bank       No trip at six and four phases without saturation, a    Review 11
-                          trip with a saturating inductor
 ========================  ======================================================  =================
 
 The same-clock rules of the register document that need a fault event or a bank load (fault log

@@ -9,6 +9,7 @@ dv/tb/tb_top_obs_regs.sv
 dv/tb/tb_top_obs_comp.sv
 dv/tb/tb_top_obs_dpwm.sv
 dv/tb/tb_top_obs_sample.sv
+dv/tb/tb_top_seq_expect.sv
 dv/tb/tb_top.sv
 dv/tb/tb_top_dpi.cc
 dv/model/model_comp.c

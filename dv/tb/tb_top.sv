@@ -123,7 +123,13 @@ module tb_top;
       .timebase_i  (timebase_i),
       .cfg_o       (cfg_o),
       .cfg_commit_o(cfg_commit_o),
-      .crc_error_o (crc_error_o)
+      .crc_error_o   (crc_error_o),
+      .pgood_i       (pgood_i),
+      .fault_i       (fault_i),
+      .seq_state_i   (seq_state_i),
+      .active_mask_i (active_mask_i),
+      .allowed_mask_i(allowed_mask_i),
+      .fault_event_i (fault_event_i)
   );
 
   bind qd_comp tb_top_obs_comp u_obs_comp (
@@ -177,6 +183,14 @@ module tb_top;
       .vout_raw_o   (vout_raw_o),
       .adc_fault_o  (adc_fault_o),
       .due_tag_o    (due_tag_o)
+  );
+
+  // Sequencer expectation FSM beside the design
+  tb_top_seq_expect u_seq_expect (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .track_code_i (track_code),
+      .track_valid_i(track_valid)
   );
 
   // Vout requests and samples at the top port, entered for the path latency check
@@ -411,6 +425,8 @@ module tb_top;
 `ifndef TB_STANDIN
   `include "tb_top_test_regs.svh"
   `include "tb_top_test_loop.svh"
+  `include "tb_top_test_fault.svh"
+  `include "tb_top_test_seq.svh"
 `endif
 
   // Run the selected test
@@ -434,6 +450,11 @@ module tb_top;
       "missed": test_missed();
       "spike": test_spike();
       "reset": test_reset();
+      "fault": test_fault();
+      "fault_spike": test_fault_spike();
+      "fault_long": test_fault_long();
+      "seq": test_seq();
+      "hiccup": test_hiccup();
 `endif
       default: begin
         case_begin(test);

@@ -21,6 +21,17 @@ module tb_top_comparators (
   // Overcurrent comparator rises, each the start of a cycle-by-cycle truncation
   longint ocp_rises = 0;
 
+  // Pins forced high by a test at any time within a clock, on top of the plant compare
+  logic [5:0] ocp_force = '0;
+  logic       ovp_force = 1'b0;
+  logic [5:0] ocp_plant;
+  logic [5:0] zcd_plant;
+  logic       ovp_plant;
+
+  assign ocp_o = ocp_plant | ocp_force;
+  assign zcd_o = zcd_plant;
+  assign ovp_o = ovp_plant | ovp_force;
+
   // Compare the plant state at every rising edge
   always @(posedge clk_i) begin
     logic [5:0] ocp;
@@ -33,16 +44,16 @@ module tb_top_comparators (
       zcd[k] = iph_i[k] < zcd_amps;
     end
     ovp = vout_i > vout_volts_per_code * real'(ovp_thr_i);
-    for (int k = 0; k < 6; k++) if (ocp[k] && !ocp_o[k]) ocp_rises++;
-    ocp_o <= ocp;
-    zcd_o <= zcd;
-    ovp_o <= ovp;
+    for (int k = 0; k < 6; k++) if (ocp[k] && !ocp_plant[k]) ocp_rises++;
+    ocp_plant <= ocp;
+    zcd_plant <= zcd;
+    ovp_plant <= ovp;
   end
 
   initial begin
-    ocp_o = '0;
-    zcd_o = '0;
-    ovp_o = 1'b0;
+    ocp_plant = '0;
+    zcd_plant = '0;
+    ovp_plant = 1'b0;
   end
 
 endmodule

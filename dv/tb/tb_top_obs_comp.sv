@@ -103,6 +103,7 @@ module tb_top_obs_comp
         if (duty_o.valid === 1'b1) comp_last_duty = int'(duty_o.duty);
         if (comp_log && duty_o.valid === 1'b1) comp_duties.push_back(int'(duty_o.duty));
       end
+      comp_vref = int'(vref_i);
       if (cfg_i !== cfg_q) begin
         load_coefficients(cfg_i);
         cfg_q = cfg_i;

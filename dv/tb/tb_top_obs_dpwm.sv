@@ -118,6 +118,13 @@ module tb_top_obs_dpwm
     running = armed_o & active_i & cfg_i.phase_en & ~gate_i.kill;
     for (int k = 0; k < 6; k++) if (gate_i.kill[k]) kill_seen_at[k] = cycle;
     for (int k = 0; k < 6; k++) begin
+      if (armed_o[k] && !dpwm_armed[k]) dpwm_armed_at[k] = cycle;
+      if (timing_o[k].period_start) dpwm_period_start_at[k] = cycle;
+    end
+    if (gate_i.rearm) dpwm_rearm_at = cycle;
+    dpwm_armed = armed_o;
+    dpwm_kill  = gate_i.kill;
+    for (int k = 0; k < 6; k++) begin
       if (updates[k].size() > 0 && updates[k][0].at == cycle) begin
         update_t entry;
         entry = updates[k].pop_front();

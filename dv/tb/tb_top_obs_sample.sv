@@ -182,6 +182,8 @@ module tb_top_obs_sample
     sample_decided++;
     if (tainted) sample_tainted++;
     if (!request.received) sample_missing++;
+    if (vout_received_log && request.received)
+      vout_received.push_back('{request.valid_at, request.code, tainted});
   endfunction
 
   // Compare the clean stream of this clock

@@ -27,6 +27,28 @@ package tb_top_pkg;
     corrupt_pending = 1'b1;
   endfunction
 
+  // Status inputs and fault events of the register block, published by its observer
+  typedef struct {
+    longint                at;
+    qd_pkg::fault_code_e   code;
+    int                    phase;
+    qd_pkg::fault_resp_e   response;
+    longint                starts;
+  } fault_event_rec_t;
+  fault_event_rec_t fault_events[$];
+  qd_pkg::seq_state_e regs_seq_state;
+  logic regs_fault_in;
+  logic regs_pgood_in;
+  logic [5:0] regs_allowed;
+  logic [5:0] regs_active;
+
+  // Channel arming and period starts, published by the DPWM observer
+  longint dpwm_armed_at[6] = '{-1, -1, -1, -1, -1, -1};
+  longint dpwm_period_start_at[6] = '{-1, -1, -1, -1, -1, -1};
+  longint dpwm_rearm_at = -1;
+  logic [5:0] dpwm_armed = '1;
+  logic [5:0] dpwm_kill;
+
   // Compensator, published by its observer
   int comp_observers = 0;
   bit comp_check = 1'b1;
@@ -34,6 +56,7 @@ package tb_top_pkg;
   longint comp_errors = 0;
   bit comp_log = 1'b0;
   int comp_last_duty = 0;
+  int comp_vref = 0;
 
   int comp_duties[$];
 
@@ -75,6 +98,15 @@ package tb_top_pkg;
   longint sample_drops = 0;
   longint sample_errors = 0;
   int sample_last_code = 0;
+
+  // Received Vout conversions with the testbench's own taint decision, kept while logging
+  typedef struct {
+    longint valid_at;
+    int     code;
+    bit     tainted;
+  } vout_received_t;
+  bit vout_received_log = 1'b0;
+  vout_received_t vout_received[$];
 
   // Outcome of one APB transfer
   typedef struct {

@@ -1,0 +1,242 @@
+// Sequencer expectation FSM
+
+module tb_top_seq_expect
+  import qd_pkg::*;
+  import tb_top_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic [11:0] track_code_i,
+    input logic        track_valid_i
+);
+  // Settings and figures
+  bit         enabled = 1'b0;
+  longint     transition_slack = 2;
+  longint     errors = 0;
+  longint     vref_checks = 0;
+  longint     pgood_checks = 0;
+  longint     transitions = 0;
+  longint     softstart_periods = 0;
+  longint     softstop_periods = 0;
+  longint     regulate_at = -1;
+  longint     pgood_rise_at = -1;
+  longint     pgood_expect_at = -1;
+  longint     off_at = -1;
+  longint     softstart_at = -1;
+  longint     softstop_at = -1;
+  longint     start_level = -1;
+  longint     prebias_level = -1;
+
+  // Expected sequencer registers
+  seq_state_e state_q = SeqOff;
+  longint     level = 0;
+  longint     vref_expect = 0;
+  longint     vref_due = -1;
+  bit         armed_seen = 1'b0;
+  int         clean_codes[$];
+  int         last_code = -1;
+  longint     last_code_vref = 0;
+  bit         in_window = 1'b0;
+  longint     count = 0;
+  bit         pgood_expect = 1'b0;
+  longint     pgood_mismatch = 0;
+  longint     done_at = -1;
+  longint     empty_at = -1;
+  longint     compared_q = 0;
+  longint     vref_prev = 0;
+
+  // Record one deviation
+  function automatic void fail(string text);
+    errors++;
+    error($sformatf("sequencer expectation, clock %0d: %s", cycle - 1, text));
+  endfunction
+
+  function automatic bit run_state(seq_state_e state);
+    return state inside {SeqSoftStart, SeqRegulate, SeqSoftStop};
+  endfunction
+
+  // Legal transitions of the sequencer document
+  function automatic bit legal(seq_state_e from, seq_state_e to);
+    if (to == SeqLatched) return 1'b1;
+    case (from)
+      SeqOff: return to == SeqPrebias;
+      SeqPrebias: return to inside {SeqHiccupWait, SeqOff, SeqSoftStart};
+      SeqSoftStart: return to inside {SeqHiccupWait, SeqSoftStop, SeqRegulate};
+      SeqRegulate: return to inside {SeqHiccupWait, SeqSoftStop};
+      SeqSoftStop: return to inside {SeqHiccupWait, SeqSoftStart, SeqOff};
+      SeqHiccupWait: return to inside {SeqPrebias, SeqOff};
+      SeqLatched: return to inside {SeqHiccupWait, SeqPrebias, SeqOff};
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic longint toward(longint x, longint g, longint s);
+    if (x < g) return x + s < g ? x + s : g;
+    if (x > g) return x - s > g ? x - s : g;
+    return x;
+  endfunction
+
+  // Goal from the active target and margin
+  function automatic longint goal_now();
+    longint goal;
+    goal = longint'(regs_cfg.comp.vref) + 256 * longint'(regs_cfg.seq.margin);
+    if (goal < 0) goal = 0;
+    if (goal > (1 << 20) - 1) goal = (1 << 20) - 1;
+    return goal;
+  endfunction
+
+  // Clear between cases
+  function automatic void restart();
+    state_q = SeqOff;
+    level = 0;
+    vref_expect = 0;
+    vref_due = -1;
+    armed_seen = 1'b0;
+    clean_codes.delete();
+    last_code = -1;
+    count = 0;
+    pgood_expect = 1'b0;
+    pgood_mismatch = 0;
+    done_at = -1;
+    empty_at = -1;
+    compared_q = sample_compared;
+    errors = 0;
+    vref_checks = 0;
+    pgood_checks = 0;
+    transitions = 0;
+    regulate_at = -1;
+    pgood_rise_at = -1;
+    pgood_expect_at = -1;
+    off_at = -1;
+    softstart_at = -1;
+    softstop_at = -1;
+    start_level = -1;
+    prebias_level = -1;
+  endfunction
+
+  // Follow the published values of the clock that has just ended
+  always @(negedge clk_i) begin
+    longint      c;
+    seq_state_e  state;
+    bit          master;
+    bit          fault_present;
+    longint      vref;
+    longint      goal;
+    longint      window;
+    longint      cap;
+    #3;
+    c = cycle - 1;
+    if (!rst_ni || !enabled) begin
+      state_q = SeqOff;
+      compared_q = sample_compared;
+      vref_prev = 0;
+    end else begin
+      state = regs_seq_state;
+      master = regs_master_start_at == c;
+      vref = longint'(comp_vref);
+      goal = goal_now();
+      window = 256 * longint'(regs_cfg.seq.pgood_window);
+      fault_present = regs_fault_in === 1'b1 || regs_allowed !== 6'h3F;
+
+      // Transitions
+      if (state != state_q) begin
+        transitions++;
+        if (!legal(state_q, state)) fail($sformatf("%s to %s", state_q.name(), state.name()));
+        if (state == SeqSoftStart && state_q == SeqPrebias) begin
+          longint sum;
+          sum = 0;
+          foreach (clean_codes[i]) sum += clean_codes[i];
+          prebias_level = clean_codes.size() == 16 ? (16 * sum < goal ? 16 * sum : goal) : -1;
+          start_level = vref;
+          level = vref;
+          softstart_at = c;
+          armed_seen = 1'b0;
+          if (prebias_level >= 0 && (vref > prebias_level + 512 || vref < prebias_level - 512))
+            fail($sformatf(
+                 "soft start from reference %0d, the mean of the last 16 clean codes gives %0d",
+                 vref,
+                 prebias_level
+                 ));
+        end
+        if (state == SeqRegulate) begin
+          regulate_at = c;
+          if (done_at < 0 || c - done_at > transition_slack + 1)
+            fail($sformatf("regulate entered, soft start done expected in clock %0d", done_at));
+        end
+        if (state == SeqSoftStop) softstop_at = c;
+        if (state == SeqOff && state_q == SeqSoftStop) begin
+          off_at = c;
+          if (empty_at < 0 || c - empty_at > transition_slack + 1)
+            fail($sformatf("soft stop ended, level 0 expected in clock %0d", empty_at));
+        end
+        if (!run_state(state)) begin
+          level = 0;
+          armed_seen = 1'b0;
+        end
+        done_at  = -1;
+        empty_at = -1;
+      end
+
+      // Reference once per master period, checked two clocks later
+      if (vref_due == c) begin
+        vref_checks++;
+        if (vref != vref_expect)
+          fail($sformatf("reference %0d, expected %0d (level %0d)", vref, vref_expect, level));
+      end
+      if (master && run_state(state)) begin
+        if (state == SeqSoftStart && armed_seen || state == SeqRegulate)
+          level = toward(level, goal, longint'(regs_cfg.seq.ss_step));
+        else if (state == SeqSoftStop)
+          level = level > longint'(regs_cfg.seq.stop_step) ? level - longint'(regs_cfg.seq.stop_step) : 0;
+        cap = (regs_cfg.seq.track_en && track_valid_i) ? 256 * longint'(track_code_i) :
+            vref + longint'(regs_cfg.seq.ss_step);
+        vref_expect = level < cap ? level : cap;
+        vref_due = c + 2;
+      end
+      if (run_state(state) && dpwm_armed != '0) armed_seen = 1'b1;
+
+      // Soft start done and soft stop empty, predicted for the next clock
+      if (state == SeqSoftStart && done_at < 0 && level == goal && armed_seen && last_code >= 0 &&
+          256 * longint'(last_code) <= last_code_vref)
+        done_at = c;
+      if (state == SeqSoftStop && empty_at < 0 && level == 0) empty_at = c;
+      if (done_at >= 0 && state == SeqSoftStart && c - done_at > transition_slack)
+        fail("soft start done, still in soft start");
+      if (empty_at >= 0 && state == SeqSoftStop && c - empty_at > transition_slack + 3)
+        fail("level at 0, still in soft stop");
+
+      // Power good against the prediction of the clock before, then the count and the
+      // prediction for the next clock
+      pgood_checks++;
+      if (pgood_expect && pgood_expect_at < 0) pgood_expect_at = c;
+      if (regs_pgood_in === 1'b1 && pgood_rise_at < 0) pgood_rise_at = c;
+      if ((regs_pgood_in === 1'b1) != pgood_expect) begin
+        pgood_mismatch++;
+        if (pgood_mismatch == transition_slack + 1)
+          fail($sformatf("power good %b, expected %b", regs_pgood_in, pgood_expect));
+      end else pgood_mismatch = 0;
+      pgood_expect = state == SeqRegulate && !fault_present && in_window &&
+          count >= longint'(regs_cfg.seq.pgood_delay);
+      if (state != SeqRegulate || fault_present || !in_window) count = 0;
+      else if (master && count < longint'(regs_cfg.seq.pgood_delay)) count++;
+
+      // Newest clean sample and its window flag, with the reference of the clock before its
+      // valid, seen from the next clock
+      if (sample_compared != compared_q) begin
+        compared_q = sample_compared;
+        clean_codes.push_back(sample_last_code);
+        if (clean_codes.size() > 16) void'(clean_codes.pop_front());
+        last_code = sample_last_code;
+        last_code_vref = vref;
+        in_window = 256 * longint'(last_code) >= vref_prev - window &&
+            256 * longint'(last_code) <= vref_prev + window;
+      end
+
+      if (state == SeqSoftStart && master) softstart_periods++;
+      if (state == SeqSoftStop && master) softstop_periods++;
+      state_q = state;
+      vref_prev = vref;
+    end
+  end
+
+endmodule
