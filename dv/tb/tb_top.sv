@@ -118,11 +118,11 @@ module tb_top;
 `ifndef TB_STANDIN
   // Observers on the units
   bind qd_regs tb_top_obs_regs u_obs_regs (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .timebase_i  (timebase_i),
-      .cfg_o       (cfg_o),
-      .cfg_commit_o(cfg_commit_o),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .timebase_i    (timebase_i),
+      .cfg_o         (cfg_o),
+      .cfg_commit_o  (cfg_commit_o),
       .crc_error_o   (crc_error_o),
       .pgood_i       (pgood_i),
       .fault_i       (fault_i),

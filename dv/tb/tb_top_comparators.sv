@@ -13,20 +13,20 @@ module tb_top_comparators (
   import tb_top_pkg::*;
 
   // Threshold scales of the interface
-  real vout_volts_per_code = 0.004;
-  real ocp_amps_per_code = 0.25;
-  real ocp_amps_zero = -32.0;
-  real zcd_amps = 0.0;
+  real          vout_volts_per_code = 0.004;
+  real          ocp_amps_per_code = 0.25;
+  real          ocp_amps_zero = -32.0;
+  real          zcd_amps = 0.0;
 
   // Overcurrent comparator rises, each the start of a cycle-by-cycle truncation
-  longint ocp_rises = 0;
+  longint       ocp_rises = 0;
 
   // Pins forced high by a test at any time within a clock, on top of the plant compare
-  logic [5:0] ocp_force = '0;
-  logic       ovp_force = 1'b0;
-  logic [5:0] ocp_plant;
-  logic [5:0] zcd_plant;
-  logic       ovp_plant;
+  logic   [5:0] ocp_force = '0;
+  logic         ovp_force = 1'b0;
+  logic   [5:0] ocp_plant;
+  logic   [5:0] zcd_plant;
+  logic         ovp_plant;
 
   assign ocp_o = ocp_plant | ocp_force;
   assign zcd_o = zcd_plant;

@@ -4,12 +4,12 @@ module tb_top_obs_regs
   import qd_pkg::*;
   import tb_top_pkg::*;
 (
-    input logic      clk_i,
-    input logic      rst_ni,
-    input timebase_t timebase_i,
-    input qd_cfg_t   cfg_o,
-    input logic      cfg_commit_o,
-    input logic      crc_error_o,
+    input logic         clk_i,
+    input logic         rst_ni,
+    input timebase_t    timebase_i,
+    input qd_cfg_t      cfg_o,
+    input logic         cfg_commit_o,
+    input logic         crc_error_o,
     input logic         pgood_i,
     input logic         fault_i,
     input seq_state_e   seq_state_i,
@@ -36,8 +36,8 @@ module tb_top_obs_regs
       regs_active = active_mask_i;
       if (fault_event_i.valid === 1'b1)
         fault_events.push_back('{cycle, fault_event_i.code, int'(fault_event_i.phase),
-                                 fault_event_i.response,
-                                 regs_master_starts - longint'(timebase_i.master_start)});
+                               fault_event_i.response,
+                               regs_master_starts - longint'(timebase_i.master_start)});
       regs_cfg = cfg_o;
     end
   end

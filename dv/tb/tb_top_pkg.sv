@@ -29,11 +29,11 @@ package tb_top_pkg;
 
   // Status inputs and fault events of the register block, published by its observer
   typedef struct {
-    longint                at;
-    qd_pkg::fault_code_e   code;
-    int                    phase;
-    qd_pkg::fault_resp_e   response;
-    longint                starts;
+    longint              at;
+    qd_pkg::fault_code_e code;
+    int                  phase;
+    qd_pkg::fault_resp_e response;
+    longint              starts;
   } fault_event_rec_t;
   fault_event_rec_t fault_events[$];
   qd_pkg::seq_state_e regs_seq_state;

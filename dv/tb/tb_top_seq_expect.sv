@@ -33,7 +33,7 @@ module tb_top_seq_expect
   longint     vref_expect = 0;
   longint     vref_due = -1;
   bit         armed_seen = 1'b0;
-  int         clean_codes[$];
+  int         clean_codes           [$];
   int         last_code = -1;
   longint     last_code_vref = 0;
   bit         in_window = 1'b0;
@@ -116,14 +116,14 @@ module tb_top_seq_expect
 
   // Follow the published values of the clock that has just ended
   always @(negedge clk_i) begin
-    longint      c;
-    seq_state_e  state;
-    bit          master;
-    bit          fault_present;
-    longint      vref;
-    longint      goal;
-    longint      window;
-    longint      cap;
+    longint     c;
+    seq_state_e state;
+    bit         master;
+    bit         fault_present;
+    longint     vref;
+    longint     goal;
+    longint     window;
+    longint     cap;
     #3;
     c = cycle - 1;
     if (!rst_ni || !enabled) begin
@@ -234,7 +234,7 @@ module tb_top_seq_expect
 
       if (state == SeqSoftStart && master) softstart_periods++;
       if (state == SeqSoftStop && master) softstop_periods++;
-      state_q = state;
+      state_q   = state;
       vref_prev = vref;
     end
   end

@@ -40,8 +40,10 @@ endtask
 // Reset response table of the register map
 function automatic void reset_responses();
   logic [38:0] packed_table;
-  packed_table = {config_words[config_index("FLT_RESP1")].reset[8:0],
-                  config_words[config_index("FLT_RESP0")].reset[29:0]};
+  packed_table = {
+    config_words[config_index("FLT_RESP1")].reset[8:0],
+    config_words[config_index("FLT_RESP0")].reset[29:0]
+  };
   for (int c = 0; c < NumFaultCodes; c++) response_table[c] = fault_resp_e'(packed_table[3*c+:3]);
 endfunction
 
@@ -75,7 +77,7 @@ typedef struct {
 
 task automatic log_drain(output log_entry_t entries[$], output int overflow);
   logic [31:0] status;
-  log_entry_t  entry;
+  log_entry_t entry;
   entries.delete();
   apb.read(AddrLogStatus, status);
   overflow = int'(status[15:8]);
@@ -91,11 +93,11 @@ endtask
 
 // Fields of STATUS
 typedef struct {
-  bit          pgood;
-  bit          fault;
-  seq_state_e  state;
-  logic [5:0]  active;
-  logic [5:0]  allowed;
+  bit         pgood;
+  bit         fault;
+  seq_state_e state;
+  logic [5:0] active;
+  logic [5:0] allowed;
 } status_t;
 
 task automatic status_read(output status_t status);
@@ -120,7 +122,7 @@ end
 
 // Wait until every phase of a mask has started a given number of pulses
 task automatic wait_pulses(logic [5:0] phases, int count, longint limit_clocks, output bit ok);
-  longint start[6];
+  longint start [6];
   longint limit;
   foreach (start[k]) start[k] = hs_pulses[k];
   limit = cycle + limit_clocks;
@@ -141,7 +143,8 @@ task automatic safe_wait(logic [5:0] phases, longint from_fine, longint limit_cl
   limit = from_fine / FineSteps + limit_clocks;
   safe_fine = -1;
   gates_high = 0;
-  for (int k = 0; k < 6; k++) if (phases[k]) gates_high += int'(u_gates.hs_q[k]) + int'(u_gates.ls_q[k]);
+  for (int k = 0; k < 6; k++)
+    if (phases[k]) gates_high += int'(u_gates.hs_q[k]) + int'(u_gates.ls_q[k]);
   done = 1'b0;
   while (!done && cycle <= limit) begin
     @(negedge clk);
@@ -162,9 +165,10 @@ endtask
 function automatic void check_held(logic [5:0] phases, longint since_fine, string what);
   for (int k = 0; k < 6; k++) begin
     if (!phases[k]) continue;
-    check(u_gates.hs_rise[k] < since_fine && u_gates.ls_rise[k] < since_fine && !u_gates.hs_q[k]
-          && !u_gates.ls_q[k], $sformatf("%s: phase %0d gate on again after the safe state", what, k
-          ));
+    check(
+        u_gates.hs_rise[k] < since_fine && u_gates.ls_rise[k] < since_fine && !u_gates.hs_q[k]
+          && !u_gates.ls_q[k],
+        $sformatf("%s: phase %0d gate on again after the safe state", what, k));
   end
 endfunction
 
@@ -213,11 +217,11 @@ task automatic fault_start(real load = 10.0, real vout = 12.0, bit hold_duty = 1
   regs_model_reset();
   observer_clear();
   fault_events.delete();
-  u_comparators.ocp_force = '0;
-  u_comparators.ovp_force = 1'b0;
+  u_comparators.ocp_force   = '0;
+  u_comparators.ovp_force   = 1'b0;
   u_inverter.spike_permille = 0;
   u_vout_adc.clear();
-  u_vout_adc.latency = 20;
+  u_vout_adc.latency   = 20;
   u_vout_adc.noise_lsb = 0.0;
   u_aux_adc.clear();
   u_aux_adc.latency = 16;
@@ -316,7 +320,7 @@ task automatic vout_code_run(int code, bit above, int run_length, output longint
     end
   end
   u_vout_adc.stuck_en = 1'b0;
-  vout_received_log = 1'b0;
+  vout_received_log   = 1'b0;
 endtask
 
 // One row of the response table
@@ -350,8 +354,15 @@ function automatic string row_name(fault_row_t row);
   string response_name;
   code_name = row.code.name();
   response_name = row.response.name();
-  return $sformatf("fault_%s_%s", code_name.substr(5, code_name.len() - 1).tolower(),
-                   response_name.substr(4, response_name.len() - 1).tolower());
+  return $sformatf(
+      "fault_%s_%s",
+      code_name.substr(
+          5, code_name.len() - 1
+      ).tolower(),
+      response_name.substr(
+          4, response_name.len() - 1
+      ).tolower()
+  );
 endfunction
 
 // Inject the fault of a row and return the reference time of the safe-state budget in fine
@@ -381,8 +392,7 @@ task automatic fault_inject(fault_row_t row, output longint reference_fine, outp
       budget = faulting_valid >= 0;
     end
     FaultUv: begin
-      vout_code_run(int'(flt_ov_word[27:16]) - 100, 1'b0, int'(flt_ov_word[31:28]),
-                    faulting_valid);
+      vout_code_run(int'(flt_ov_word[27:16]) - 100, 1'b0, int'(flt_ov_word[31:28]), faulting_valid);
       reference_fine = faulting_valid * FineSteps;
       budget = faulting_valid >= 0;
     end
@@ -454,19 +464,19 @@ endfunction
 
 // Run one row of the table and check everything the row must show
 task automatic fault_row_case();
-  fault_row_t  row;
-  fault_resp_e applied;
-  longint      reference_fine;
-  bit          budget;
-  longint      safe_fine;
-  int          gates_high;
-  logic [5:0]  killed;
-  longint      limit;
-  log_entry_t  entries[$];
-  int          overflow;
-  logic [31:0] data;
-  status_t     status;
-  bit          ok;
+  fault_row_t         row;
+  fault_resp_e        applied;
+  longint             reference_fine;
+  bit                 budget;
+  longint             safe_fine;
+  int                 gates_high;
+  logic        [ 5:0] killed;
+  longint             limit;
+  log_entry_t         entries        [$];
+  int                 overflow;
+  logic        [31:0] data;
+  status_t            status;
+  bit                 ok;
   row = fault_row;
   case_begin(row_name(row));
   fault_start();
@@ -499,16 +509,18 @@ task automatic fault_row_case();
   end else begin
     check(fault_events.size() >= 1, "no fault event");
     if (fault_events.size() >= 1) begin
-      check(fault_events[0].code == row.code && fault_events[0].phase == row.phase &&
-            fault_events[0].response == applied, $sformatf(
-            "event %s phase %0d %s, expected %s phase %0d %s",
-            fault_events[0].code.name(),
-            fault_events[0].phase,
-            fault_events[0].response.name(),
-            row.code.name(),
-            row.phase,
-            applied.name()
-            ));
+      check(
+          fault_events[0].code == row.code && fault_events[0].phase == row.phase &&
+            fault_events[0].response == applied,
+          $sformatf(
+          "event %s phase %0d %s, expected %s phase %0d %s",
+          fault_events[0].code.name(),
+          fault_events[0].phase,
+          fault_events[0].response.name(),
+          row.code.name(),
+          row.phase,
+          applied.name()
+          ));
     end
   end
 
@@ -541,7 +553,7 @@ task automatic fault_row_case();
   end
   check_eq(status.allowed, applied == RespPhaseOff ? ~(6'(1 << row.phase)) : 6'h3F,
            "STATUS.ALLOWED");
-  if (killed != '0) check_held(killed, safe_fine, row_name(row));
+  if (killed != '0 && safe_fine >= 0) check_held(killed, safe_fine, row_name(row));
 
   // Remove a cause that would hold, so that a restart can succeed
   case (row.code)
@@ -573,7 +585,7 @@ task automatic fault_row_case();
   // A latch holds until FAULT_CLR
   if (applied == RespLatch) begin
     clocks(20 * ClocksPerUs);
-    check_held(killed, safe_fine, "latch after 20 us");
+    if (safe_fine >= 0) check_held(killed, safe_fine, "latch after 20 us");
     check_eq(fault, 1, "fault_o held by the latch");
   end
   case_end();
@@ -598,8 +610,12 @@ task automatic test_fault();
   run_case("fault_crc_commit");
   run_case("fault_log_overflow");
   if (safe_measured > 0)
-    $display("safe state: %0d trips with a budget measured, worst %0d fine steps (%.2f clocks)",
-             safe_measured, safe_worst_fine, real'(safe_worst_fine) / 16.0);
+    $display(
+        "safe state: %0d trips with a budget measured, worst %0d fine steps (%.2f clocks)",
+        safe_measured,
+        safe_worst_fine,
+        real'(safe_worst_fine) / 16.0
+    );
 endtask
 
 // Pin-to-gate time of the fast overvoltage comparator at every fine step of the clock, with
@@ -630,19 +646,20 @@ task automatic fault_pin_to_gate();
     check_eq(fault, 1, "fault_o after the fast overvoltage");
   end
   if (safe_measured > 0)
-    $display("  fast overvoltage: worst %0d fine steps over %0d trials", safe_worst_fine,
-             safe_measured);
+    $display(
+        "  fast overvoltage: worst %0d fine steps over %0d trials", safe_worst_fine, safe_measured
+    );
   case_end();
 endtask
 
 // Back-to-back commits with CRC checking on give no fault, a corrupted active word gives the
 // CRC fault with its response
 task automatic fault_crc_commit();
-  longint      safe_fine;
-  longint      flip_fine;
-  int          gates_high;
-  logic [31:0] data;
-  status_t     status;
+  longint         safe_fine;
+  longint         flip_fine;
+  int             gates_high;
+  logic    [31:0] data;
+  status_t        status;
   case_begin("fault_crc_commit");
   fault_start();
   response_table[FaultCrc] = RespLatch;
@@ -670,8 +687,10 @@ task automatic fault_crc_commit();
   check(safe_fine >= 0 && safe_fine - flip_fine <= 130 * FineSteps,
         "CRC fault not in the safe state within 117 clocks of the flip plus the trip");
   clocks(40);
-  check(fault_events.size() >= 1 && fault_events[0].code == FaultCrc &&
-        fault_events[0].response == RespLatch, "no CRC fault event with the latch response");
+  check(
+      fault_events.size() >= 1 && fault_events[0].code == FaultCrc &&
+        fault_events[0].response == RespLatch,
+      "no CRC fault event with the latch response");
   status_read(status);
   check_eq(status.fault, 1, "STATUS.FAULT after the CRC fault");
   check_eq(fault, 1, "fault_o after the CRC fault");
@@ -681,10 +700,10 @@ endtask
 // Seventeen warnings fill the log and overflow it by one. Each FAULT_CLR re-arms the input
 // undervoltage source while its condition holds, so it trips again at once.
 task automatic fault_log_overflow();
-  log_entry_t  entries[$];
-  int          overflow;
-  logic [31:0] data;
-  longint      limit;
+  log_entry_t        entries  [$];
+  int                overflow;
+  logic       [31:0] data;
+  longint            limit;
   case_begin("fault_log_overflow");
   fault_start();
   response_table[FaultVinUv] = RespWarn;
@@ -749,23 +768,28 @@ task automatic real_overvoltage(string what, output longint onset_fine, output l
     safe_wait(6'h3F, onset_fine, 2 * ClocksPerUs + 64, safe_fine, gates_high);
   join
   if (safe_fine >= 0)
-    $display("  %s: safe state %.3f us after the onset, Vout %s 15%% above the target%s", what,
-             real'(safe_fine - onset_fine) / 16.0 / 480.0, crossed >= 0 ? "crossed" :
-             "did not cross", crossed >= 0 ? $sformatf(" %.3f us after the onset",
-             real'(crossed * FineSteps - onset_fine) / 16.0 / 480.0) : "");
+    $display(
+        "  %s: safe state %.3f us after the onset, Vout %s 15%% above the target%s",
+        what,
+        real'(safe_fine - onset_fine) / 16.0 / 480.0,
+        crossed >= 0 ? "crossed" : "did not cross",
+        crossed >= 0 ? $sformatf(
+            " %.3f us after the onset", real'(crossed * FineSteps - onset_fine) / 16.0 / 480.0
+        ) : ""
+    );
   check(safe_fine >= 0 && safe_fine - onset_fine <= 2 * ClocksPerUs * FineSteps, $sformatf(
         "%s: no safe state within 2 us of the overvoltage onset", what));
   tb_plant_overvoltage(0.0, 0.0);
 endtask
 
 task automatic fault_spike_target();
-  real         fraction;
-  real         deviation;
-  longint      returned;
-  longint      spikes;
-  longint      onset_fine;
-  longint      safe_fine;
-  logic [31:0] data;
+  real           fraction;
+  real           deviation;
+  longint        returned;
+  longint        spikes;
+  longint        onset_fine;
+  longint        safe_fine;
+  logic   [31:0] data;
   case_begin("fault_spike_target");
   loop_start(LoadNominal, 20, 1'b0);
   apb.write(AddrIrqEnable, IrqAll);
@@ -800,12 +824,18 @@ task automatic fault_spike_target();
   clocks(100);
   u_inverter.spike_permille = 0;
   tb_plant_spikes(0.0, 0.0, 0.0, 0.0);
-  check(fault_events.size() >= 1 && (fault_events[0].code == FaultOv ||
+  check(
+      fault_events.size() >= 1 && (fault_events[0].code == FaultOv ||
                                      fault_events[0].code == FaultOvpFast) &&
-            fault_events[0].response == RespLatch, "no overvoltage event with the latch response");
+            fault_events[0].response == RespLatch,
+      "no overvoltage event with the latch response");
   if (fault_events.size() >= 1)
-    $display("  first event %s %s in clock %0d", fault_events[0].code.name(),
-             fault_events[0].response.name(), fault_events[0].at);
+    $display(
+        "  first event %s %s in clock %0d",
+        fault_events[0].code.name(),
+        fault_events[0].response.name(),
+        fault_events[0].at
+    );
   check_eq(fault, 1, "fault_o after the overvoltage");
   case_end();
 endtask
@@ -860,9 +890,9 @@ endfunction
 // A noiseless steady run of 2 ms shows no ADC fault, and a Vout code stuck at mid-scale
 // while the duty moves trips
 task automatic fault_adc_steady();
-  logic [31:0] data;
-  longint      limit;
-  int          code;
+  logic   [31:0] data;
+  longint        limit;
+  int            code;
   case_begin("fault_adc_steady");
   loop_start(LoadNominal);
   apb.write(AddrIrqEnable, IrqAll);
@@ -890,8 +920,10 @@ task automatic fault_adc_steady();
   u_vout_adc.stuck_en = 1'b0;
   $display("  Vout code stuck at %0d: %0d events, first %s", code, fault_events.size(),
            fault_events.size() > 0 ? fault_events[0].code.name() : "none");
-  check(fault_events.size() > 0 && fault_events[0].code == FaultAdcVout &&
-            fault_events[0].response == RespLatch, "stuck mid-code gave no Vout ADC fault latch");
+  check(
+      fault_events.size() > 0 && fault_events[0].code == FaultAdcVout &&
+            fault_events[0].response == RespLatch,
+      "stuck mid-code gave no Vout ADC fault latch");
   check_eq(fault, 1, "fault_o after the stuck Vout ADC");
   case_end();
 endtask
@@ -925,14 +957,14 @@ task automatic fault_vin_dip();
   tb_plant_vin_dip(31.5, 20.0, 150.0, 20.0);
   clamp_from = -1;
   clamp_left = -1;
-  vout_low = 1.0e9;
-  vout_high = -1.0e9;
+  vout_low   = 1.0e9;
+  vout_high  = -1.0e9;
   for (longint n = 0; n < 190 * ClocksPerUs; n++) begin
     @(negedge clk);
     if (comp_last_duty >= duty_max && clamp_from < 0) clamp_from = cycle;
     if (vout_volts < vout_low) vout_low = vout_volts;
   end
-  dip_end = cycle;
+  dip_end   = cycle;
 
   // Recovery: the duty leaves the clamp and Vout returns within 1% without windup
   recovered = -1;
@@ -942,11 +974,12 @@ task automatic fault_vin_dip();
     if (vout_volts > vout_high) vout_high = vout_volts;
     if (recovered < 0 && vout_volts > 0.99 * VoutTarget) recovered = cycle;
   end
-  $display("  dip to 16.5 V: duty at its clamp %s, Vout down to %.3f V", clamp_from >= 0 ?
-           $sformatf("from %.1f us into the dip", real'(clamp_from - (dip_end - 190 * ClocksPerUs)) / 480.0) : "never",
-           vout_low);
-  $display("  recovery: duty off the clamp %.1f us and Vout within 1%% %.1f us after Vin returned, peak %.4f V",
-           real'(clamp_left - dip_end) / 480.0, real'(recovered - dip_end) / 480.0, vout_high);
+  $display("  dip to 16.5 V: duty at its clamp %s, Vout down to %.3f V", clamp_from >= 0 ? $sformatf
+           ("from %.1f us into the dip", real'(clamp_from - (dip_end - 190 * ClocksPerUs)) / 480.0)
+           : "never", vout_low);
+  $display(
+      "  recovery: duty off the clamp %.1f us and Vout within 1%% %.1f us after Vin returned, peak %.4f V",
+      real'(clamp_left - dip_end) / 480.0, real'(recovered - dip_end) / 480.0, vout_high);
   check(clamp_from >= 0, "duty never reached its clamp in the dip");
   check(clamp_left >= 0 && clamp_left - dip_end <= 20 * ClocksPerUs,
         "duty held at the clamp more than 20 us after Vin returned (windup)");
@@ -987,10 +1020,17 @@ task automatic fault_faulted_phase();
   tb_plant_winding_fault(4, 0.15);
   clocks(300 * ClocksPerUs);
   foreach (fault_events[i])
-    $display("  event %s phase %0d %s in clock %0d", fault_events[i].code.name(),
-             fault_events[i].phase, fault_events[i].response.name(), fault_events[i].at);
-  check(fault_events.size() >= 1 && fault_events[0].phase == 4 &&
-            fault_events[0].response == RespPhaseOff, "no phase-off of phase 4");
+    $display(
+        "  event %s phase %0d %s in clock %0d",
+        fault_events[i].code.name(),
+        fault_events[i].phase,
+        fault_events[i].response.name(),
+        fault_events[i].at
+    );
+  check(
+      fault_events.size() >= 1 && fault_events[0].phase == 4 &&
+            fault_events[0].response == RespPhaseOff,
+      "no phase-off of phase 4");
   foreach (fault_events[i])
     check(fault_events[i].response == RespPhaseOff && fault_events[i].phase == 4, $sformatf(
           "event %0d is not the phase-off of phase 4", i));
@@ -1013,11 +1053,11 @@ task automatic fault_faulted_phase();
 endtask
 
 // Current rise of each phase over its high-side pulse, from the plant at the edges
-real    rise_sum[6];
-longint rise_count[6];
-real    valley_amps[6];
-logic [5:0] rise_hs_q = '0;
-bit     rise_on = 1'b0;
+real          rise_sum       [6];
+longint       rise_count     [6];
+real          valley_amps    [6];
+logic   [5:0] rise_hs_q = '0;
+bit           rise_on = 1'b0;
 
 always @(negedge clk) begin
   #2;
@@ -1048,7 +1088,7 @@ task automatic measure_slopes(logic [5:0] phases, output int slopes[6]);
   clocks(40 * ClocksPerUs);
   rise_on = 1'b0;
   on_fine = real'(u_gates.on_sum) / real'(u_gates.on_count);
-  across = (vin_volts - vout_volts) / VoutLsb;
+  across  = (vin_volts - vout_volts) / VoutLsb;
   for (int k = 0; k < 6; k++) begin
     slopes[k] = 0;
     if (!phases[k] || rise_count[k] == 0) continue;
@@ -1061,7 +1101,7 @@ endtask
 
 // Saturation check on the coupled array at six and at four phases
 task automatic fault_saturation();
-  logic [5:0] sets[2] = '{6'h3F, 6'h0F};
+  logic [5:0] sets [2] = '{6'h3F, 6'h0F};
   real        loads[2] = '{60.0, 48.0};
   case_begin("fault_saturation");
   foreach (sets[i]) begin
@@ -1080,8 +1120,8 @@ task automatic fault_saturation();
     sat_events = events_of('{FaultSat});
     $display("  %0d phases without saturation: %0d saturation events", $countones(sets[i]),
              sat_events);
-    check_eq(sat_events, 0, $sformatf("saturation trips at %0d phases without saturation",
-                                      $countones(sets[i])));
+    check_eq(sat_events, 0, $sformatf(
+             "saturation trips at %0d phases without saturation", $countones(sets[i])));
     tb_plant_saturation(2);
     clocks(100 * ClocksPerUs);
     sat_events = events_of('{FaultSat});

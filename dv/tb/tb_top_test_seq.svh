@@ -1,10 +1,10 @@
 // Sequencer tests
 
 // Plant figures over a window of the sequence
-bit     seq_watch = 1'b0;
-real    seq_vout_min;
-real    seq_vout_max;
-real    seq_iph_min;
+bit  seq_watch = 1'b0;
+real seq_vout_min;
+real seq_vout_max;
+real seq_iph_min;
 
 always @(posedge clk) begin
   if (seq_watch) begin
@@ -26,7 +26,7 @@ endfunction
 task automatic seq_start(real vin, real load, real vout, logic [31:0] ramp_word,
                          logic [31:0] pgood_word, bit enable = 1'b1);
   if (!load_expectations()) return;
-  progress_on   = 1'b1;
+  progress_on = 1'b1;
   path_check_on = 1'b0;
   u_seq_expect.enabled = 1'b0;
   reset_dut();
@@ -39,11 +39,11 @@ task automatic seq_start(real vin, real load, real vout, logic [31:0] ramp_word,
   regs_model_reset();
   observer_clear();
   fault_events.delete();
-  u_comparators.ocp_force = '0;
-  u_comparators.ovp_force = 1'b0;
+  u_comparators.ocp_force   = '0;
+  u_comparators.ovp_force   = 1'b0;
   u_inverter.spike_permille = 0;
   u_vout_adc.clear();
-  u_vout_adc.latency = 20;
+  u_vout_adc.latency   = 20;
   u_vout_adc.noise_lsb = 0.0;
   u_aux_adc.clear();
   u_aux_adc.latency = 16;
@@ -79,8 +79,13 @@ task automatic wait_state(seq_state_e state, longint limit_clocks, output bit ok
   limit = cycle + limit_clocks;
   while (regs_seq_state != state && cycle < limit) clocks(1);
   ok = regs_seq_state == state;
-  if (!ok) error($sformatf("state %s, %s not reached within %0d clocks", regs_seq_state.name(),
-                           state.name(), limit_clocks));
+  if (!ok)
+    error($sformatf(
+          "state %s, %s not reached within %0d clocks",
+          regs_seq_state.name(),
+          state.name(),
+          limit_clocks
+          ));
 endtask
 
 // Close a sequencer case with the figures of the expectation FSM
@@ -121,21 +126,24 @@ task automatic seq_cold_start();
   expect_periods = (longint'(vref_code(VoutTarget)) + 959) / 960;
   $display("  soft start: %0d master periods from %0d (expected %0d from 0 V)",
            u_seq_expect.softstart_periods, u_seq_expect.start_level, expect_periods);
-  check(u_seq_expect.softstart_periods >= expect_periods &&
-        u_seq_expect.softstart_periods <= expect_periods + 2, "soft start length");
+  check(
+      u_seq_expect.softstart_periods >= expect_periods &&
+        u_seq_expect.softstart_periods <= expect_periods + 2,
+      "soft start length");
   regulate_at = cycle;
   clocks(50 * ClocksPerUs);
   check(vout_volts > 0.98 * VoutTarget && vout_volts < 1.02 * VoutTarget, $sformatf(
         "Vout %.3f V 50 us into regulation", vout_volts));
   while (pgood !== 1'b1 && cycle < regulate_at + 1100 * ClocksPerUs) clocks(1);
-  $display("  power good %0.1f us after regulate (DELAY 400 periods), FSM predicted clock %0d, rose in %0d",
-           real'(cycle - regulate_at) / 480.0, u_seq_expect.pgood_expect_at,
-           u_seq_expect.pgood_rise_at);
+  $display(
+      "  power good %0.1f us after regulate (DELAY 400 periods), FSM predicted clock %0d, rose in %0d",
+      real'(cycle - regulate_at) / 480.0, u_seq_expect.pgood_expect_at, u_seq_expect.pgood_rise_at);
   check_eq(pgood, 1, "pgood_o 1.1 ms into regulation");
-  check(u_seq_expect.pgood_rise_at >= 0 && u_seq_expect.pgood_expect_at >= 0 &&
+  check(
+      u_seq_expect.pgood_rise_at >= 0 && u_seq_expect.pgood_expect_at >= 0 &&
         u_seq_expect.pgood_rise_at - u_seq_expect.pgood_expect_at <= 2 &&
         u_seq_expect.pgood_expect_at - u_seq_expect.pgood_rise_at <= 2,
-        "power good off its predicted clock");
+      "power good off its predicted clock");
   loop_finish();
 
   // Soft stop to 0
@@ -146,8 +154,10 @@ task automatic seq_cold_start();
   wait_state(SeqOff, 2300 * ClocksPerUs, ok);
   $display("  soft stop: %0d master periods (expected %0d), Vout %.3f V at the end",
            u_seq_expect.softstop_periods, expect_periods, vout_volts);
-  check(u_seq_expect.softstop_periods >= expect_periods &&
-        u_seq_expect.softstop_periods <= expect_periods + 2, "soft stop length");
+  check(
+      u_seq_expect.softstop_periods >= expect_periods &&
+        u_seq_expect.softstop_periods <= expect_periods + 2,
+      "soft stop length");
   check(vout_volts < 0.5, "Vout did not follow the reference down");
   clocks(20);
   check(hs === '0 && ls === '0, "gates on after soft stop");
@@ -169,9 +179,9 @@ task automatic seq_prebias_below();
   wait_state(SeqSoftStart, 100 * ClocksPerUs, ok);
   wait_state(SeqRegulate, 600 * ClocksPerUs, ok);
   seq_watch = 1'b0;
-  $display("  prebias %.3f V: soft start from reference code %.2f, Vout %.4f to %.4f V, lowest phase current %.3f A",
-           prebias, real'(u_seq_expect.start_level) / 256.0, seq_vout_min, seq_vout_max,
-           seq_iph_min);
+  $display(
+      "  prebias %.3f V: soft start from reference code %.2f, Vout %.4f to %.4f V, lowest phase current %.3f A",
+      prebias, real'(u_seq_expect.start_level) / 256.0, seq_vout_min, seq_vout_max, seq_iph_min);
   check(seq_vout_min >= prebias - 0.05, "output discharged below the prebias by more than 50 mV");
   check(seq_iph_min >= -0.5, "negative phase current below -0.5 A in soft start");
   clocks(300 * ClocksPerUs);
@@ -193,7 +203,8 @@ task automatic seq_prebias_above();
   apb.write(AddrCtrl, CtrlEn);
   ctrl_keep = CtrlEn;
   wait_state(SeqSoftStart, 100 * ClocksPerUs, ok);
-  check_eq(u_seq_expect.start_level, vref_code(VoutTarget), "soft start reference above the target");
+  check_eq(u_seq_expect.start_level, vref_code(VoutTarget),
+           "soft start reference above the target");
   wait_state(SeqRegulate, 600 * ClocksPerUs, ok);
   seq_watch = 1'b0;
   $display("  prebias %.3f V: Vout %.4f to %.4f V in soft start, lowest phase current %.3f A",
@@ -290,9 +301,9 @@ endtask
 `TB_CASE_PROCESS(hiccup_retry_latch)
 
 // First high-side rise of every phase after a clock, with its own period start
-longint first_rise[6];
-longint first_fall[6];
-longint first_start[6];
+longint first_rise      [6];
+longint first_fall      [6];
+longint first_start     [6];
 bit     first_on = 1'b0;
 longint first_after = 0;
 
@@ -304,7 +315,8 @@ always @(negedge clk) begin
         first_rise[k]  = u_gates.hs_rise[k];
         first_start[k] = dpwm_period_start_at[k];
       end
-      if (first_rise[k] >= 0 && first_fall[k] < 0 && !u_gates.hs_q[k]) first_fall[k] = u_gates.hs_fall[k];
+      if (first_rise[k] >= 0 && first_fall[k] < 0 && !u_gates.hs_q[k])
+        first_fall[k] = u_gates.hs_fall[k];
     end
   end
 end
@@ -313,11 +325,11 @@ end
 // trip starts the wait, Vin returns during it, and the restart re-arms each channel at its own
 // boundary with a duty from the preload
 task automatic hiccup_clamp_restart();
-  bit          ok;
-  longint      last_pin;
-  longint      trip_at;
-  int          duty_max;
-  status_t     status;
+  bit      ok;
+  longint  last_pin;
+  longint  trip_at;
+  int      duty_max;
+  status_t status;
   case_begin("hiccup_clamp_restart");
   duty_max = int'(config_words[config_index("PWM_DUTY_LIM")].reset[31:16]);
   seq_start(16.0, 10.0, 11.0, 32'h03C0_03C0, 32'h0028_0096);
@@ -332,11 +344,13 @@ task automatic hiccup_clamp_restart();
   ocp_pulses(0, int'(config_words[config_index("FLT_OCP")].reset[11:8]), 7, last_pin);
   trip_at = cycle;
   clocks(40);
-  check(fault_events.size() >= 1 && fault_events[0].code == FaultOcp &&
-        fault_events[0].response == RespHiccup, "no hiccup from the cycle-by-cycle limit");
+  check(
+      fault_events.size() >= 1 && fault_events[0].code == FaultOcp &&
+        fault_events[0].response == RespHiccup,
+      "no hiccup from the cycle-by-cycle limit");
   status_read(status);
-  check(status.state == SeqHiccupWait, $sformatf("state %s in the hiccup wait",
-                                                  status.state.name()));
+  check(status.state == SeqHiccupWait, $sformatf("state %s in the hiccup wait", status.state.name()
+        ));
   tb_plant_vin(48.0);
 
   // Restart: every channel starts at its own period boundary, one after the other
@@ -351,18 +365,19 @@ task automatic hiccup_clamp_restart();
   clocks(10 * 1250);
   first_on = 1'b0;
   for (int k = 0; k < 6; k++) begin
-    $display("  phase %0d: first pulse from %0d.%0d, %0d fine steps, its period start in clock %0d",
-             k, first_rise[k] / 16, first_rise[k] % 16, first_fall[k] - first_rise[k],
-             first_start[k]);
+    $display(
+        "  phase %0d: first pulse from %0d.%0d, %0d fine steps, its period start in clock %0d", k,
+        first_rise[k] / 16, first_rise[k] % 16, first_fall[k] - first_rise[k], first_start[k]);
     check(first_rise[k] >= 0, $sformatf("phase %0d did not restart", k));
-    check(first_start[k] >= 0 && first_rise[k] / 16 - first_start[k] >= 0 &&
-          first_rise[k] / 16 - first_start[k] <= 16, $sformatf(
-          "phase %0d first pulse not at its own period start", k));
+    check(
+        first_start[k] >= 0 && first_rise[k] / 16 - first_start[k] >= 0 &&
+          first_rise[k] / 16 - first_start[k] <= 16,
+        $sformatf("phase %0d first pulse not at its own period start", k));
     check(first_fall[k] - first_rise[k] < 19200 * duty_max / 65536 - 320, $sformatf(
           "phase %0d first pulse at the stale clamp duty", k));
     for (int j = 0; j < k; j++)
-      check(first_rise[j] / 16 != first_rise[k] / 16, $sformatf(
-            "phases %0d and %0d re-armed in the same clock", j, k));
+    check(first_rise[j] / 16 != first_rise[k] / 16, $sformatf(
+          "phases %0d and %0d re-armed in the same clock", j, k));
   end
   wait_state(SeqRegulate, 600 * ClocksPerUs, ok);
   clocks(300 * ClocksPerUs);
@@ -393,13 +408,20 @@ task automatic hiccup_retry_latch();
   u_comparators.ocp_force[0] = 1'b0;
   clocks(40);
   foreach (fault_events[i])
-    $display("  event %0d: %s phase %0d %s in clock %0d", i, fault_events[i].code.name(),
-             fault_events[i].phase, fault_events[i].response.name(), fault_events[i].at);
+    $display(
+        "  event %0d: %s phase %0d %s in clock %0d",
+        i,
+        fault_events[i].code.name(),
+        fault_events[i].phase,
+        fault_events[i].response.name(),
+        fault_events[i].at
+    );
   check_eq(fault_events.size(), retry_limit + 1, "trips until the latch");
   foreach (fault_events[i])
-    check(fault_events[i].code == FaultOcp && fault_events[i].phase == 0 &&
-          fault_events[i].response == (i < retry_limit ? RespHiccup : RespLatch), $sformatf(
-          "event %0d is not the expected %s", i, i < retry_limit ? "hiccup" : "latch"));
+    check(
+        fault_events[i].code == FaultOcp && fault_events[i].phase == 0 &&
+          fault_events[i].response == (i < retry_limit ? RespHiccup : RespLatch),
+        $sformatf("event %0d is not the expected %s", i, i < retry_limit ? "hiccup" : "latch"));
   status_read(status);
   check(status.state == SeqLatched, $sformatf("state %s after the retries", status.state.name()));
   check_eq(fault, 1, "fault_o latched");
