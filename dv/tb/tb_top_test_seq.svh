@@ -270,19 +270,19 @@ task automatic seq_stop_restart();
   bit     ok;
   longint rearm_at;
   case_begin("seq_stop_restart");
-  seq_start(48.0, 5.0, 3.0, 32'h03C0_03C0, 32'h0028_0096);
+  seq_start(48.0, 5.0, 3.0, 32'h0F00_0F00, 32'h0028_0096);
   wait_state(SeqSoftStart, 100 * ClocksPerUs, ok);
   rearm_at = dpwm_rearm_at;
-  clocks(200 * ClocksPerUs);
+  clocks(100 * ClocksPerUs);
   apb.write(AddrCtrl, 32'h0);
   ctrl_keep = 32'h0;
   wait_state(SeqSoftStop, 10, ok);
-  clocks(100 * ClocksPerUs);
+  clocks(50 * ClocksPerUs);
   apb.write(AddrCtrl, CtrlEn);
   ctrl_keep = CtrlEn;
   wait_state(SeqSoftStart, 10, ok);
   check_eq(dpwm_rearm_at, rearm_at, "rearm pulses after soft stop turned into soft start");
-  wait_state(SeqRegulate, 2000 * ClocksPerUs, ok);
+  wait_state(SeqRegulate, 600 * ClocksPerUs, ok);
   clocks(100 * ClocksPerUs);
   check(vout_volts > 0.98 * VoutTarget && vout_volts < 1.02 * VoutTarget, $sformatf(
         "Vout %.3f V after the restart", vout_volts));
@@ -321,7 +321,7 @@ always @(negedge clk) begin
   end
 end
 
-// A hiccup with the duty at its clamp: Vin at 16 V holds the duty at its limit, a cycle-by-cycle
+// A hiccup with the duty at its clamp: Vin at 16.5 V holds the duty at its limit, a cycle-by-cycle
 // trip starts the wait, Vin returns during it, and the restart re-arms each channel at its own
 // boundary with a duty from the preload
 task automatic hiccup_clamp_restart();
@@ -332,12 +332,12 @@ task automatic hiccup_clamp_restart();
   status_t status;
   case_begin("hiccup_clamp_restart");
   duty_max = int'(config_words[config_index("PWM_DUTY_LIM")].reset[31:16]);
-  seq_start(16.0, 10.0, 11.0, 32'h03C0_03C0, 32'h0028_0096);
+  seq_start(16.5, 5.0, 11.0, 32'h03C0_03C0, 32'h0028_0096);
   wait_state(SeqRegulate, 600 * ClocksPerUs, ok);
   clocks(400 * ClocksPerUs);
-  $display("  Vin 16 V: common duty %0d (clamp %0d), Vout %.3f V", comp_last_duty, duty_max,
+  $display("  Vin 16.5 V: common duty %0d (clamp %0d), Vout %.3f V", comp_last_duty, duty_max,
            vout_volts);
-  check(comp_last_duty >= duty_max, "duty not at its clamp at 16 V input");
+  check(comp_last_duty >= duty_max, "duty not at its clamp at 16.5 V input");
   fault_baseline();
 
   // Two limited periods on phase 0
