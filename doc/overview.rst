@@ -22,18 +22,19 @@ Unit              Job                                                           
 ``qd_offset``     Ripple-cancelling offset optimizer                               not built
 ``qd_transient``  Load-step response and handback                                  not built
 ``qd_phase``      Phase add and shed, bank selection, diode emulation              not built
-``qd_fault``      Fault detection, response table, safe state, fault log           not built
+``qd_fault``      Fault detection, response table, safe state, fault log           built
 ``qd_seq``        Enable, soft start, soft stop, tracking, margining, power good   built
 ================  ===============================================================  =========
 
-Until the units marked not built exist, ``qd_top`` drives their outputs as follows. The fault
-controls are zero with every phase allowed, so no fault kills a channel and ``fault_o`` is low,
-and the transient handler never takes the gates. Every channel uses the evenly spaced offset
-``k/6`` of the period, the active mask is ``PWM_MODE.PHASE_EN``, and the trims are zero. The
-synchronized ``ocp_cmp_i`` drives cycle-by-cycle truncation in ``qd_dpwm`` directly, and the
-synchronized ``zcd_cmp_i`` is routed to it for diode emulation, which is on only in soft start.
-The sequencer starts and stops the converter and drives the reference, ``pgood_o`` and
-``STATUS.SEQ_STATE`` (see the sequencer document).
+Until the units marked not built exist, ``qd_top`` drives their outputs as follows. The transient
+handler never takes the gates. Every channel uses the evenly spaced offset ``k/6`` of the period,
+the active mask is ``PWM_MODE.PHASE_EN`` without the phases that ``qd_fault`` has turned off, and
+the trims are zero. The synchronized ``ocp_cmp_i`` drives cycle-by-cycle truncation in
+``qd_dpwm`` directly, and the synchronized ``zcd_cmp_i`` is routed to it for diode emulation,
+which is on only in soft start. The sequencer starts and stops the converter and drives the
+reference, ``pgood_o`` and ``STATUS.SEQ_STATE`` (see the sequencer document). The gates are
+killed while ``qd_fault`` kills them or the sequencer does not run. The expected-slope
+coefficients are 0, so the saturation check is off.
 
 Rules for the units not built yet
 ---------------------------------

@@ -105,9 +105,12 @@ module qd_top
   logic                           en_sync;
   phase_mask_t                    ocp_sync;
   phase_mask_t                    zcd_sync;
+  logic                           ovp_sync;
+  logic                           inv_sync;
   seq_ctrl_t                      seq_ctrl;
   preload_t                       seq_preload;
   fault_ctrl_t                    fault_ctrl;
+  fault_event_t                   fault_event;
   logic                           transient_active;
 
   // Reset release
@@ -145,15 +148,50 @@ module qd_top
       .q_o   (zcd_sync)
   );
 
-  // Fault and transient controls until those units are built
-  assign fault_ctrl = '{
-          kill: '0,
-          allowed: '1,
-          hiccup: 1'b0,
-          restart: 1'b0,
-          latched: 1'b0,
-          fault: 1'b0
-      };
+  qd_sync2 #(
+      .Width(1)
+  ) u_sync_ovp (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_n),
+      .d_i   (ovp_cmp_i),
+      .q_o   (ovp_sync)
+  );
+
+  qd_sync2 #(
+      .Width(1)
+  ) u_sync_inv (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_n),
+      .d_i   (inv_strobe_i),
+      .q_o   (inv_sync)
+  );
+
+  // Fault manager
+  qd_fault u_fault (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_sync_n),
+      .cfg_i      (cfg.fault),
+      .timebase_i (timebase),
+      .timing_i   (timing),
+      .hs_i       (hs_o),
+      .ocp_i      (ocp_sync),
+      .ovp_i      (ovp_sync),
+      .inv_i      (inv_sync),
+      .vout_raw_i (vout_raw),
+      .aux_i      (aux_sample),
+      .current_i  (phase_current),
+      .slope_i    ('0),
+      .adc_fault_i(adc_fault),
+      .crc_error_i(crc_error),
+      .active_i   (active_mask),
+      .enable_i   (en_sync | sw_enable),
+      .clear_i    (fault_clear),
+      .seq_i      (seq_ctrl),
+      .ctrl_o     (fault_ctrl),
+      .event_o    (fault_event)
+  );
+
+  // Transient controls until that unit is built
   assign transient_active = 1'b0;
 
   // Sequencer
@@ -176,7 +214,7 @@ module qd_top
       .preload_o    (seq_preload)
   );
 
-  // Gate overrides, with phase, transient and fault terms still to come
+  // Gate overrides, with phase and transient terms still to come
   assign gate_ctrl.kill            = fault_ctrl.kill | {NumPhases{~seq_ctrl.run}};
   assign gate_ctrl.cbc_limit       = ocp_sync;
   assign gate_ctrl.force_on        = '0;
@@ -187,7 +225,7 @@ module qd_top
 
   assign preload                   = seq_preload;
   assign trim                      = '0;
-  assign active_mask               = cfg.dpwm.phase_en;
+  assign active_mask               = cfg.dpwm.phase_en & fault_ctrl.allowed;
 
   // Registers
   qd_regs u_regs (
@@ -215,12 +253,12 @@ module qd_top
       .seq_state_i   (seq_ctrl.state),
       .transient_i   (1'b0),
       .active_mask_i (active_mask),
-      .allowed_mask_i(cfg.dpwm.phase_en),
+      .allowed_mask_i(fault_ctrl.allowed),
       .diode_emu_i   (1'b0),
       .comp_bank_i   (comp_bank),
       .missed_i      (missed),
       .adc_fault_i   (adc_fault),
-      .fault_event_i ('0),
+      .fault_event_i (fault_event),
       .telem_i       (telem),
       .telem_clear_o (telem_clear),
       .matrix_load_i ('0),
@@ -329,16 +367,15 @@ module qd_top
   // Consumers of these signals are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_top;
-  assign unused_top = ^{ovp_cmp_i, cfg_commit, fault_clear, crc_error, vout_raw, cluster_sum,
-                        comp_preload_out, next_duty, next_tag, next_write, duty_in_use,
-                        fault_ctrl.allowed, fault_ctrl.hiccup, fault_ctrl.restart,
-                        fault_ctrl.latched, seq_ctrl.regulate, matrix_load_rsp, offset_load_rsp,
-                        cfg};
+  assign unused_top = ^{cfg_commit, cluster_sum, comp_preload_out, next_duty, next_tag, next_write,
+                        duty_in_use, seq_ctrl.regulate, matrix_load_rsp, offset_load_rsp, cfg};
   /* verilator lint_on UNUSEDSIGNAL */
 
   `QD_ASSERT_KNOWN(gates_known_a, {hs_o, ls_o}, clk_i, rst_sync_n)
   `QD_ASSERT(gates_exclusive_a, (hs_o & ls_o) == '0, clk_i, rst_sync_n)
   `QD_ASSERT_IMPL(SeqGatesOff_A, !seq_ctrl.run && $past(!seq_ctrl.run), (hs_o | ls_o) == '0, clk_i,
                   rst_sync_n)
+  `QD_ASSERT_NEXT(fault_kill_gates_low_a, fault_ctrl.kill != '0, ((hs_o | ls_o) & $past
+                  (fault_ctrl.kill)) == '0, clk_i, rst_sync_n)
 
 endmodule
