@@ -245,6 +245,7 @@ task automatic fault_start(real load = 10.0, real vout = 12.0, bit hold_duty = 1
     write_config(config_index("FLT_OCP"), flt_ocp_word);
     write_config(config_index("FLT_OV"), flt_ov_word);
     write_config(config_index("FLT_HICCUP"), flt_hiccup_word);
+    write_config(config_index("SEQ_PGOOD"), 32'h0004_0096);
   end
   write_responses();
   commit_and_wait("fault configuration");
@@ -487,8 +488,12 @@ task automatic fault_row_case();
   applied = applied_response(row.code, row.response, 0, int'(flt_hiccup_word[19:16]));
   killed = applied inside {RespHiccup, RespLatch} ? 6'h3F :
       applied == RespPhaseOff ? 6'(1 << row.phase) : 6'h00;
+  // Undervoltage arms with power good in regulate
   if (row.code == FaultUv) begin
+    limit = cycle + 200 * ClocksPerUs;
+    while (pgood !== 1'b1 && cycle < limit) clocks(1);
     status_read(status);
+    check_eq(status.pgood, 1, "power good before the undervoltage injection");
     check(status.state == SeqRegulate, $sformatf(
           "undervoltage is armed only in regulate, state %s", status.state.name()));
   end
