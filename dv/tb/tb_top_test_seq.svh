@@ -88,6 +88,17 @@ task automatic wait_state(seq_state_e state, longint limit_clocks, output bit ok
           ));
 endtask
 
+// Wait for power good and report how long it took. The output lags a fast reference ramp,
+// so a case checks the output once power good has risen.
+task automatic wait_pgood(longint limit_us, output bit ok);
+  longint from;
+  from = cycle;
+  while (pgood !== 1'b1 && cycle < from + limit_us * ClocksPerUs) clocks(1);
+  ok = pgood === 1'b1;
+  if (ok) $display("  power good %.1f us after the wait started", real'(cycle - from) / 480.0);
+  else error($sformatf("no power good within %0d us", limit_us));
+endtask
+
 // Close a sequencer case with the figures of the expectation FSM
 function automatic void seq_expect_report();
   $display(
@@ -120,7 +131,7 @@ task automatic seq_cold_start();
   longint expect_periods;
   longint regulate_at;
   case_begin("seq_cold_start");
-  seq_start(48.0, 5.0, 0.0, 32'h03C0_03C0, 32'h0190_0096);
+  seq_start(48.0, 5.0, 0.0, 32'h0F00_03C0, 32'h0190_0096);
   path_enable();
   wait_state(SeqRegulate, 2300 * ClocksPerUs, ok);
   expect_periods = (longint'(vref_code(VoutTarget)) + 959) / 960;
@@ -131,14 +142,13 @@ task automatic seq_cold_start();
         u_seq_expect.softstart_periods <= expect_periods + 2,
       "soft start length");
   regulate_at = cycle;
-  clocks(50 * ClocksPerUs);
-  check(vout_volts > 0.98 * VoutTarget && vout_volts < 1.02 * VoutTarget, $sformatf(
-        "Vout %.3f V 50 us into regulation", vout_volts));
-  while (pgood !== 1'b1 && cycle < regulate_at + 1100 * ClocksPerUs) clocks(1);
+  wait_pgood(3000, ok);
   $display(
-      "  power good %0.1f us after regulate (DELAY 400 periods), FSM predicted clock %0d, rose in %0d",
-      real'(cycle - regulate_at) / 480.0, u_seq_expect.pgood_expect_at, u_seq_expect.pgood_rise_at);
-  check_eq(pgood, 1, "pgood_o 1.1 ms into regulation");
+      "  power good %0.1f us after regulate (DELAY 400 periods), FSM predicted clock %0d, rose in %0d, Vout %.3f V",
+      real'(cycle - regulate_at) / 480.0, u_seq_expect.pgood_expect_at, u_seq_expect.pgood_rise_at,
+      vout_volts);
+  check(vout_volts > 0.98 * VoutTarget && vout_volts < 1.02 * VoutTarget, $sformatf(
+        "Vout %.3f V at power good", vout_volts));
   check(
       u_seq_expect.pgood_rise_at >= 0 && u_seq_expect.pgood_expect_at >= 0 &&
         u_seq_expect.pgood_rise_at - u_seq_expect.pgood_expect_at <= 2 &&
@@ -146,19 +156,20 @@ task automatic seq_cold_start();
       "power good off its predicted clock");
   loop_finish();
 
-  // Soft stop to 0
+  // Soft stop to 0 at four times the reset step
+  expect_periods = (longint'(vref_code(VoutTarget)) + 3839) / 3840;
   u_seq_expect.softstop_periods = 0;
   apb.write(AddrCtrl, 32'h0);
   ctrl_keep = 32'h0;
   path_check_on = 1'b0;
-  wait_state(SeqOff, 2300 * ClocksPerUs, ok);
+  wait_state(SeqOff, 700 * ClocksPerUs, ok);
   $display("  soft stop: %0d master periods (expected %0d), Vout %.3f V at the end",
            u_seq_expect.softstop_periods, expect_periods, vout_volts);
   check(
       u_seq_expect.softstop_periods >= expect_periods &&
         u_seq_expect.softstop_periods <= expect_periods + 2,
       "soft stop length");
-  check(vout_volts < 0.5, "Vout did not follow the reference down");
+  check(vout_volts < 0.1 * VoutTarget, "Vout above 10% of the target at the end of soft stop");
   clocks(20);
   check(hs === '0 && ls === '0, "gates on after soft stop");
   check_eq(pgood, 0, "pgood_o after soft stop");
@@ -184,9 +195,9 @@ task automatic seq_prebias_below();
       prebias, real'(u_seq_expect.start_level) / 256.0, seq_vout_min, seq_vout_max, seq_iph_min);
   check(seq_vout_min >= prebias - 0.05, "output discharged below the prebias by more than 50 mV");
   check(seq_iph_min >= -0.5, "negative phase current below -0.5 A in soft start");
-  clocks(300 * ClocksPerUs);
+  wait_pgood(3000, ok);
   check(vout_volts > 0.99 * VoutTarget && vout_volts < 1.01 * VoutTarget, $sformatf(
-        "Vout %.3f V 300 us into regulation", vout_volts));
+        "Vout %.3f V at power good", vout_volts));
   check_eq(fault_events.size(), 0, "fault events");
   seq_expect_report();
   case_end();
@@ -203,6 +214,7 @@ task automatic seq_prebias_above();
   apb.write(AddrCtrl, CtrlEn);
   ctrl_keep = CtrlEn;
   wait_state(SeqSoftStart, 100 * ClocksPerUs, ok);
+  clocks(2);
   check_eq(u_seq_expect.start_level, vref_code(VoutTarget),
            "soft start reference above the target");
   wait_state(SeqRegulate, 600 * ClocksPerUs, ok);
@@ -212,9 +224,9 @@ task automatic seq_prebias_above();
   check(seq_vout_max <= prebias + 0.02, "output rose above the prebias");
   check(seq_iph_min >= -0.5, "output discharged through the low side (phase current below -0.5 A)");
   check(seq_vout_min >= 0.98 * VoutTarget, "output fell more than 2% below the target");
-  clocks(300 * ClocksPerUs);
+  wait_pgood(3000, ok);
   check(vout_volts > 0.99 * VoutTarget && vout_volts < 1.01 * VoutTarget, $sformatf(
-        "Vout %.3f V 300 us into regulation", vout_volts));
+        "Vout %.3f V at power good", vout_volts));
   check_eq(fault_events.size(), 0, "fault events");
   seq_expect_report();
   case_end();
@@ -283,7 +295,7 @@ task automatic seq_stop_restart();
   wait_state(SeqSoftStart, 10, ok);
   check_eq(dpwm_rearm_at, rearm_at, "rearm pulses after soft stop turned into soft start");
   wait_state(SeqRegulate, 600 * ClocksPerUs, ok);
-  clocks(100 * ClocksPerUs);
+  wait_pgood(3000, ok);
   check(vout_volts > 0.98 * VoutTarget && vout_volts < 1.02 * VoutTarget, $sformatf(
         "Vout %.3f V after the restart", vout_volts));
   check_eq(fault_events.size(), 0, "fault events");
@@ -380,7 +392,7 @@ task automatic hiccup_clamp_restart();
           "phases %0d and %0d re-armed in the same clock", j, k));
   end
   wait_state(SeqRegulate, 600 * ClocksPerUs, ok);
-  clocks(300 * ClocksPerUs);
+  wait_pgood(3000, ok);
   $display("  after the restart: Vout %.3f V, state %s", vout_volts, regs_seq_state.name());
   check(vout_volts > 0.98 * VoutTarget && vout_volts < 1.02 * VoutTarget,
         "Vout not regulated after the restart");
@@ -431,7 +443,7 @@ task automatic hiccup_retry_latch();
   // Release by FAULT_CLR and restart
   apb.write(AddrCtrl, ctrl_keep | CtrlFaultClr);
   wait_state(SeqRegulate, 600 * ClocksPerUs, ok);
-  clocks(200 * ClocksPerUs);
+  wait_pgood(3000, ok);
   check_eq(fault, 0, "fault_o after FAULT_CLR");
   check(vout_volts > 0.98 * VoutTarget && vout_volts < 1.02 * VoutTarget,
         "Vout not regulated after the latch release");
