@@ -322,6 +322,43 @@ reset_closed_loop      outputs at their reset values in reset, a read in the fir
                        clock after reset completes, regulation again
 =====================  ============================================================  ======  =========
 
+Protection and sequencing cases, run once on seed 1 against the merged fault manager and
+sequencer, every suite in parallel on a shared machine (wall times are from that run and are
+several times those of an idle machine):
+
+=====================  ============================================================  ======  =========
+Case                   Figure                                                        Result  Wall time
+=====================  ============================================================  ======  =========
+fault table, rows      overcurrent, fast overvoltage, overvoltage, undervoltage,     pass    15 to 30 s
+ocp to otwarn          input undervoltage, over-temperature and warning rows, each   (38 of  per row
+                       with every response: event, log, interrupts, STATUS and       39)
+                       ``fault_o`` as specified
+safe-state time        overcurrent pin 86 to 92 fine steps, fast overvoltage pin     pass
+                       70 to 73, faulting overvoltage and undervoltage sample 80
+                       (limit 128)
+fault_ocp_phaseoff     design showed ``STATUS.ALLOWED`` 0x3E as specified; the       fail
+                       testbench compared with a sign-extended value, fixed after
+                       the run and not run again
+fault_saturation       slope coefficients from the plant 8,618 to 10,478 (1.7 to     fail    (long)
+                       2.1 uH), no trip without saturation, no trip with a
+                       saturating phase (coefficients are 0 in ``qd_top``)
+seq_prebias_below      Vout 5.995 V lowest from a 6 V prebias, phase current         fail    378 s
+                       -0.09 A lowest, one fault event in soft start
+seq_prebias_above      Vout rose from 13.0 V to 13.21 V in soft start and latched    fail    (long)
+seq_stop_restart       four fault events in the start from 3 V at 5 A                fail    401 s
+seq_track_margin       latched in the start from 12 V at 10 A                        fail    (long)
+hiccup_clamp_restart   first pulse of each phase at its own period start, 4,905 to   fail    (long)
+                       5,109 fine steps (stale clamp 13,440); soft start did not end
+                       at 16.5 V and 5 A
+regs, latency, missed  unchanged by the new testbench files                          pass
+=====================  ============================================================  ======  =========
+
+The expectation FSM reported no deviation in any sequencer case: every transition was legal and
+every reference step matched its prediction (206 to 2,040 checks per case). The cases that failed
+did so on the plant: at light load the soft start in diode emulation lifts the output above the
+reference, which the preload of prebias over Vin does not allow for. A case not listed here did not
+finish before this document was written.
+
 The three closed-loop cases regulate Vout and fail only the 2 LSB duty target. The compensator
 takes its error from the mean of the last 12 grid samples, so the master-period ripple no longer
 sets the duty of each phase, and the phase currents stay within 7.2 A to 7.8 A at 45 A. The mean

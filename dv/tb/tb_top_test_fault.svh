@@ -472,6 +472,7 @@ task automatic fault_row_case();
   longint             safe_fine;
   int                 gates_high;
   logic        [ 5:0] killed;
+  logic        [ 5:0] allowed_expect;
   longint             limit;
   log_entry_t         entries        [$];
   int                 overflow;
@@ -556,8 +557,9 @@ task automatic fault_row_case();
     check_eq(fault, 0, "fault_o");
     check_eq(status.fault, 0, "STATUS.FAULT");
   end
-  check_eq(status.allowed, applied == RespPhaseOff ? ~(6'(1 << row.phase)) : 6'h3F,
-           "STATUS.ALLOWED");
+  allowed_expect = 6'h3F;
+  if (applied == RespPhaseOff) allowed_expect[row.phase] = 1'b0;
+  check_eq(status.allowed, allowed_expect, "STATUS.ALLOWED");
   if (killed != '0 && safe_fine >= 0) check_held(killed, safe_fine, row_name(row));
 
   // Remove a cause that would hold, so that a restart can succeed
