@@ -323,41 +323,60 @@ reset_closed_loop      outputs at their reset values in reset, a read in the fir
 =====================  ============================================================  ======  =========
 
 Protection and sequencing cases, run once on seed 1 against the merged fault manager and
-sequencer, every suite in parallel on a shared machine (wall times are from that run and are
-several times those of an idle machine):
+sequencer, every suite in parallel on a heavily shared machine, so the wall times are several
+times those of an idle machine:
 
-=====================  ============================================================  ======  =========
-Case                   Figure                                                        Result  Wall time
-=====================  ============================================================  ======  =========
-fault table, rows      overcurrent, fast overvoltage, overvoltage, undervoltage,     pass    15 to 30 s
-ocp to otwarn          input undervoltage, over-temperature and warning rows, each   (38 of  per row
-                       with every response: event, log, interrupts, STATUS and       39)
-                       ``fault_o`` as specified
-safe-state time        overcurrent pin 86 to 92 fine steps, fast overvoltage pin     pass
-                       70 to 73, faulting overvoltage and undervoltage sample 80
-                       (limit 128)
-fault_ocp_phaseoff     design showed ``STATUS.ALLOWED`` 0x3E as specified; the       fail
-                       testbench compared with a sign-extended value, fixed after
-                       the run and not run again
-fault_saturation       slope coefficients from the plant 8,618 to 10,478 (1.7 to     fail    (long)
-                       2.1 uH), no trip without saturation, no trip with a
-                       saturating phase (coefficients are 0 in ``qd_top``)
-seq_prebias_below      Vout 5.995 V lowest from a 6 V prebias, phase current         fail    378 s
-                       -0.09 A lowest, one fault event in soft start
-seq_prebias_above      Vout rose from 13.0 V to 13.21 V in soft start and latched    fail    (long)
-seq_stop_restart       four fault events in the start from 3 V at 5 A                fail    401 s
-seq_track_margin       latched in the start from 12 V at 10 A                        fail    (long)
-hiccup_clamp_restart   first pulse of each phase at its own period start, 4,905 to   fail    (long)
-                       5,109 fine steps (stale clamp 13,440); soft start did not end
-                       at 16.5 V and 5 A
-regs, latency, missed  unchanged by the new testbench files                          pass
-=====================  ============================================================  ======  =========
+=========================  ========================================================  ======  =========
+Case                       Figure                                                    Result  Wall time
+=========================  ========================================================  ======  =========
+fault table (57 rows)      every source with every response: event, log, LOG_TIME,   52 pass 15 to 30 s
+                           interrupts, STATUS and ``fault_o`` as specified; the      5 fail  per row
+                           four saturation rows fail (coefficients 0 in ``qd_top``)
+safe-state time            overcurrent pin 86 to 92 fine steps, faulting             pass
+                           overvoltage and undervoltage sample 80 (limit 128)
+fault_pin_to_gate          fast overvoltage pin at fine steps 0 to 15: 80 down to    pass
+                           65 fine steps; deglitch 4: 128 (limit 176, extension 48)
+fault_crc_commit           12 back-to-back commits with CRC checking: no event; a    pass    9 s
+                           flipped active bit: CRC fault, latch, safe state
+fault_log_overflow         17 events: 16 entries with their timestamps, overflow 1   pass
+fault_spike_target         10.3% of 9,600 samples spiked, Vout 11.985 to 12.012 V    pass    1,352 s
+                           (0.12%), no event, 0 missed updates; real overvoltage
+                           (15 V through 0.5 mOhm) to safe state in 0.014 us
+fault_strobe_overvoltage   continuous strobes: fast overvoltage latch, safe state    pass
+                           0.017 us after the onset, no sample-path trip
+fault_adc_steady           2 ms noiseless, Vout 11.987 to 12.012 V, no event, 0      pass    1,353 s
+                           missed; stuck mid-code 2999 gives the Vout ADC latch
+fault_vin_dip              latched within 250 us of the dip start, output collapsed  fail    1,195 s
+fault_faulted_phase        phase-off of phase 4 as specified, then a false Vout ADC  fail    1,208 s
+                           stuck latch 1,493 clocks later
+fault_saturation           coefficients from the plant 8,618 to 10,478 (1.7 to 2.1   fail
+                           uH); no trip without saturation; no trip with it
+seq_cold_start             soft start 800 periods as specified, FSM 0 deviations in  fail    1,357 s
+                           1,789 reference checks; two fault trips at 5 A
+seq_prebias_below          lowest Vout 5.995 V from 6 V, lowest phase current        fail    378 s
+                           -0.09 A; one fault trip in soft start at 1 A
+seq_prebias_above          Vout rose from 13.0 V to 13.21 V and latched              fail    524 s
+seq_stop_restart           four fault trips in the start from 3 V at 5 A             fail    401 s
+seq_track_margin           latched in the start from 12 V at 10 A                    fail
+hiccup_clamp_restart       first pulses 4,905 to 5,126 fine steps, one phase at a    fail    894 s
+                           time, each at its own period start (stale clamp 13,440);
+                           soft start did not end at 16.5 V and 5 A
+hiccup_retry_latch         latched in the start at 10 A before the injection         fail    382 s
+regs, latency, missed      unchanged by the new testbench files                      pass
+=========================  ========================================================  ======  =========
 
-The expectation FSM reported no deviation in any sequencer case: every transition was legal and
-every reference step matched its prediction (206 to 2,040 checks per case). The cases that failed
-did so on the plant: at light load the soft start in diode emulation lifts the output above the
-reference, which the preload of prebias over Vin does not allow for. A case not listed here did not
-finish before this document was written.
+The expectation FSM reported no deviation in any sequencer case that finished: every transition
+was legal and every reference step matched its prediction. The sequencer cases that failed did so
+on the plant or on fault trips at light load (1 to 10 A): the soft start in diode emulation lifts
+the output above the reference, which the preload of prebias over Vin does not allow for, and the
+trips that follow stop the sequence. Three testbench faults seen in this run were fixed after it
+and not run again: the expected ``STATUS.ALLOWED`` of a phase-off row (``fault_ocp_phaseoff``,
+the design showed 0x3E as specified), the start level read one clock early in
+``seq_prebias_above``, and the period-start comparison of ``hiccup_clamp_restart``, which now
+takes the distance modulo the period. The sequencer cases were changed after the run to check
+the output once power good has risen, because the output lags a fast reference ramp, and
+``seq_cold_start`` now soft-stops at four times the reset step. ``run-top_loop``, ``run-top_spike``,
+``run-top_reset`` and ``run-macro_regs`` were not run against the merged design.
 
 The three closed-loop cases regulate Vout and fail only the 2 LSB duty target. The compensator
 takes its error from the mean of the last 12 grid samples, so the master-period ripple no longer

@@ -993,6 +993,9 @@ task automatic fault_vin_dip();
   check(recovered >= 0 && recovered - dip_end <= 100 * ClocksPerUs,
         "Vout not within 1% within 100 us after Vin returned");
   check(vout_high <= 1.01 * VoutTarget, "Vout overshoot above 1% after the dip (windup)");
+  foreach (fault_events[i])
+    $display("  event %s phase %0d %s in clock %0d", fault_events[i].code.name(),
+             fault_events[i].phase, fault_events[i].response.name(), fault_events[i].at);
   check_eq(events_of('{FaultVinUv}), 0, "input undervoltage events above the threshold");
 
   // Dip below the threshold
