@@ -329,9 +329,10 @@ times those of an idle machine:
 =========================  ========================================================  ======  =========
 Case                       Figure                                                    Result  Wall time
 =========================  ========================================================  ======  =========
-fault table (57 rows)      every source with every response: event, log, LOG_TIME,   52 pass 15 to 30 s
-                           interrupts, STATUS and ``fault_o`` as specified; the      5 fail  per row
-                           four saturation rows fail (coefficients 0 in ``qd_top``)
+fault table (56 rows)      every source with every response: event, log, LOG_TIME,   49 pass 15 to 30 s
+                           interrupts, STATUS and ``fault_o`` as specified; the      7 fail  per row
+                           four saturation rows fail (coefficients 0 in ``qd_top``),
+                           three on testbench faults fixed after the run
 safe-state time            overcurrent pin 86 to 92 fine steps, faulting             pass
                            overvoltage and undervoltage sample 80 (limit 128)
 fault_pin_to_gate          fast overvoltage pin at fine steps 0 to 15: 80 down to    pass
@@ -372,8 +373,12 @@ the output above the reference, which the preload of prebias over Vin does not a
 trips that follow stop the sequence. Three testbench faults seen in this run were fixed after it
 and not run again: the expected ``STATUS.ALLOWED`` of a phase-off row (``fault_ocp_phaseoff``,
 the design showed 0x3E as specified), the start level read one clock early in
-``seq_prebias_above``, and the period-start comparison of ``hiccup_clamp_restart``, which now
-takes the distance modulo the period. The sequencer cases were changed after the run to check
+``seq_prebias_above``, the period-start comparison of ``hiccup_clamp_restart``, which now
+takes the distance modulo the period, a current ADC drop injection that outlasted the hiccup wait
+(``fault_adciph_hiccup``), and the safe-state timer, which took both gates low in a dead time for
+the safe state (``fault_adciph_phaseoff``). The timer now waits for 24 quiet clocks and takes the
+last falling edge before them, so the phase-off rows of this run measured the truncation rather
+than the kill, and only the all-phase figures above are kept. The sequencer cases were changed after the run to check
 the output once power good has risen, because the output lags a fast reference ramp, and
 ``seq_cold_start`` now soft-stops at four times the reset step. ``run-top_loop``, ``run-top_spike``,
 ``run-top_reset`` and ``run-macro_regs`` were not run against the merged design.

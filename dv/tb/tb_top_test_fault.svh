@@ -19,6 +19,7 @@ import "DPI-C" function void tb_plant_vin_dip(
 
 localparam logic [11:0] AddrIrqStatusW1c = 12'h00C;
 localparam int SafeLimitClocks = 8;
+localparam int SafeQuietClocks = 24;
 localparam int DutyQuarter = 16384;
 localparam logic [31:0] IrqAll = 32'h0000_0FFF;
 
@@ -139,20 +140,24 @@ endtask
 task automatic safe_wait(logic [5:0] phases, longint from_fine, longint limit_clocks,
                          output longint safe_fine, output int gates_high);
   longint limit;
-  bit     done;
-  limit = from_fine / FineSteps + limit_clocks;
+  int     quiet;
+  limit = from_fine / FineSteps + limit_clocks + SafeQuietClocks;
   safe_fine = -1;
   gates_high = 0;
   for (int k = 0; k < 6; k++)
     if (phases[k]) gates_high += int'(u_gates.hs_q[k]) + int'(u_gates.ls_q[k]);
-  done = 1'b0;
-  while (!done && cycle <= limit) begin
+
+  // Both gates low through a dead time is not yet the safe state, so wait for a quiet window
+  quiet = 0;
+  while (quiet < SafeQuietClocks && cycle <= limit) begin
+    bit low;
     @(negedge clk);
     #1;
-    done = 1'b1;
-    for (int k = 0; k < 6; k++) if (phases[k] && (u_gates.hs_q[k] || u_gates.ls_q[k])) done = 1'b0;
+    low = 1'b1;
+    for (int k = 0; k < 6; k++) if (phases[k] && (u_gates.hs_q[k] || u_gates.ls_q[k])) low = 1'b0;
+    quiet = low ? quiet + 1 : 0;
   end
-  if (!done) return;
+  if (quiet < SafeQuietClocks) return;
   safe_fine = from_fine;
   for (int k = 0; k < 6; k++) begin
     if (!phases[k]) continue;
@@ -568,6 +573,9 @@ task automatic fault_row_case();
     FaultOt, FaultOtWarn: config_now("FLT_OT", 32'h0FFF_0FFF);
     FaultSat: config_now("FLT_OT_HYST", 32'h0);
     FaultCrc: apb.write(AddrCtrl, ctrl_keep);
+    FaultAdcVout: u_vout_adc.inject_drop(0);
+    FaultAdcIph: iph_drop(row.phase, 0);
+    FaultAdcAux: u_aux_adc.inject_drop(0);
     default: ;
   endcase
 
