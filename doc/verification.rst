@@ -363,7 +363,8 @@ hiccup_clamp_restart       first pulses 4,905 to 5,126 fine steps, one phase at 
                            time, each at its own period start (stale clamp 13,440);
                            soft start did not end at 16.5 V and 5 A
 hiccup_retry_latch         latched in the start at 10 A before the injection         fail    382 s
-regs, latency, missed      unchanged by the new testbench files                      pass
+regs, latency, missed,     unchanged by the new testbench files                      pass
+reset
 =========================  ========================================================  ======  =========
 
 The expectation FSM reported no deviation in any sequencer case that finished: every transition
@@ -380,8 +381,8 @@ the safe state (``fault_adciph_phaseoff``). The timer now waits for 24 quiet clo
 last falling edge before them, so the phase-off rows of this run measured the truncation rather
 than the kill, and only the all-phase figures above are kept. The sequencer cases were changed after the run to check
 the output once power good has risen, because the output lags a fast reference ramp, and
-``seq_cold_start`` now soft-stops at four times the reset step. ``run-top_loop``, ``run-top_spike``,
-``run-top_reset`` and ``run-macro_regs`` were not run against the merged design.
+``seq_cold_start`` now soft-stops at four times the reset step. ``run-top_loop``, ``run-top_spike``
+and ``run-macro_regs`` were not run against the merged design.
 
 The three closed-loop cases regulate Vout and fail only the 2 LSB duty target. The compensator
 takes its error from the mean of the last 12 grid samples, so the master-period ripple no longer
