@@ -62,6 +62,7 @@ elab:
 # $(LOGS)/NAME.log and fails when its log shows a failing case.
 TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dpwm top_models top_regs \
   top_latency top_missed top_spike top_reset top_loop top_trn_step top_dead macro_regs \
+  top_fault top_fault_spike top_fault_long top_seq top_hiccup \
   $(addprefix top_float_,light nominal full vin_low vin_high)
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
@@ -185,6 +186,8 @@ run-top_models: build-standin
 	  $(TALLY) $(LOGS)/top_models.log
 
 run-top_loop: $(BUILD)/tb/loop_expect.txt
+run-top_fault run-top_fault_spike run-top_fault_long run-top_seq run-top_hiccup: \
+  $(BUILD)/tb/loop_expect.txt
 
 # Settled closed loop at an operating point, replayed through the floating-point compensator
 run-top_float_%: build-top
