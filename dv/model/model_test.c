@@ -413,7 +413,8 @@ static void test_sched_single(void) {
   sched_run(100);
   sched_edges(0, 16 * 1000 + 5, 16 * 1100 + 9);
   sched_run(1300);
-  CHECK_EQ("two requests", requests_between(0, 1299, &first), 2);
+  /* valley and peak, each with an after-sample */
+  CHECK_EQ("four requests", requests_between(0, 1299, &first), 4);
   CHECK_EQ("valley instant", first, 988);
   CHECK_EQ("valley mask", sched_out[988].iph_req, 1);
   CHECK_EQ("peak instant", sched_out[1088].iph_req, 1);
@@ -461,7 +462,7 @@ static void test_sched_clusters(void) {
   sched_edges(0, 16 * 1000 + 5, 16 * 1100 + 9);
   sched_edges(1, 16 * 1110 + 3, 16 * 1300);
   sched_run(1400);
-  CHECK_EQ("merged requests", requests_between(0, 1399, NULL), 4);
+  CHECK_EQ("merged requests", requests_between(0, 1399, NULL), 6);
   CHECK_EQ("before-sample", sched_out[1088].iph_req, 3);
   CHECK_EQ("nothing at the late instant", sched_out[1098].iph_req, 0);
 
@@ -488,7 +489,7 @@ static void test_sched_clusters(void) {
   CHECK_EQ("after dropped", sched_out[1135].iph_req, 0);
   CHECK_EQ("next cluster", sched_out[1146].iph_req, 7);
   CHECK_EQ("drop counted", sched.count_after_dropped, 1);
-  CHECK_EQ("requests with the drop", requests_between(0, 1499, NULL), 5);
+  CHECK_EQ("requests with the drop", requests_between(0, 1499, NULL), 9);
 
   /* at 1163 (instant 1151 = 1135 + 16) the after-sample stays */
   sched_begin(0x07);
@@ -522,9 +523,10 @@ static void test_sched_clusters(void) {
   sched_edges(0, 16 * 1000, -1);
   sched_edges(1, 16 * 1016, -1);
   sched_run(1200);
-  CHECK_EQ("16 apart split", requests_between(0, 1199, &first), 2);
+  /* the second cluster drops the first after-sample */
+  CHECK_EQ("16 apart split", requests_between(0, 1199, &first), 3);
   CHECK_EQ("second cluster", sched_out[1004].iph_req, 3);
-  CHECK_EQ("no after-sample for single instants", sched.count_after, 0);
+  CHECK_EQ("after-sample of the later cluster only", sched.count_after, 1);
 
   /* a request falls away when no phase is active in the clock before */
   sched_begin(0x01);
@@ -683,7 +685,7 @@ static void test_sched_responses(void) {
     long long t;
     int outputs = 0;
     for (t = 0; t < 1200; t++) outputs += sched_out[t].sum_valid;
-    CHECK_EQ("two outputs", outputs, 2);
+    CHECK_EQ("three outputs with the peak after-sample", outputs, 3);
   }
 
   /* strobe edge detected at s = pin rise + 2, inside r - 40 ... r + 16 */
@@ -731,7 +733,8 @@ static void test_sched_responses(void) {
   sched_run(100);
   sched_edges(0, 16 * 1000, 16 * 1100);
   sched_run(1200);
-  CHECK_EQ("rail two not yet", sched_out[1096].iph_stuck, 0);
+  CHECK_EQ("rail one not yet", sched_out[996].iph_stuck, 0);
+  CHECK_EQ("rail three with the after-sample", sched_out[1096].iph_stuck, 1);
   sched_edges(0, 16 * 1300, 16 * 1400);
   sched_run(1350);
   CHECK_EQ("rail three sets", sched_out[1296].iph_stuck, 1);
