@@ -178,10 +178,10 @@ run-top_models: build-standin
 	$(BUILD)/tb/standin/tb_standin +TEST=models $(TOP_ARGS) > $(LOGS)/top_models.log 2>&1; \
 	  $(TALLY) $(LOGS)/top_models.log
 
-run-top_loop: $(BUILD)/tb/loop_expect.txt
+run-top_loop run-top_dead: $(BUILD)/tb/loop_expect.txt
 
 # Settled closed loop at an operating point, replayed through the floating-point compensator
-run-top_float_%: build-top
+run-top_float_%: build-top $(BUILD)/tb/loop_expect.txt
 	@mkdir -p $(LOGS)
 	$(BUILD)/tb/top/tb_top +TEST=float +POINT=$* +FLOAT_RECORD=$(LOGS)/top_float_$*.rec $(TOP_ARGS) \
 	  > $(LOGS)/top_float_$*.sv.log 2>&1; \

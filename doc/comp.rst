@@ -178,8 +178,8 @@ One fine step of on-time moves Vout by Vin / 19200 at the nominal period, which 
 and 3.1 mV at 60 V, the top of the input range. A single ADC sample has a zero bin one code
 (4 mV) wide, wider than the step. The window mean, however, resolves 1/12 code, and the Vout
 ripple spreads the 12 codes over several values, so the bin of the mean is far narrower than a
-fine step. No on-time then gives zero error, and the integrator moves the on-time between the
-two fine steps around the set point forever. With the band, every window sum whose mean lies
+fine step. In general no on-time then gives zero error, and the integrator keeps moving the
+on-time between the two fine steps around the set point. With the band, every window sum whose mean lies
 within half a code of the reference gives ``e = 0``. That zero bin is 12 or 13 consecutive values
 of ``W``, at least one code of Vout, so it holds at least one fine step of on-time at every
 input voltage up to 76 V.
@@ -188,7 +188,8 @@ The band subtracts its width instead of cutting the error to zero below it, so `
 continuous in ``x``. Each step of ``W`` changes ``e`` by at most 32, as it did without the band,
 and the proportional part of the filter never jumps when the error leaves the band. Outside the
 band the loop gain is unchanged. In steady state the mean of the grid samples sits anywhere within
-half a code (2 mV) of the reference, and the duty then stays constant.
+half a code (2 mV) of the reference, and the duty then stays constant until the clean codes
+change.
 
 Timing of a sample
 ------------------

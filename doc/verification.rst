@@ -191,7 +191,8 @@ loop_reference_step    Steps to 12.1 V and back                                C
 loop_load_step         45 A to 50 A at 10 A/us                                 Closed loop            top-loop
 loop_constant_on_time  Over 1 ms at 48 V and 45 A every high-side pulse keeps  No limit cycle         top-loop
                        its width at the pins, except after a change of the
-                       clean Vout codes
+                       clean Vout codes or while their window error lies
+                       outside the dead band
 loop_float             Settled loop at one operating point, every accepted     Steady-state duty      top-float-*
                        sample and every latched duty recorded and replayed     within 2 LSB
                        through the floating-point compensator of the scripts

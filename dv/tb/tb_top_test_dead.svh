@@ -40,8 +40,8 @@ task automatic dead_below_minimum();
     check(value >= 0, $sformatf("phase %0d: no falling dead time recorded", k));
     if (value >= 0 && value < fall_seen) fall_seen = value;
   end
-  $display("  programmed %0d (rise) and %0d (fall) fine steps, plant saw %0d and %0d", RiseProgrammed,
-           FallProgrammed, rise_seen, fall_seen);
+  $display("  programmed %0d (rise) and %0d (fall) fine steps, plant saw %0d and %0d",
+           RiseProgrammed, FallProgrammed, rise_seen, fall_seen);
   $display("  %0d clean samples compared, %0d tainted since the change", sample_compared,
            sample_tainted - tainted_before);
   check_eq(rise_seen, Effective, "shortest rising dead time at the plant");

@@ -1149,10 +1149,10 @@ function automatic string mask_list(logic [31:0] masks[$]);
 endfunction
 
 // Compare one register of the register map with the header, and count what the header leaves out
-function automatic void header_compare(
-    string name, logic [11:0] addr, bit config_register, int config_word, doc_access_e access,
-    bit reset_fixed, logic [31:0] reset, logic [31:0] bits, ref bit matched[],
-    ref string unstated[$]);
+function automatic void header_compare(string name, logic [11:0] addr, bit config_register,
+                                       int config_word, doc_access_e access, bit reset_fixed,
+                                       logic [31:0] reset, logic [31:0] bits, ref bit matched[],
+                                       ref string unstated[$]);
   int index;
   int value;
   index = tb_header_index(name);
