@@ -136,8 +136,7 @@ endfunction
 // Bring the loop up from a prebiased output at a load
 // The floating-point response puts the grid at position 50, so the cases that compare with
 // it fix the grid there, and the others leave the automatic choice on.
-task automatic loop_start(real load, int vout_latency = 20, bit grid_fixed = 1'b1,
-                          real vin = 48.0);
+task automatic loop_start(real load, int vout_latency = 20, bit grid_fixed = 1'b1, real vin = 48.0);
   int start_error;
   if (!load_expectations()) return;
   void'($value$plusargs("SETTLE_US=%d", settle_us));
@@ -351,11 +350,16 @@ endtask
 // the filter history for 3 more, its duty word reaches a phase at its next update point and the
 // pulse ends within the period after, and the on-time moves back one period later. So a move
 // is counted as following a change within 15 grid intervals and 3 periods of the longest
-// master period, plus the path.
+// master period, plus the path. A change that leaves the window error outside the dead band
+// lets the integrator move the duty long after it, so a sample outside the band within the same
+// time counts as well. Moves within that time of the start of the record are not judged,
+// because their cause may lie before it.
 localparam longint MoveWindow = 15 * 104 + 3 * 1248 + 100;
 
 task automatic loop_constant_on_time();
-  longint changes[$];
+  longint changes       [$];
+  longint judged_from;
+  longint outside       [$];
   int     moves = 0;
   int     explained = 0;
   int     pulses = 0;
@@ -372,14 +376,25 @@ task automatic loop_constant_on_time();
   end
   comp_log = 1'b1;
   u_gates.pulse_log = 1'b1;
+  judged_from = cycle + MoveWindow;
   clocks(1000 * ClocksPerUs);
   comp_log = 1'b0;
   u_gates.pulse_log = 1'b0;
   comp_duties.delete();
 
-  // Find the samples whose code differs from the code one master period earlier
+  // Find the samples whose code differs from the code one master period earlier, and those
+  // whose window error lies outside the dead band, where the integrator still moves the duty
+  // after an earlier change
   for (int n = 12; n < comp_sample_code.size(); n++)
     if (comp_sample_code[n] != comp_sample_code[n-12]) changes.push_back(comp_sample_at[n]);
+  for (int n = 11; n < comp_sample_code.size(); n++) begin
+    longint window_sum;
+    longint window_error;
+    window_sum = 0;
+    for (int j = n - 11; j <= n; j++) window_sum += comp_sample_code[j];
+    window_error = (12 * longint'(vref_code(VoutTarget)) - 256 * window_sum) >>> 3;
+    if (window_error > 192 || window_error < -192) outside.push_back(comp_sample_at[n]);
+  end
 
   // Every change of a pulse width must follow a stream change
   for (int k = 0; k < 6; k++) begin
@@ -391,26 +406,35 @@ task automatic loop_constant_on_time();
         longint at;
         bit     found;
         at = u_gates.pulse_end[k][i] / FineSteps;
+        if (at < judged_from) continue;
         found = 1'b0;
         foreach (changes[j]) if (changes[j] <= at && changes[j] > at - MoveWindow) found = 1'b1;
+        foreach (outside[j]) if (outside[j] <= at && outside[j] > at - MoveWindow) found = 1'b1;
         moves++;
         if (found) explained++;
         else
           error($sformatf(
-                "phase %0d on-time moved from %0d to %0d fine steps in clock %0d without a change of the clean Vout codes",
-                k, u_gates.pulse_width[k][i-1], u_gates.pulse_width[k][i], at));
+                "phase %0d on-time moved from %0d to %0d fine steps in clock %0d with the clean codes unchanged and inside the band",
+                k,
+                u_gates.pulse_width[k][i-1],
+                u_gates.pulse_width[k][i],
+                at
+                ));
       end
     end
     $display("  phase %0d: %0d pulses, %0d distinct on-times", k, u_gates.pulse_width[k].size(),
              widths.num());
   end
-  $display("  %0d clean samples over 1 ms, %0d differ from one master period earlier",
-           comp_sample_code.size(), changes.size());
-  $display("  %0d on-time moves over %0d pulses, %0d of them after a change of the clean codes",
-           moves, pulses, explained);
+  $display(
+      "  %0d clean samples over 1 ms, %0d differ from one master period earlier, %0d with the window error outside the band",
+      comp_sample_code.size(), changes.size(), outside.size());
+  $display(
+      "  %0d on-time moves over %0d pulses, %0d of them after a change of the clean codes or outside the band",
+      moves, pulses, explained);
   check(pulses > 6 * 300, "fewer high-side pulses than expected over 1 ms");
   check(comp_sample_code.size() > 4000, "fewer clean samples than expected over 1 ms");
-  check_eq(moves - explained, 0, "on-time moves without a change of the clean codes");
+  check_eq(moves - explained, 0,
+           "on-time moves with the clean codes unchanged and inside the band");
   loop_finish();
   case_end();
 endtask
@@ -483,8 +507,8 @@ task automatic loop_float();
   $fwrite(float_record, "window %0d %0d\n", window_start, cycle);
   $fclose(float_record);
   float_record = 0;
-  $display("  plant Vout %.4f V mean, %.4f to %.4f V over the window", vout_sum / real'(vout_count),
-           vout_min, vout_max);
+  $display("  plant Vout %.4f V mean, %.4f to %.4f V over the window",
+           vout_sum / real'(vout_count), vout_min, vout_max);
   check(vout_min > VoutTarget * 0.99 && vout_max < VoutTarget * 1.01,
         "Vout outside 1% in steady state");
   loop_finish();
