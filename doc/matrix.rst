@@ -69,7 +69,7 @@ Quantity                Format      Meaning
 ``e_j``                 12 bits     Signed current error of phase j, in half codes
 ``M[k][j]``             16 bits     Signed Q1.15 coefficient, row k, column j of the working bank
 ``a_k``                 31 bits     Signed row sum ``sum_j M[k][j] * e_j``
-``u_k``                 16 bits     Signed row result ``floor(a_k / 2^15)``
+``u_k``                 16 bits     Signed row result, ``a_k / 2^15`` rounded
 ``G``, ``sh``           16, 4 bits  ``cfg_i.gain`` (unsigned) and ``cfg_i.gain_shift``
 ``L``                   15 bits     ``trim_limit_i`` (unsigned)
 ``trim_k``              16 bits     Signed trim of phase k
@@ -92,13 +92,29 @@ For a row of phase k with active mask A (N phases):
 
 #. ``S = sum of s_j for j in A``.
 #. ``e_j = floor((N * s_j - S) * R_N / 2^16)`` for j in A, and ``e_j = 0`` for j not in A.
-#. ``u_k = floor((sum over j = 0..5 of M[k][j] * e_j) / 2^15)``.
-#. ``trim_k = clamp(trim_k - floor(u_k * G / 2^sh), -L, +L)``.
+#. ``u_k = floor((2^14 + sum over j = 0..5 of M[k][j] * e_j) / 2^15)``.
+#. ``trim_k = clamp(trim_k - floor((u_k * G + h) / 2^sh), -L, +L)``, with ``h = 2^(sh - 1)`` for
+   ``sh > 0`` and ``h = 0`` for ``sh = 0``.
 
-``e_j`` is the error of phase j in half codes, close to ``s_j - S / N``. A phase whose current is
+``e_j`` is the error of phase j in half codes, close to ``s_j - S / N``. The row result and the
+integration step are rounded to the nearest integer, halves upward. With the small gains that the
+loop needs (see `Choosing the gain`_), a floor in these two places would move every trim by up to
+one LSB per period at zero error. A phase whose current is
 above the mean has a positive error, and with a positive diagonal the row lowers its trim. Note
 that the clamp applies only when a row is written. A trim stays as it is when ``L`` is lowered,
 and ``qd_dpwm`` clamps every trim it uses to its own ``trim_limit`` in any case.
+
+Choosing the gain
+-----------------
+
+A trim integrates the current error, and each phase current in turn integrates its trim, damped
+only by the resistance of its path. The pair is stable only when one integration step corrects a
+small fraction of the error, below ``T R / L`` for a period T and a path resistance R. For the
+banks of the plant description (``L_AA`` scaled by 2,500 nH) one step of ``G / 2^sh = 42.7``
+would correct the whole error in one period at 48 V, and ``T R / L`` is about 0.004 there, so
+``G / 2^sh`` must stay well below 0.18. On the closed-loop plant, ``G = 1`` with ``sh = 12``
+(``MTX_CTRL = 0x000100C1``) brings the measured phase means within a few half codes of each other
+in about 500 us.
 
 Current sums
 ------------
@@ -155,10 +171,10 @@ i + 3 + j       ``d_j`` formed for column j = 0 to 5, one column per clock
 i + 4 + j       ``d_j * R_N`` in the two-stage multiplier (clocks i + 4 + j and i + 5 + j)
 i + 5 + j       ``M[k][j]`` read from the working bank
 i + 6 + j       ``e_j`` taken from the product, multiplied by ``M[k][j]``
-i + 7 + j       Product added to the row sum (column 0 starts a new sum)
+i + 7 + j       Product added to the row sum (column 0 starts a new sum at 2^14)
 i + 13          ``u_k`` taken from the row sum, multiplied by ``G`` seen in this clock (two
                 stages, clocks i + 13 and i + 14)
-i + 15          Product shifted by ``sh`` seen in this clock
+i + 15          ``h`` added and the sum shifted by ``sh`` seen in this clock
 i + 16          Shifted product subtracted from ``trim_k`` as it is in this clock
 i + 17          Clamp with ``L`` seen in this clock, write-back
 i + 18          New ``trim_k`` on ``trim_o[k]``

@@ -41,6 +41,7 @@ module qd_matrix_row
   localparam int unsigned RowSumW = 31;
   localparam int unsigned RowShift = 15;
   localparam int unsigned RowW = RowSumW - RowShift;
+  localparam logic signed [RowSumW-1:0] RowHalf = RowSumW'(1) <<< (RowShift - 1);
   localparam int unsigned GainSignedW = 17;
   localparam int unsigned StepProductW = RowW + GainSignedW;
   localparam int unsigned NewTrimW = StepProductW + 1;
@@ -289,7 +290,7 @@ module qd_matrix_row
     end
   end
 
-  // Row sum over the six columns
+  // Row sum over the six columns, started at one half for the rounding
   logic signed [RowSumW-1:0] row_sum_q;
   row_tag_t                  sum_tag_q;
   logic                      last_column;
@@ -307,7 +308,7 @@ module qd_matrix_row
           good: term_tag_q.good
       };
       if (term_tag_q.valid) begin
-        row_sum_q <= (term_tag_q.column == '0 ? '0 : row_sum_q) + RowSumW'(term_q);
+        row_sum_q <= (term_tag_q.column == '0 ? RowHalf : row_sum_q) + RowSumW'(term_q);
       end
     end
   end
@@ -345,9 +346,12 @@ module qd_matrix_row
     end
   end
 
-  // Shift by the gain exponent
+  // Round and shift by the gain exponent
+  logic signed [StepProductW-1:0] step_half;
   logic signed [StepProductW-1:0] delta_q;
-  row_tag_t                       delta_tag_q;
+
+  assign step_half = (shift_i == '0) ? '0 : (StepProductW'(1) <<< (shift_i - 4'd1));
+  row_tag_t delta_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -356,7 +360,7 @@ module qd_matrix_row
     end else begin
       delta_tag_q <= keep_row(step_tag2_q, keep_i);
       if (step_tag2_q.valid) begin
-        delta_q <= step_product >>> shift_i;
+        delta_q <= (step_product + step_half) >>> shift_i;
       end
     end
   end
