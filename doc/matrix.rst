@@ -112,9 +112,9 @@ only by the resistance of its path. The pair is stable only when one integration
 small fraction of the error, below ``T R / L`` for a period T and a path resistance R. For the
 banks of the plant description (``L_AA`` scaled by 2,500 nH) one step of ``G / 2^sh = 42.7``
 would correct the whole error in one period at 48 V, and ``T R / L`` is about 0.004 there, so
-``G / 2^sh`` must stay well below 0.18. On the closed-loop plant, ``G = 1`` with ``sh = 12``
-(``MTX_CTRL = 0x000100C1``) brings the measured phase means within a few half codes of each other
-in about 500 us.
+``G / 2^sh`` must stay well below 0.18. Because the step is rounded, a row result whose step is
+below one half LSB (``|u_k| * G < 2^(sh - 1)``) leaves the trim unchanged, so the gain also sets a
+dead band around the balanced point.
 
 Current sums
 ------------
