@@ -475,6 +475,43 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in);
 int qd_duty_phase(int common, int trim, int trim_limit, int duty_min, int duty_max);
 
 /* ------------------------------------------------------------------------ */
+/* qd_matrix: current balancing                                              */
+/* ------------------------------------------------------------------------ */
+
+typedef struct {
+  int enable;
+  int gain;
+  int gain_shift;
+  int trim_limit;
+} qd_matrix_cfg_t;
+
+/* Transaction-level state: sums of peak and valley in half codes, trims, working bank */
+typedef struct {
+  int sum[QD_PHASES];
+  int trim[QD_PHASES];
+  int coef[QD_PHASES][QD_PHASES];
+  int64_t last_row;
+  long long count_updates;
+} qd_matrix_t;
+
+/* Error of one phase against the active mean, scaled by the reciprocal table */
+int64_t qd_matrix_error(const int sum[QD_PHASES], int active, int phase);
+/* Row times the error vector, Q1.15 product floored */
+int64_t qd_matrix_row(const int coef[QD_PHASES][QD_PHASES], const int64_t error[QD_PHASES],
+                      int row);
+int qd_matrix_integrate_step(int trim, int64_t row_value, int gain, int gain_shift,
+                             int trim_limit);
+
+void qd_matrix_reset(qd_matrix_t *state);
+void qd_matrix_load_word(qd_matrix_t *state, int row, int pair, uint32_t word);
+/* Takes the sum when both taints are clear; returns 1 if taken */
+int qd_matrix_current(qd_matrix_t *state, int phase, int valley, int peak, int valley_tainted,
+                      int peak_tainted);
+/* One integration step of a phase; returns its new trim */
+int qd_matrix_update(qd_matrix_t *state, const qd_matrix_cfg_t *cfg, int active, int phase);
+void qd_matrix_clear_inactive(qd_matrix_t *state, int active);
+
+/* ------------------------------------------------------------------------ */
 /* DPI-C entry points (int and long long arguments only)                     */
 /* ------------------------------------------------------------------------ */
 
