@@ -31,7 +31,7 @@ telem_TOP := qd_telem
 telem_F := rtl/telem/qd_telem.f
 
 .PHONY: lint lint-verilator lint-slang elab test ripple-check mutants synth pnr clean \
-  $(addprefix build-,model plant comp sample dpwm top standin macro) $(addprefix run-,$(TESTS))
+  $(addprefix build-,model plant comp sample dpwm top standin macro matrix) $(addprefix run-,$(TESTS))
 
 lint: lint-verilator lint-slang
 
@@ -55,7 +55,7 @@ elab:
 # Tests: each has a build-NAME and a run-NAME rule, and run-NAME leaves
 # $(LOGS)/NAME.log and fails when its log shows a failing case.
 TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dpwm top_models top_regs \
-  top_latency top_missed top_spike top_reset top_loop macro_regs
+  top_latency top_missed top_spike top_reset top_loop macro_regs matrix_s1 matrix_s2 matrix_loop
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
 VBIN = $(VERILATOR) --binary -j 0 --timing --assert --x-assign unique --x-initial unique \
@@ -126,6 +126,23 @@ run-sample_s%: build-sample
 	$(BUILD)/sample_tb/qd_sample_tb +seed=$* +verilator+seed+$* $(RAND) > $(LOGS)/sample_s$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/sample_s$*.log
 
+# Balancing matrix unit bench
+build-matrix:
+	@mkdir -p $(BUILD)
+	$(VBIN) --top-module qd_matrix_tb -Mdir $(BUILD)/matrix_tb -o qd_matrix_tb \
+	  -f rtl/matrix/qd_matrix.f dv/unit/matrix/qd_matrix_tb.sv dv/model/model_matrix.c \
+	  > $(BUILD)/matrix_tb.build.log 2>&1 || { tail -30 $(BUILD)/matrix_tb.build.log; exit 1; }
+
+run-matrix_s%: build-matrix
+	@mkdir -p $(LOGS)
+	$(BUILD)/matrix_tb/qd_matrix_tb +seed=$* +verilator+seed+$* $(RAND) > $(LOGS)/matrix_s$*.log 2>&1; \
+	  $(TALLY) $(LOGS)/matrix_s$*.log
+
+# Balancing loop with the committed banks on the averaged array
+run-matrix_loop:
+	@mkdir -p $(LOGS)
+	$(PYTHON) dv/unit/matrix/matrix_loop.py > $(LOGS)/matrix_loop.log 2>&1; $(TALLY) $(LOGS)/matrix_loop.log
+
 # DPWM unit bench
 build-dpwm:
 	@mkdir -p $(BUILD)/dpwm_tb
@@ -187,6 +204,8 @@ run-top_%: build-top
 build-comp_s%: build-comp
 	@:
 build-sample_s%: build-sample
+	@:
+build-matrix_s%: build-matrix
 	@:
 build-top_models: build-standin
 	@:

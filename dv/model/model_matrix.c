@@ -89,3 +89,288 @@ void qd_matrix_clear_inactive(qd_matrix_t *state, int active) {
     if (!((active >> k) & 1)) state->trim[k] = 0;
   }
 }
+
+/* ------------------------------------------------------------------------ */
+/* Clock level                                                               */
+/* ------------------------------------------------------------------------ */
+
+#define ROW_SPACING 6
+#define ROW_WRITE 17
+#define ROW_GAIN 13
+#define ROW_SHIFT 15
+#define ROW_TRIM 16
+#define LOAD_GAP 7
+#define LOAD_WORDS 18
+#define LOAD_FIRST_ANSWER 3
+#define LOAD_VALID 21
+
+void qd_mtx_reset(qd_mtx_t *state) {
+  memset(state, 0, sizeof(*state));
+  state->last_issue = -1000;
+}
+
+/* A row of phase k in the pipeline, or ending in this clock */
+static int row_alive(const qd_mtx_row_t *row, long long clock) {
+  if (!row->used || clock < row->issue) return 0;
+  if (row->discarded) return clock <= row->discard_clock;
+  return clock <= row->issue + ROW_WRITE;
+}
+
+static int row_in_pipeline(const qd_mtx_t *state, int phase, long long clock) {
+  int i;
+
+  for (i = 0; i < QD_MTX_ROWS; i++) {
+    if (state->row[i].phase == phase && row_alive(&state->row[i], clock)) return 1;
+  }
+  return 0;
+}
+
+void qd_mtx_outputs(const qd_mtx_t *state, qd_mtx_out_t *out) {
+  long long since = state->clock - state->load_start;
+  int k;
+
+  for (k = 0; k < QD_PHASES; k++) out->trim[k] = state->trim[k];
+  out->store_valid = state->loading && since >= 1 && since <= LOAD_WORDS;
+  out->store_addr = out->store_valid ? 18 * state->load_bank + (int)(since - 1) : 0;
+  out->ready = state->bank_valid && state->bank_mask == state->requested && !state->waiting &&
+               !state->loading;
+  out->late = state->late;
+}
+
+void qd_mtx_clock(qd_mtx_t *state, const qd_mtx_in_t *in) {
+  long long t = state->clock;
+  int next_sum[QD_PHASES];
+  int next_trim[QD_PHASES];
+  int next_pending[QD_PHASES];
+  int late = 0;
+  int issue = -1;
+  int clean;
+  int ok;
+  int k;
+  int i;
+
+  memcpy(next_sum, state->sum, sizeof(next_sum));
+  memcpy(next_trim, state->trim, sizeof(next_trim));
+  memcpy(next_pending, state->pending, sizeof(next_pending));
+
+  /* Late rows at the update points */
+  for (k = 0; k < QD_PHASES; k++) {
+    if (!((in->update >> k) & 1)) continue;
+    if (state->pending[k] || row_in_pipeline(state, k, t)) late |= 1 << k;
+  }
+
+  /* Discard pending and running rows */
+  for (k = 0; k < QD_PHASES; k++) {
+    ok = in->enable && !in->pause && ((in->active >> k) & 1);
+    if (ok) continue;
+    if (state->pending[k]) {
+      next_pending[k] = 0;
+      state->count_discarded++;
+    }
+    for (i = 0; i < QD_MTX_ROWS; i++) {
+      qd_mtx_row_t *row = &state->row[i];
+      if (row->phase == k && row_alive(row, t) && !row->discarded) {
+        row->discarded = 1;
+        row->discard_clock = t;
+        state->count_discarded++;
+      }
+    }
+  }
+
+  /* Pipeline steps of the running rows */
+  for (i = 0; i < QD_MTX_ROWS; i++) {
+    qd_mtx_row_t *row = &state->row[i];
+    long long age;
+    int64_t step;
+
+    if (!row->used) continue;
+    age = t - row->issue;
+    if (row->discarded) {
+      if (t > row->discard_clock) row->used = 0;
+      continue;
+    }
+    if (age == ROW_GAIN) row->product = row->value * (int64_t)in->gain;
+    if (age == ROW_SHIFT) row->step = floor_shift(row->product, in->gain_shift);
+    if (age == ROW_TRIM) row->trim_before = state->trim[row->phase];
+    if (age == ROW_WRITE) {
+      if (!row->bank_ok) {
+        row->discarded = 1;
+        row->discard_clock = t;
+        state->count_discarded++;
+      } else {
+        step = (int64_t)row->trim_before - row->step;
+        next_trim[row->phase] = (int)qd_saturate(step, -in->trim_limit, in->trim_limit);
+        state->count_written++;
+      }
+    }
+    if (age > ROW_WRITE) row->used = 0;
+  }
+
+  /* Issue the lowest ready row */
+  if (t - state->last_issue >= ROW_SPACING && !state->waiting && !state->loading) {
+    for (k = 0; k < QD_PHASES && issue < 0; k++) {
+      ok = in->enable && !in->pause && ((in->active >> k) & 1);
+      if (state->pending[k] && ok && !row_in_pipeline(state, k, t)) issue = k;
+    }
+  }
+  if (issue >= 0) {
+    int64_t error[QD_PHASES];
+    qd_mtx_row_t *row = NULL;
+
+    for (i = 0; i < QD_MTX_ROWS && row == NULL; i++) {
+      if (!state->row[i].used) row = &state->row[i];
+    }
+    if (row == NULL) {
+      state->overflow = 1;
+    } else {
+      memset(row, 0, sizeof(*row));
+      row->used = 1;
+      row->phase = issue;
+      row->issue = t;
+      row->mask = state->snap_mask[issue];
+      for (k = 0; k < QD_PHASES; k++)
+        error[k] = qd_matrix_error(state->snap_sum[issue], row->mask, k);
+      row->value = qd_matrix_row(state->coef, error, issue);
+      row->bank_ok = state->bank_valid && state->bank_mask == row->mask;
+    }
+    next_pending[issue] = 0;
+    state->last_issue = t;
+    state->count_issued++;
+  }
+
+  /* Trims of inactive phases and with balancing off */
+  for (k = 0; k < QD_PHASES; k++) {
+    if (!((in->active >> k) & 1) || !in->enable) next_trim[k] = 0;
+  }
+
+  /* Current sums and row acceptance */
+  for (k = 0; k < QD_PHASES; k++) {
+    clean = in->current_valid[k] && !in->valley_tainted[k] && !in->peak_tainted[k];
+    if (clean) next_sum[k] = (in->valley[k] & QD_IPH_MAX) + (in->peak[k] & QD_IPH_MAX);
+  }
+  for (k = 0; k < QD_PHASES; k++) {
+    clean = in->current_valid[k] && !in->valley_tainted[k] && !in->peak_tainted[k];
+    ok = in->enable && !in->pause && ((in->active >> k) & 1);
+    if (!clean || !ok) continue;
+    if (next_pending[k]) state->count_replaced++;
+    next_pending[k] = 1;
+    memcpy(state->snap_sum[k], next_sum, sizeof(next_sum));
+    state->snap_mask[k] = in->active & 0x3F;
+    state->count_accepted++;
+  }
+
+  /* Load answers, then the end and the start of a load */
+  if (state->loading) {
+    long long since = t - state->load_start;
+    if (since >= LOAD_FIRST_ANSWER && since < LOAD_FIRST_ANSWER + LOAD_WORDS && in->store_valid) {
+      int n = (int)(since - LOAD_FIRST_ANSWER);
+      uint32_t word = (uint32_t)in->store_data;
+      state->coef[n / 3][2 * (n % 3)] = (int)qd_sign_extend(word & 0xFFFF, 16);
+      state->coef[n / 3][2 * (n % 3) + 1] = (int)qd_sign_extend(word >> 16, 16);
+    }
+    if (since == LOAD_VALID - 1) {
+      state->loading = 0;
+      state->bank_valid = 1;
+      state->bank_mask = state->load_bank;
+      state->count_loads++;
+    }
+  }
+  {
+    int start = state->waiting && !state->loading && t - state->last_issue > LOAD_GAP;
+    int waiting = state->waiting && !start;
+
+    if (start) {
+      state->loading = 1;
+      state->load_start = t;
+      state->load_bank = state->requested;
+      state->bank_valid = 0;
+    }
+    if (in->load_valid) {
+      state->requested = in->load_bank & 0x3F;
+      state->requested_seen = 1;
+      waiting = 1;
+    } else if (in->reload && state->requested_seen) {
+      waiting = 1;
+    }
+    state->waiting = waiting;
+  }
+
+  memcpy(state->sum, next_sum, sizeof(next_sum));
+  memcpy(state->trim, next_trim, sizeof(next_trim));
+  memcpy(state->pending, next_pending, sizeof(next_pending));
+  state->late = late;
+  state->clock = t + 1;
+}
+
+/* ------------------------------------------------------------------------ */
+/* DPI-C                                                                     */
+/* ------------------------------------------------------------------------ */
+
+#define MTX_INSTANCES 2
+
+static qd_mtx_t mtx_model[MTX_INSTANCES];
+static qd_mtx_in_t mtx_in[MTX_INSTANCES];
+
+void qd_dpi_mtx_reset(int instance) {
+  qd_mtx_reset(&mtx_model[instance]);
+  memset(&mtx_in[instance], 0, sizeof(mtx_in[instance]));
+}
+
+void qd_dpi_mtx_current(int instance, int phase, int valid, int valley, int peak,
+                        int valley_tainted, int peak_tainted) {
+  qd_mtx_in_t *in = &mtx_in[instance];
+
+  in->current_valid[phase] = valid;
+  in->valley[phase] = valley;
+  in->peak[phase] = peak;
+  in->valley_tainted[phase] = valley_tainted;
+  in->peak_tainted[phase] = peak_tainted;
+}
+
+void qd_dpi_mtx_clock(int instance, int enable, int gain, int gain_shift, int trim_limit,
+                      int pause, int active, int update, int reload, int load_valid,
+                      int load_bank, int store_valid, long long store_data) {
+  qd_mtx_in_t *in = &mtx_in[instance];
+
+  in->enable = enable;
+  in->gain = gain;
+  in->gain_shift = gain_shift;
+  in->trim_limit = trim_limit;
+  in->pause = pause;
+  in->active = active;
+  in->update = update;
+  in->reload = reload;
+  in->load_valid = load_valid;
+  in->load_bank = load_bank;
+  in->store_valid = store_valid;
+  in->store_data = store_data;
+  qd_mtx_clock(&mtx_model[instance], in);
+}
+
+int qd_dpi_mtx_out(int instance, int phase) {
+  qd_mtx_out_t out;
+
+  qd_mtx_outputs(&mtx_model[instance], &out);
+  if (phase >= 0) return out.trim[phase];
+  return out.store_valid | out.ready << 1 | out.late << 2 | out.store_addr << 8;
+}
+
+long long qd_dpi_mtx_count(int instance, int which) {
+  const qd_mtx_t *state = &mtx_model[instance];
+
+  switch (which) {
+    case 0: return state->count_accepted;
+    case 1: return state->count_replaced;
+    case 2: return state->count_issued;
+    case 3: return state->count_written;
+    case 4: return state->count_discarded;
+    case 5: return state->count_loads;
+    default: return state->overflow;
+  }
+}
+
+int qd_dpi_mtx_error(int s0, int s1, int s2, int s3, int s4, int s5, int active, int phase) {
+  int sum[QD_PHASES] = {s0, s1, s2, s3, s4, s5};
+
+  return (int)qd_matrix_error(sum, active, phase);
+}

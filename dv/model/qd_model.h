@@ -511,6 +511,90 @@ int qd_matrix_current(qd_matrix_t *state, int phase, int valley, int peak, int v
 int qd_matrix_update(qd_matrix_t *state, const qd_matrix_cfg_t *cfg, int active, int phase);
 void qd_matrix_clear_inactive(qd_matrix_t *state, int active);
 
+/* Clock-level unit: inputs seen in one clock */
+typedef struct {
+  int enable;
+  int gain;
+  int gain_shift;
+  int trim_limit;
+  int pause;
+  int active;
+  int update;
+  int reload;
+  int load_valid;
+  int load_bank;
+  int store_valid;
+  long long store_data;
+  int current_valid[QD_PHASES];
+  int valley[QD_PHASES];
+  int peak[QD_PHASES];
+  int valley_tainted[QD_PHASES];
+  int peak_tainted[QD_PHASES];
+} qd_mtx_in_t;
+
+/* Outputs of one clock */
+typedef struct {
+  int trim[QD_PHASES];
+  int store_valid;
+  int store_addr;
+  int ready;
+  int late;
+} qd_mtx_out_t;
+
+#define QD_MTX_ROWS 6
+
+typedef struct {
+  int used;
+  int phase;
+  int mask;
+  int bank_ok;
+  int discarded;
+  long long issue;
+  long long discard_clock;
+  int64_t value;
+  int64_t product;
+  int64_t step;
+  int trim_before;
+} qd_mtx_row_t;
+
+typedef struct {
+  long long clock;
+  int sum[QD_PHASES];
+  int trim[QD_PHASES];
+  int pending[QD_PHASES];
+  int snap_sum[QD_PHASES][QD_PHASES];
+  int snap_mask[QD_PHASES];
+  qd_mtx_row_t row[QD_MTX_ROWS];
+  long long last_issue;
+  int late;
+  int overflow;
+
+  /* working bank and loads */
+  int coef[QD_PHASES][QD_PHASES];
+  int bank_valid;
+  int bank_mask;
+  int requested;
+  int requested_seen;
+  int waiting;
+  int loading;
+  int load_bank;
+  long long load_start;
+
+  /* totals */
+  long long count_accepted;
+  long long count_replaced;
+  long long count_issued;
+  long long count_written;
+  long long count_discarded;
+  long long count_loads;
+} qd_mtx_t;
+
+void qd_mtx_reset(qd_mtx_t *state);
+/* Outputs of the present clock, from the state alone */
+void qd_mtx_outputs(const qd_mtx_t *state, qd_mtx_out_t *out);
+/* Advance one clock with the inputs seen in it */
+void qd_mtx_clock(qd_mtx_t *state, const qd_mtx_in_t *in);
+
 /* ------------------------------------------------------------------------ */
 /* DPI-C entry points (int and long long arguments only)                     */
 /* ------------------------------------------------------------------------ */
@@ -595,6 +679,21 @@ long long qd_dpi_comp_clock(int instance, int sample_valid, int code, int tag, i
 long long qd_dpi_comp_rewrite_output(long long b0, long long b1, long long b2, long long b3,
                                      long long a1, long long a2, long long a3, int duty,
                                      int error);
+
+/* Balancing matrix, clock level */
+void qd_dpi_mtx_reset(int instance);
+void qd_dpi_mtx_current(int instance, int phase, int valid, int valley, int peak,
+                        int valley_tainted, int peak_tainted);
+void qd_dpi_mtx_clock(int instance, int enable, int gain, int gain_shift, int trim_limit,
+                      int pause, int active, int update, int reload, int load_valid,
+                      int load_bank, int store_valid, long long store_data);
+/* Outputs of the present clock: trim of a phase, or the packed flags
+   store_valid | ready << 1 | late << 2 | store_addr << 8 for phase -1 */
+int qd_dpi_mtx_out(int instance, int phase);
+/* Totals: 0 accepted, 1 replaced, 2 issued, 3 written, 4 discarded, 5 loads, 6 overflow */
+long long qd_dpi_mtx_count(int instance, int which);
+/* Transaction-level arithmetic for the directed cases */
+int qd_dpi_mtx_error(int s0, int s1, int s2, int s3, int s4, int s5, int active, int phase);
 
 /* Duty path */
 int qd_dpi_duty_phase(int common, int trim, int trim_limit, int duty_min, int duty_max);
