@@ -31,7 +31,7 @@ telem_TOP := qd_telem
 telem_F := rtl/telem/qd_telem.f
 
 .PHONY: lint lint-verilator lint-slang elab test ripple-check mutants synth pnr clean \
-  $(addprefix build-,model plant comp sample dpwm top standin macro matrix) $(addprefix run-,$(TESTS))
+  $(addprefix build-,model plant comp sample dpwm top standin macro matrix offset) $(addprefix run-,$(TESTS))
 
 lint: lint-verilator lint-slang
 
@@ -55,7 +55,7 @@ elab:
 # Tests: each has a build-NAME and a run-NAME rule, and run-NAME leaves
 # $(LOGS)/NAME.log and fails when its log shows a failing case.
 TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dpwm top_models top_regs \
-  top_latency top_missed top_spike top_reset top_loop macro_regs matrix_s1 matrix_s2 matrix_loop
+  top_latency top_missed top_spike top_reset top_loop macro_regs matrix_s1 matrix_s2 matrix_loop offset_s1 offset_s2
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
 VBIN = $(VERILATOR) --binary -j 0 --timing --assert --x-assign unique --x-initial unique \
@@ -143,6 +143,18 @@ run-matrix_loop:
 	@mkdir -p $(LOGS)
 	$(PYTHON) dv/unit/matrix/matrix_loop.py > $(LOGS)/matrix_loop.log 2>&1; $(TALLY) $(LOGS)/matrix_loop.log
 
+# Offset optimizer unit bench
+build-offset:
+	@mkdir -p $(BUILD)
+	$(VBIN) --top-module qd_offset_tb -Mdir $(BUILD)/offset_tb -o qd_offset_tb \
+	  -f rtl/offset/qd_offset.f dv/unit/offset/qd_offset_tb.sv dv/model/model_offset.c \
+	  > $(BUILD)/offset_tb.build.log 2>&1 || { tail -30 $(BUILD)/offset_tb.build.log; exit 1; }
+
+run-offset_s%: build-offset
+	@mkdir -p $(LOGS)
+	$(BUILD)/offset_tb/qd_offset_tb +seed=$* +verilator+seed+$* $(RAND) > $(LOGS)/offset_s$*.log 2>&1; \
+	  $(TALLY) $(LOGS)/offset_s$*.log
+
 # DPWM unit bench
 build-dpwm:
 	@mkdir -p $(BUILD)/dpwm_tb
@@ -206,6 +218,8 @@ build-comp_s%: build-comp
 build-sample_s%: build-sample
 	@:
 build-matrix_s%: build-matrix
+	@:
+build-offset_s%: build-offset
 	@:
 build-top_models: build-standin
 	@:

@@ -596,6 +596,160 @@ void qd_mtx_outputs(const qd_mtx_t *state, qd_mtx_out_t *out);
 void qd_mtx_clock(qd_mtx_t *state, const qd_mtx_in_t *in);
 
 /* ------------------------------------------------------------------------ */
+/* qd_offset: ripple estimate and descent                                    */
+/* ------------------------------------------------------------------------ */
+
+/* Reciprocal table R(m) = floor((2^21 + m) / (2 m)) for m = 128 to 255 */
+int qd_offset_reciprocal(int m);
+/* Straight run from an after-sample A to a before-sample B, extended to its edges; returns 0
+   when no run is formed */
+int qd_offset_run(int sum_a, int at_a, int edge_a, int sum_b, int at_b, int edge_b,
+                  int64_t *left, int64_t *right);
+/* Sample-window rule of a candidate stepped in one phase; returns 1 to reject */
+int qd_offset_window_reject(const int offset[QD_PHASES], const int on_time[QD_PHASES], int active,
+                            int stepped, int period, int mode, int lead, int guard);
+
+typedef struct {
+  int enable;
+  int writeback;
+  int settle_periods;
+  int measure_periods;
+  int delta_init;
+  int delta_floor;
+  int bound;
+  int window_guard;
+  int iph_lead;
+  int mode;
+  int now;
+  int master_start;
+  int period;
+  int on_time[QD_PHASES];
+  int active;
+  int cluster_valid;
+  int cluster_sum;
+  int cluster_after;
+  int cluster_tainted;
+  int cluster_at;
+  int cluster_edge;
+  int load_valid;
+  int load_bank;
+  int pause;
+  int store_valid;
+  long long store_data;
+} qd_ofs_in_t;
+
+typedef struct {
+  int offset[QD_PHASES];
+  int slope[QD_PHASES];
+  int store_valid;
+  int store_write;
+  int store_addr;
+  long long store_wdata;
+  int ready;
+} qd_ofs_out_t;
+
+enum { QD_OFS_IDLE, QD_OFS_MEASURE, QD_OFS_CHECK, QD_OFS_WAIT_CHECK, QD_OFS_WAIT_SWEEP };
+
+#define QD_OFS_STARTS 8
+#define QD_OFS_RESULTS 16
+
+typedef struct {
+  long long pass_clock;
+  long long period;
+  int clean;
+  int estimate;
+} qd_ofs_result_t;
+
+typedef struct {
+  long long clock;
+  int offset[QD_PHASES];
+  int slope[QD_PHASES];
+
+  /* bank and loads */
+  int loaded;
+  int bank;
+  int bank_offset[QD_PHASES];
+  int accepted[QD_PHASES];
+  int enable_before;
+  int pending;
+  int pending_bank;
+  int pending_from_load;
+  int running;
+  long long sequence_start;
+  int sequence_bank;
+  int sequence_write;
+  long long word[QD_PHASES];
+
+  /* master periods */
+  long long period_index;
+  long long start_clock[QD_OFS_STARTS];
+  long long start_period[QD_OFS_STARTS];
+  int start_count;
+
+  /* estimate */
+  int have_previous;
+  int previous_sum;
+  int previous_at;
+  int previous_edge;
+  int previous_after;
+  int previous_tainted;
+  int window_open;
+  long long window_period;
+  int window_tainted;
+  int window_values;
+  int64_t window_max;
+  int64_t window_min;
+  qd_ofs_result_t result[QD_OFS_RESULTS];
+  int result_count;
+  int passed_count;
+  int passed_clean[QD_OFS_RESULTS];
+  int passed_estimate[QD_OFS_RESULTS];
+  long long passed_period[QD_OFS_RESULTS];
+
+  /* descent */
+  int mode;
+  int delta;
+  int sweep_settle;
+  int sweep_measure;
+  int sweep_active;
+  int free_phase[QD_PHASES];
+  int free_count;
+  int free_index;
+  int sign;
+  int baseline;
+  int any_better;
+  int reference;
+  long long next_clock;
+  long long check_start;
+  int check_reject;
+  int candidate[QD_PHASES];
+  int measure_offset[QD_PHASES];
+  long long measure_begin;
+  long long apply_period;
+  int measure_count;
+  int measure_sum;
+  int last_measurement;
+
+  /* totals */
+  int overflow;
+  long long count_sweeps;
+  long long count_checks;
+  long long count_rejected;
+  long long count_better;
+  long long count_measurements;
+  long long count_windows;
+  long long count_clean;
+  long long count_runs;
+  long long count_loads;
+  long long count_halvings;
+  long long count_stops;
+} qd_ofs_t;
+
+void qd_ofs_reset(qd_ofs_t *state);
+void qd_ofs_outputs(const qd_ofs_t *state, qd_ofs_out_t *out);
+void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in);
+
+/* ------------------------------------------------------------------------ */
 /* DPI-C entry points (int and long long arguments only)                     */
 /* ------------------------------------------------------------------------ */
 
@@ -694,6 +848,39 @@ int qd_dpi_mtx_out(int instance, int phase);
 long long qd_dpi_mtx_count(int instance, int which);
 /* Transaction-level arithmetic for the directed cases */
 int qd_dpi_mtx_error(int s0, int s1, int s2, int s3, int s4, int s5, int active, int phase);
+
+/* Offset optimizer, clock level */
+enum {
+  QD_OFS_OUT_STORE = 12, /* store_valid | write << 1 | addr << 2 | ready << 15 | wdata << 16 */
+  QD_OFS_OUT_DELTA = 13,
+  QD_OFS_OUT_SWEEPS = 14,
+  QD_OFS_OUT_CHECKS = 15,
+  QD_OFS_OUT_REJECTED = 16,
+  QD_OFS_OUT_BETTER = 17,
+  QD_OFS_OUT_MEASUREMENTS = 18,
+  QD_OFS_OUT_WINDOWS = 19,
+  QD_OFS_OUT_CLEAN = 20,
+  QD_OFS_OUT_RUNS = 21,
+  QD_OFS_OUT_LOADS = 22,
+  QD_OFS_OUT_HALVINGS = 23,
+  QD_OFS_OUT_STOPS = 24,
+  QD_OFS_OUT_LAST = 25,
+  QD_OFS_OUT_OVERFLOW = 26
+};
+void qd_dpi_ofs_reset(int instance);
+void qd_dpi_ofs_config(int instance, int enable, int writeback, int settle_periods,
+                       int measure_periods, int delta_init, int delta_floor, int bound,
+                       int window_guard, int iph_lead, int mode);
+void qd_dpi_ofs_on_time(int instance, int phase, int on_time);
+void qd_dpi_ofs_clock(int instance, int now, int master_start, int period, int active,
+                      int cluster_valid, int cluster_sum, int cluster_after, int cluster_tainted,
+                      int cluster_at, int cluster_edge, int load_valid, int load_bank, int pause,
+                      int store_valid, long long store_data);
+/* Fields 0..5 offsets, 6..11 slopes, then the QD_OFS_OUT values */
+long long qd_dpi_ofs_out(int instance, int field);
+/* Run value at the left (right = 0) or right edge, -1000000 when no run is formed */
+long long qd_dpi_ofs_run(int sum_a, int at_a, int edge_a, int sum_b, int at_b, int edge_b,
+                         int right);
 
 /* Duty path */
 int qd_dpi_duty_phase(int common, int trim, int trim_limit, int duty_min, int duty_max);

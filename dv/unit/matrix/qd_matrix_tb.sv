@@ -142,7 +142,8 @@ module qd_matrix_tb;
               "load port address %0d", store_req.addr));
         if (store_req.write) begin
           check(1'b0, "load port write");
-          if (int'(store_req.addr) < int'(StoreWords)) store_mem[store_req.addr] = store_req.wdata;
+          if (int'(store_req.addr) < int'(StoreWords))
+            store_mem[int'(store_req.addr)] = store_req.wdata;
         end else begin
           answer_valid[0] <= 1'b1;
           answer_data[0]  <= store_mem[int'(store_req.addr)%int'(StoreWords)];

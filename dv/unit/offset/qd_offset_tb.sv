@@ -1,0 +1,739 @@
+// Offset optimizer unit testbench
+
+module qd_offset_tb;
+  import qd_pkg::*;
+
+  import "DPI-C" function void qd_dpi_ofs_reset(input int model_id);
+  import "DPI-C" function void qd_dpi_ofs_config(
+    input int model_id,
+    input int enable,
+    input int writeback,
+    input int settle_periods,
+    input int measure_periods,
+    input int delta_init,
+    input int delta_floor,
+    input int bound,
+    input int window_guard,
+    input int iph_lead,
+    input int mode
+  );
+  import "DPI-C" function void qd_dpi_ofs_on_time(
+    input int model_id,
+    input int phase,
+    input int on_time
+  );
+  import "DPI-C" function void qd_dpi_ofs_clock(
+    input int model_id,
+    input int now,
+    input int master_start,
+    input int period,
+    input int active,
+    input int cluster_valid,
+    input int cluster_sum,
+    input int cluster_after,
+    input int cluster_tainted,
+    input int cluster_at,
+    input int cluster_edge,
+    input int load_valid,
+    input int load_bank,
+    input int pause,
+    input int store_valid,
+    input longint store_data
+  );
+  import "DPI-C" function longint qd_dpi_ofs_out(
+    input int model_id,
+    input int field
+  );
+  import "DPI-C" function longint qd_dpi_ofs_run(
+    input int sum_a,
+    input int at_a,
+    input int edge_a,
+    input int sum_b,
+    input int at_b,
+    input int edge_b,
+    input int right
+  );
+
+  localparam int unsigned StoreWords = OffsetWords;
+  localparam int OutStore = 12;
+  localparam int OutDelta = 13;
+  localparam int OutSweeps = 14;
+  localparam int OutChecks = 15;
+  localparam int OutRejected = 16;
+  localparam int OutBetter = 17;
+  localparam int OutMeasurements = 18;
+  localparam int OutWindows = 19;
+  localparam int OutClean = 20;
+  localparam int OutRuns = 21;
+  localparam int OutLoads = 22;
+  localparam int OutHalvings = 23;
+  localparam int OutStops = 24;
+  localparam int OutLast = 25;
+  localparam int OutOverflow = 26;
+
+  logic clk_i;
+  logic rst_ni;
+  cfg_offset_t cfg;
+  cfg_sample_t cfg_sample;
+  cfg_dpwm_t cfg_dpwm;
+  timebase_t timebase;
+  phase_timing_t [NumPhases-1:0] timing;
+  phase_mask_t active;
+  cluster_sum_t cluster;
+  bank_load_t load;
+  logic pause;
+  store_rsp_t store_rsp;
+  store_req_t store_req;
+  offset_t [NumPhases-1:0] offset;
+  slope_t [NumPhases-1:0] slope;
+  logic ready;
+
+  qd_offset dut (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg),
+      .cfg_sample_i(cfg_sample),
+      .cfg_dpwm_i  (cfg_dpwm),
+      .timebase_i  (timebase),
+      .timing_i    (timing),
+      .active_i    (active),
+      .cluster_i   (cluster),
+      .load_i      (load),
+      .pause_i     (pause),
+      .store_i     (store_rsp),
+      .store_o     (store_req),
+      .offset_o    (offset),
+      .slope_o     (slope),
+      .ready_o     (ready)
+  );
+
+  // Clock
+  initial clk_i = 1'b0;
+  always #1 clk_i = ~clk_i;
+
+  // Test bookkeeping
+  longint cycle = 0;
+  int checks = 0;
+  int errors = 0;
+  int tests_passed = 0;
+  int tests_failed = 0;
+  string test_name = "";
+  int store_writes = 0;
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 20) $display("  MISMATCH %s at clock %0d: %s", test_name, cycle, what);
+  endfunction
+
+  function automatic void check(bit condition, string what);
+    checks++;
+    if (!condition) fail(what);
+  endfunction
+
+  function automatic int random_range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  task automatic wait_clocks(int count);
+    repeat (count) @(negedge clk_i);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Offset store with the load-port rules of the interface
+  // ---------------------------------------------------------------------------
+
+  logic [StoreWordW-1:0] store_mem[StoreWords];
+  logic [1:0] answer_valid;
+  logic [StoreWordW-1:0] answer_data[2];
+  int burst = 0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_valid <= '0;
+      store_rsp    <= '0;
+      burst = 0;
+    end else begin
+      store_rsp.valid <= answer_valid[1];
+      store_rsp.data  <= answer_valid[1] ? answer_data[1] : StoreWordW'($urandom);
+      answer_valid[1] <= answer_valid[0];
+      answer_data[1]  <= answer_data[0];
+      answer_valid[0] <= 1'b0;
+      if (store_req.valid) begin
+        burst++;
+        check(burst <= int'(StoreBurstMax), $sformatf("load port burst of %0d clocks", burst));
+        check(int'(store_req.addr) < int'(StoreWords), $sformatf(
+              "load port address %0d", store_req.addr));
+        if (store_req.write) begin
+          if (int'(store_req.addr) < int'(StoreWords)) store_mem[int'(store_req.addr)] = store_req.wdata;
+          store_writes++;
+        end else begin
+          answer_valid[0] <= 1'b1;
+          answer_data[0]  <= store_mem[int'(store_req.addr)%int'(StoreWords)];
+        end
+      end else begin
+        burst = 0;
+      end
+    end
+  end
+
+  function automatic void store_bank(int bank, int offsets[6], int slopes[6]);
+    for (int k = 0; k < 6; k++) store_mem[bank*6+k] = {16'(slopes[k]), 16'(offsets[k])};
+  endfunction
+
+  function automatic void store_random_banks();
+    for (int word = 0; word < int'(StoreWords); word++) store_mem[word] = StoreWordW'($urandom);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Timebase, period schedule and the cluster stream
+  // ---------------------------------------------------------------------------
+
+  int period = 1200;
+  int dither = 0;
+  int master_count = 0;
+  int duty_fraction = 16384;  // of 65536
+  int sample_latency = 24;
+  int lead_clocks = 8;
+  int after_clocks = 24;
+  int taint_percent = 0;
+  int amplitude = 60;
+  bit stream_on = 1'b0;
+  bit flat_stream = 1'b0;
+
+  // Plan the stream from the model's offsets instead of the unit's (+model_drive), which
+  // exercises the model alone
+  bit model_drive = 1'b0;
+
+  function automatic int offset_in_use(int k);
+    return model_drive ? int'(qd_dpi_ofs_out(0, k)) : int'(offset[k]);
+  endfunction
+
+  typedef struct {
+    longint arrive;
+    int sum;
+    bit after;
+    bit tainted;
+    int at;
+    int edge_time;
+  } sum_event_t;
+  sum_event_t events[$];
+  longint last_arrival = 0;
+
+  // Total current of the synthetic array at fine time x in the period, in codes: every phase
+  // rises during its on-time and falls in the rest of the period
+  function automatic int total_current(int x, int starts[6], int on_fine, int span);
+    int total;
+    total = 1200;
+    if (flat_stream) return total;
+    for (int k = 0; k < 6; k++) begin
+      int position;
+      if (!active[k]) continue;
+      position = (x - starts[k]) % span;
+      if (position < 0) position += span;
+      if (position < on_fine) total += amplitude * position / on_fine;
+      else total += amplitude - amplitude * (position - on_fine) / (span - on_fine);
+    end
+    return total;
+  endfunction
+
+  // Plan the sums of one master period from the offsets in use, starting at clock start
+  function automatic void plan_period(longint start);
+    int span;
+    int on_fine;
+    int starts[6];
+    int edges[$];
+    int clusters_first[$];
+    int clusters_last[$];
+
+    span = 16 * period;
+    on_fine = int'((longint'(duty_fraction) * span) >>> 16);
+    for (int k = 0; k < 6; k++) begin
+      starts[k] = 16 * int'((longint'(offset_in_use(k)) * period) >>> 16);
+      if (!active[k]) continue;
+      edges.push_back(starts[k] % span);
+      edges.push_back((starts[k] + on_fine) % span);
+    end
+    edges.sort();
+    foreach (edges[i]) begin
+      if (clusters_first.size() == 0 || edges[i] - clusters_last[$] >= 16 * 16) begin
+        clusters_first.push_back(edges[i]);
+        clusters_last.push_back(edges[i]);
+      end else begin
+        clusters_last[$] = edges[i];
+      end
+    end
+    foreach (clusters_first[c]) begin
+      int first_sample;
+      int last_sample;
+      first_sample = clusters_first[c] / 16 - lead_clocks;
+      last_sample  = clusters_last[c] / 16 + after_clocks;
+      if (first_sample >= 1)
+        add_sum(start, first_sample, 1'b0, clusters_first[c], starts, on_fine, span);
+      if (last_sample < period - 2 && (c + 1 >= clusters_first.size() ||
+                                       clusters_first[c+1] / 16 - lead_clocks > last_sample + 15))
+        add_sum(start, last_sample, 1'b1, clusters_last[c], starts, on_fine, span);
+    end
+  endfunction
+
+  function automatic void add_sum(longint start, int clock, bit after, int edge_fine,
+                                  int starts[6], int on_fine, int span);
+    sum_event_t item;
+    longint request;
+    request = start + longint'(clock);
+    item.arrive = request + longint'(sample_latency);
+    if (item.arrive <= last_arrival) item.arrive = last_arrival + 1;
+    last_arrival = item.arrive;
+    item.sum = total_current(16 * clock, starts, on_fine, span) + (flat_stream ? 0 : random_range(-1, 1));
+    item.after = after;
+    item.tainted = random_range(0, 99) < taint_percent;
+    item.at = int'((16 * request) & 64'hFFFFF);
+    item.edge_time = int'((16 * start + longint'(edge_fine)) & 64'hFFFFF);
+    events.push_back(item);
+  endfunction
+
+  // Drive the timebase and the stream on the falling edge
+  always @(negedge clk_i) begin
+    if (!rst_ni) begin
+      timebase <= '0;
+      timebase.period <= period_t'(period);
+      master_count <= 0;
+      cluster <= '0;
+      events.delete();
+      last_arrival = 0;
+    end else begin
+      timebase.now <= qd_time_t'(cycle);
+      timebase.master_start <= (master_count == 0);
+      if (master_count == 0) begin
+        if (dither != 0) period = 1200 + random_range(-dither, dither);
+        timebase.period <= period_t'(period);
+        timebase.master_index <= timebase.master_index + 1;
+        for (int k = 0; k < 6; k++) timing[k].on_time <= on_time_t'((duty_fraction * 16 * period) >>> 16);
+        if (stream_on) plan_period(cycle);
+      end
+      master_count <= (master_count + 1 >= period) ? 0 : master_count + 1;
+      cluster <= '0;
+      if (events.size() > 0 && events[0].arrive <= cycle) begin
+        cluster.valid      <= 1'b1;
+        cluster.sum        <= CurrentSumW'(events[0].sum);
+        cluster.mask       <= active;
+        cluster.after_edge <= events[0].after;
+        cluster.tainted    <= events[0].tainted;
+        cluster.at         <= qd_fine_time_t'(events[0].at);
+        cluster.edge_at       <= qd_fine_time_t'(events[0].edge_time);
+        void'(events.pop_front());
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Comparison with the model in every clock
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk_i) begin
+    longint flags;
+    longint expected;
+
+    cycle <= cycle + 1;
+    if (!rst_ni) begin
+      qd_dpi_ofs_reset(0);
+    end else begin
+      for (int k = 0; k < 6; k++) begin
+        expected = qd_dpi_ofs_out(0, k);
+        check(longint'(offset[k]) == expected, $sformatf("offset %0d is %0d, expected %0d", k,
+                                                         offset[k], expected));
+        expected = qd_dpi_ofs_out(0, 6 + k);
+        check(longint'(slope[k]) == expected, $sformatf("slope %0d is %0d, expected %0d", k,
+                                                        slope[k], expected));
+      end
+      flags = qd_dpi_ofs_out(0, OutStore);
+      check(store_req.valid == flags[0], $sformatf("store valid %0b, expected %0b",
+                                                   store_req.valid, flags[0]));
+      if (flags[0]) begin
+        check(store_req.write == flags[1], $sformatf("store write %0b, expected %0b",
+                                                     store_req.write, flags[1]));
+        check(longint'(store_req.addr) == ((flags >> 2) & 2047), $sformatf(
+              "store address %0d, expected %0d", store_req.addr, (flags >> 2) & 2047));
+        if (flags[1])
+          check(longint'(store_req.wdata) == ((flags >> 16) & 64'hFFFF_FFFF), $sformatf(
+                "store data %08x, expected %08x", store_req.wdata, (flags >> 16) & 64'hFFFF_FFFF));
+      end
+      check(ready == flags[15], $sformatf("ready %0b, expected %0b", ready, flags[15]));
+
+      qd_dpi_ofs_config(0, int'(cfg.enable), int'(cfg.writeback), int'(cfg.settle_periods),
+                        int'(cfg.measure_periods), int'(cfg.delta_init), int'(cfg.delta_floor),
+                        int'(cfg.bound), int'(cfg.window_guard), int'(cfg_sample.iph_lead),
+                        int'(cfg_dpwm.mode));
+      for (int k = 0; k < 6; k++) qd_dpi_ofs_on_time(0, k, int'(timing[k].on_time));
+      qd_dpi_ofs_clock(0, int'(timebase.now), int'(timebase.master_start), int'(timebase.period),
+                       int'(active), int'(cluster.valid), int'(cluster.sum),
+                       int'(cluster.after_edge), int'(cluster.tainted), int'(cluster.at),
+                       int'(cluster.edge_at), int'(load.valid), int'(load.bank), int'(pause),
+                       int'(store_rsp.valid), longint'(store_rsp.data));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+
+  int unsigned seed = 1;
+
+  task automatic default_inputs();
+    cfg = '0;
+    cfg.enable = 1'b0;
+    cfg.writeback = 1'b0;
+    cfg.settle_periods = 6'd2;
+    cfg.measure_periods = 6'd2;
+    cfg.delta_init = 10'd1023;
+    cfg.delta_floor = 10'd64;
+    cfg.bound = 16'd4096;
+    cfg.window_guard = 8'd4;
+    cfg_sample = '0;
+    cfg_sample.iph_lead = 8'd8;
+    cfg_dpwm = '0;
+    cfg_dpwm.mode = ModeTrailing;
+    active = 6'h3F;
+    load = '0;
+    pause = 1'b0;
+    for (int k = 0; k < 6; k++) timing[k] = '0;
+    period = 1200;
+    dither = 0;
+    duty_fraction = 16384;
+    taint_percent = 0;
+    stream_on = 1'b1;
+    flat_stream = 1'b0;
+    amplitude = 60;
+  endtask
+
+  task automatic apply_reset(int clocks);
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    wait_clocks(clocks);
+    rst_ni = 1'b1;
+  endtask
+
+  task automatic begin_test(string name);
+    test_name = name;
+    checks = 0;
+    errors = 0;
+    store_writes = 0;
+    $display("test %s", name);
+    default_inputs();
+    apply_reset(3);
+  endtask
+
+  task automatic end_test(string figures = "");
+    wait_clocks(40);
+    check(qd_dpi_ofs_out(0, OutOverflow) == 0, "model queue overflow");
+    if (errors == 0 && checks > 0) begin
+      tests_passed++;
+      $display("  PASS %s: %0d checks, %0d sweeps, %0d checks of candidates, %0d rejected, %0d better, %0d halvings, %0d clean of %0d windows, %0d loads%s",
+               test_name, checks, qd_dpi_ofs_out(0, OutSweeps), qd_dpi_ofs_out(0, OutChecks),
+               qd_dpi_ofs_out(0, OutRejected), qd_dpi_ofs_out(0, OutBetter),
+               qd_dpi_ofs_out(0, OutHalvings), qd_dpi_ofs_out(0, OutClean), qd_dpi_ofs_out(
+               0, OutWindows), qd_dpi_ofs_out(0, OutLoads), figures);
+    end else begin
+      tests_failed++;
+      $display("  FAIL %s: %0d checks, %0d mismatches, %0d sweeps, %0d checks of candidates, %0d rejected, %0d better, %0d halvings, %0d clean of %0d windows, %0d loads%s",
+               test_name, checks, errors, qd_dpi_ofs_out(0, OutSweeps), qd_dpi_ofs_out(
+               0, OutChecks), qd_dpi_ofs_out(0, OutRejected), qd_dpi_ofs_out(0, OutBetter),
+               qd_dpi_ofs_out(0, OutHalvings), qd_dpi_ofs_out(0, OutClean), qd_dpi_ofs_out(
+               0, OutWindows), qd_dpi_ofs_out(0, OutLoads), figures);
+    end
+  endtask
+
+  task automatic request_load(int bank);
+    @(negedge clk_i);
+    load.valid = 1'b1;
+    load.bank  = phase_mask_t'(bank);
+    @(negedge clk_i);
+    load = '0;
+  endtask
+
+  task automatic run_periods(int count);
+    wait_clocks(count * period);
+  endtask
+
+  // Offsets of a bank skewed from even spacing
+  function automatic void skewed_bank(int bank, int skew);
+    int offsets[6];
+    int slopes[6];
+    int count;
+    int index;
+    count = $countones(bank);
+    index = 0;
+    for (int k = 0; k < 6; k++) begin
+      slopes[k] = random_range(0, 65535);
+      if ((bank >> k & 1) == 0) begin
+        offsets[k] = random_range(0, 65535);
+        continue;
+      end
+      offsets[k] = (index * 65536 / count + ((index == 0) ? 0 : random_range(-skew, skew))) & 65535;
+      index++;
+    end
+    store_bank(bank, offsets, slopes);
+  endfunction
+
+  // Peak-to-peak of the synthetic total current at the present offsets
+  function automatic int synthetic_ripple();
+    int span;
+    int on_fine;
+    int starts[6];
+    int low;
+    int high;
+    span = 16 * period;
+    on_fine = int'((longint'(duty_fraction) * span) >>> 16);
+    for (int k = 0; k < 6; k++) starts[k] = 16 * int'((longint'(offset_in_use(k)) * period) >>> 16);
+    low = 1 << 30;
+    high = -(1 << 30);
+    for (int x = 0; x < span; x += 16) begin
+      int value;
+      value = total_current(x, starts, on_fine, span);
+      if (value < low) low = value;
+      if (value > high) high = value;
+    end
+    return high - low;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // Run extension by hand
+  task automatic test_arithmetic();
+    begin_test("arithmetic");
+    // span 100 clocks: n = 6, m = 200, R = floor((2097152 + 200) / 400) = 5243,
+    // dl = 160: ql = floor(160 * 5243 / 2048) = 409, vl = 1000 - floor(100 * 409 / 4096) = 991
+    check(qd_dpi_ofs_run(1000, 1600, 1440, 1100, 3200, 3296, 0) == 991, "run left");
+    // dr = 96: qr = floor(96 * 5243 / 2048) = 245, vr = 1100 + floor(100 * 245 / 4096) = 1105
+    check(qd_dpi_ofs_run(1000, 1600, 1440, 1100, 3200, 3296, 1) == 1105, "run right");
+    // falling run rounds toward minus infinity: 1100 + floor(-100 * 245 / 4096) = 1094
+    check(qd_dpi_ofs_run(1200, 1600, 1440, 1100, 3200, 3296, 1) == 1094, "run right falling");
+    // span below 16 clocks forms no run
+    check(qd_dpi_ofs_run(1000, 1600, 1440, 1100, 1840, 1900, 0) == -1000000, "short run");
+    // span 2048 clocks forms no run
+    check(qd_dpi_ofs_run(1000, 0, 0, 1100, 32768, 32800, 0) == -1000000, "long run");
+    // wrap of the 16-bit clock: at 65530 to 20 is 26 clocks
+    check(qd_dpi_ofs_run(1000, 65530 * 16, 65530 * 16, 1000, 20 * 16, 20 * 16, 0) == 1000,
+          "run across the wrap");
+    end_test();
+  endtask
+
+  // Evenly spaced offsets in reset and before any load; loads without and with write-back
+  task automatic test_loads();
+    int offsets[6] = '{100, 11000, 22000, 33000, 44000, 55000};
+    int slopes[6] = '{1, 2, 3, 4, 5, 6};
+    begin_test("loads");
+    store_random_banks();
+    store_bank(63, offsets, slopes);
+    run_periods(3);
+    // enable rise loads the bank of the active set
+    cfg.enable = 1'b1;
+    run_periods(3);
+    // requests with write-back, back to back and replacing a pending one
+    cfg.writeback = 1'b1;
+    request_load(15);
+    wait_clocks(3);
+    request_load(7);
+    request_load(31);
+    run_periods(3);
+    cfg.writeback = 1'b0;
+    request_load(63);
+    run_periods(2);
+    // requests while disabled are ignored, offsets follow the bank
+    cfg.enable = 1'b0;
+    request_load(3);
+    run_periods(2);
+    cfg.enable = 1'b1;
+    @(negedge clk_i);
+    load.valid = 1'b1;
+    load.bank  = 6'd12;
+    @(negedge clk_i);
+    load = '0;
+    run_periods(3);
+    check(store_writes > 0, "no write-back seen");
+    end_test($sformatf(", %0d store writes", store_writes));
+  endtask
+
+  // Descent on four phases at 25% duty from skewed bank offsets
+  task automatic test_descent(string name, int mask, int duty, int periods, int guard, int mode);
+    int ripple_start;
+    int ripple_end;
+    begin_test(name);
+    active = phase_mask_t'(mask);
+    duty_fraction = duty;
+    cfg.window_guard = 8'(guard);
+    cfg_dpwm.mode = pwm_mode_e'(mode);
+    store_random_banks();
+    skewed_bank(mask, 6000);
+    cfg.enable = 1'b1;
+    run_periods(2);
+    ripple_start = synthetic_ripple();
+    run_periods(periods);
+    ripple_end = synthetic_ripple();
+    end_test($sformatf(", synthetic ripple %0d codes at the bank offsets, %0d after %0d periods",
+                       ripple_start, ripple_end, periods));
+  endtask
+
+  // Tainted sums, dithered period, several measure and settle settings
+  task automatic test_taint_dither();
+    begin_test("taint_dither");
+    active = 6'h0F;
+    store_random_banks();
+    skewed_bank(15, 5000);
+    taint_percent = 8;
+    dither = 40;
+    cfg.enable = 1'b1;
+    for (int step = 0; step < 4; step++) begin
+      cfg.settle_periods = 6'(random_range(0, 3));
+      cfg.measure_periods = 6'(random_range(0, 4));
+      run_periods(40);
+    end
+    end_test();
+  endtask
+
+  // A flat estimate never improves, so delta halves each sweep down to the floor
+  task automatic test_halving();
+    begin_test("halving");
+    active = 6'h07;
+    flat_stream = 1'b1;
+    store_random_banks();
+    skewed_bank(7, 3000);
+    cfg.settle_periods = 6'd0;
+    cfg.measure_periods = 6'd1;
+    cfg.delta_floor = 10'd100;
+    cfg.enable = 1'b1;
+    run_periods(150);
+    check(qd_dpi_ofs_out(0, OutDelta) == 100, $sformatf(
+          "delta %0d after the halvings", qd_dpi_ofs_out(0, OutDelta)));
+    // a lower step committed during the descent
+    cfg.delta_init = 10'd30;
+    run_periods(30);
+    cfg.delta_init = 10'd0;
+    run_periods(20);
+    end_test();
+  endtask
+
+  // Bound and window rejections
+  task automatic test_rejection();
+    begin_test("rejection");
+    active = 6'h0F;
+    store_random_banks();
+    skewed_bank(15, 4000);
+    cfg.bound = 16'd1500;
+    cfg.window_guard = 8'd60;
+    cfg.enable = 1'b1;
+    run_periods(120);
+    cfg.bound = 16'd0;
+    run_periods(40);
+    cfg.bound = 16'hFFFF;
+    cfg.window_guard = 8'd255;
+    run_periods(40);
+    end_test();
+  endtask
+
+  // Pause, enable and mask changes with write-back in mid-descent
+  task automatic test_pause_mask();
+    begin_test("pause_mask");
+    store_random_banks();
+    for (int bank = 1; bank < 64; bank++) skewed_bank(bank, 4000);
+    active = 6'h0F;
+    cfg.writeback = 1'b1;
+    cfg.enable = 1'b1;
+    run_periods(20);
+    for (int step = 0; step < 30; step++) begin
+      wait_clocks(random_range(1, 3000));
+      case (random_range(0, 3))
+        0: begin
+          pause = 1'b1;
+          wait_clocks(random_range(1, 2000));
+          pause = 1'b0;
+        end
+        1: begin
+          cfg.enable = 1'b0;
+          wait_clocks(random_range(1, 2000));
+          cfg.enable = 1'b1;
+        end
+        default: begin
+          int mask;
+          mask = random_range(1, 63);
+          @(negedge clk_i);
+          active = phase_mask_t'(mask);
+          wait_clocks(random_range(0, 40));
+          request_load(mask);
+        end
+      endcase
+    end
+    end_test($sformatf(", %0d store writes", store_writes));
+  endtask
+
+  // Reset in mid-descent and a request in the first clock after it
+  task automatic test_reset();
+    begin_test("reset");
+    store_random_banks();
+    skewed_bank(15, 4000);
+    active = 6'h0F;
+    cfg.enable = 1'b1;
+    for (int step = 0; step < 8; step++) begin
+      run_periods(random_range(5, 20));
+      wait_clocks(random_range(0, 1199));
+      @(negedge clk_i);
+      rst_ni = 1'b0;
+      wait_clocks(2);
+      for (int k = 0; k < 6; k++) check(slope[k] == '0, "slope not 0 in reset");
+      check(offset[1] == 16'd10923 && offset[5] == 16'd54613, "offsets not even in reset");
+      check(!store_req.valid && ready, "load port not idle in reset");
+      rst_ni = 1'b1;
+      load.valid = 1'b1;
+      load.bank  = 6'h0F;
+      @(negedge clk_i);
+      load = '0;
+    end
+    run_periods(10);
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    string only;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", only)) only = "all";
+    model_drive = $test$plusargs("model_drive");
+    $display("qd_offset unit test, seed %0d, test %s", seed, only);
+
+    rst_ni = 1'b0;
+    default_inputs();
+    for (int word = 0; word < int'(StoreWords); word++) store_mem[word] = '0;
+    wait_clocks(2);
+
+    if (only == "all" || only == "arithmetic") test_arithmetic();
+    if (only == "all" || only == "loads") test_loads();
+    if (only == "all" || only == "descent_four")
+      test_descent("descent_four", 15, 16384, 300, 4, 0);
+    if (only == "all" || only == "descent_five")
+      test_descent("descent_five", 31, 16384, 300, 4, 0);
+    if (only == "all" || only == "descent_three")
+      test_descent("descent_three", 7, 26214, 200, 4, 0);
+    if (only == "all" || only == "descent_leading")
+      test_descent("descent_leading", 45, 20000, 150, 12, 1);
+    if (only == "all" || only == "descent_dual") test_descent("descent_dual", 63, 12000, 150, 12, 2);
+    if (only == "all" || only == "taint_dither") test_taint_dither();
+    if (only == "all" || only == "halving") test_halving();
+    if (only == "all" || only == "rejection") test_rejection();
+    if (only == "all" || only == "pause_mask") test_pause_mask();
+    if (only == "all" || only == "reset") test_reset();
+
+    if (tests_passed + tests_failed == 0) begin
+      $display("no test named %s", only);
+      tests_failed = 1;
+    end
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    $finish;
+  end
+
+endmodule
