@@ -164,7 +164,8 @@ module qd_offset_tb;
         check(int'(store_req.addr) < int'(StoreWords), $sformatf(
               "load port address %0d", store_req.addr));
         if (store_req.write) begin
-          if (int'(store_req.addr) < int'(StoreWords)) store_mem[int'(store_req.addr)] = store_req.wdata;
+          if (int'(store_req.addr) < int'(StoreWords))
+            store_mem[int'(store_req.addr)] = store_req.wdata;
           store_writes++;
         end else begin
           answer_valid[0] <= 1'b1;
@@ -210,7 +211,7 @@ module qd_offset_tb;
 
   typedef struct {
     longint arrive;
-    int sum;
+    int value;
     bit after;
     bit tainted;
     int at;
@@ -275,20 +276,34 @@ module qd_offset_tb;
     end
   endfunction
 
-  function automatic void add_sum(longint start, int clock, bit after, int edge_fine,
-                                  int starts[6], int on_fine, int span);
+  function automatic void add_sum(longint start, int clock, bit after, int edge_fine, int starts[6],
+                                  int on_fine, int span);
     sum_event_t item;
     longint request;
     request = start + longint'(clock);
     item.arrive = request + longint'(sample_latency);
     if (item.arrive <= last_arrival) item.arrive = last_arrival + 1;
     last_arrival = item.arrive;
-    item.sum = total_current(16 * clock, starts, on_fine, span) + (flat_stream ? 0 : random_range(-1, 1));
+    item.value = total_current(16 * clock, starts, on_fine, span) +
+        (flat_stream ? 0 : random_range(-1, 1));
     item.after = after;
     item.tainted = random_range(0, 99) < taint_percent;
     item.at = int'((16 * request) & 64'hFFFFF);
     item.edge_time = int'((16 * start + longint'(edge_fine)) & 64'hFFFFF);
     events.push_back(item);
+  endfunction
+
+  function automatic cluster_sum_t cluster_word(sum_event_t item);
+    cluster_sum_t word;
+    word = '0;
+    word.valid = 1'b1;
+    word.mask = active;
+    word.after_edge = item.after;
+    word.tainted = item.tainted;
+    word.at = qd_fine_time_t'(item.at);
+    word.edge_at = qd_fine_time_t'(item.edge_time);
+    word.sum = CurrentSumW'(item.value);
+    return word;
   endfunction
 
   // Drive the timebase and the stream on the falling edge
@@ -307,19 +322,14 @@ module qd_offset_tb;
         if (dither != 0) period = 1200 + random_range(-dither, dither);
         timebase.period <= period_t'(period);
         timebase.master_index <= timebase.master_index + 1;
-        for (int k = 0; k < 6; k++) timing[k].on_time <= on_time_t'((duty_fraction * 16 * period) >>> 16);
+        for (int k = 0; k < 6; k++)
+        timing[k].on_time <= on_time_t'((duty_fraction * 16 * period) >>> 16);
         if (stream_on) plan_period(cycle);
       end
       master_count <= (master_count + 1 >= period) ? 0 : master_count + 1;
       cluster <= '0;
       if (events.size() > 0 && events[0].arrive <= cycle) begin
-        cluster.valid      <= 1'b1;
-        cluster.sum        <= CurrentSumW'(events[0].sum);
-        cluster.mask       <= active;
-        cluster.after_edge <= events[0].after;
-        cluster.tainted    <= events[0].tainted;
-        cluster.at         <= qd_fine_time_t'(events[0].at);
-        cluster.edge_at       <= qd_fine_time_t'(events[0].edge_time);
+        cluster <= cluster_word(events[0]);
         void'(events.pop_front());
       end
     end
@@ -339,18 +349,18 @@ module qd_offset_tb;
     end else begin
       for (int k = 0; k < 6; k++) begin
         expected = qd_dpi_ofs_out(0, k);
-        check(longint'(offset[k]) == expected, $sformatf("offset %0d is %0d, expected %0d", k,
-                                                         offset[k], expected));
+        check(longint'(offset[k]) == expected, $sformatf(
+              "offset %0d is %0d, expected %0d", k, offset[k], expected));
         expected = qd_dpi_ofs_out(0, 6 + k);
-        check(longint'(slope[k]) == expected, $sformatf("slope %0d is %0d, expected %0d", k,
-                                                        slope[k], expected));
+        check(longint'(slope[k]) == expected, $sformatf(
+              "slope %0d is %0d, expected %0d", k, slope[k], expected));
       end
       flags = qd_dpi_ofs_out(0, OutStore);
-      check(store_req.valid == flags[0], $sformatf("store valid %0b, expected %0b",
-                                                   store_req.valid, flags[0]));
+      check(store_req.valid == flags[0], $sformatf(
+            "store valid %0b, expected %0b", store_req.valid, flags[0]));
       if (flags[0]) begin
-        check(store_req.write == flags[1], $sformatf("store write %0b, expected %0b",
-                                                     store_req.write, flags[1]));
+        check(store_req.write == flags[1], $sformatf(
+              "store write %0b, expected %0b", store_req.write, flags[1]));
         check(longint'(store_req.addr) == ((flags >> 2) & 2047), $sformatf(
               "store address %0d, expected %0d", store_req.addr, (flags >> 2) & 2047));
         if (flags[1])
@@ -427,18 +437,20 @@ module qd_offset_tb;
     check(qd_dpi_ofs_out(0, OutOverflow) == 0, "model queue overflow");
     if (errors == 0 && checks > 0) begin
       tests_passed++;
-      $display("  PASS %s: %0d checks, %0d sweeps, %0d checks of candidates, %0d rejected, %0d better, %0d halvings, %0d clean of %0d windows, %0d loads%s",
-               test_name, checks, qd_dpi_ofs_out(0, OutSweeps), qd_dpi_ofs_out(0, OutChecks),
-               qd_dpi_ofs_out(0, OutRejected), qd_dpi_ofs_out(0, OutBetter),
-               qd_dpi_ofs_out(0, OutHalvings), qd_dpi_ofs_out(0, OutClean), qd_dpi_ofs_out(
-               0, OutWindows), qd_dpi_ofs_out(0, OutLoads), figures);
+      $display(
+          "  PASS %s: %0d checks, %0d sweeps, %0d checks of candidates, %0d rejected, %0d better, %0d halvings, %0d clean of %0d windows, %0d loads%s",
+          test_name, checks, qd_dpi_ofs_out(0, OutSweeps), qd_dpi_ofs_out(0, OutChecks),
+          qd_dpi_ofs_out(0, OutRejected), qd_dpi_ofs_out(0, OutBetter), qd_dpi_ofs_out(
+          0, OutHalvings), qd_dpi_ofs_out(0, OutClean), qd_dpi_ofs_out(0, OutWindows),
+          qd_dpi_ofs_out(0, OutLoads), figures);
     end else begin
       tests_failed++;
-      $display("  FAIL %s: %0d checks, %0d mismatches, %0d sweeps, %0d checks of candidates, %0d rejected, %0d better, %0d halvings, %0d clean of %0d windows, %0d loads%s",
-               test_name, checks, errors, qd_dpi_ofs_out(0, OutSweeps), qd_dpi_ofs_out(
-               0, OutChecks), qd_dpi_ofs_out(0, OutRejected), qd_dpi_ofs_out(0, OutBetter),
-               qd_dpi_ofs_out(0, OutHalvings), qd_dpi_ofs_out(0, OutClean), qd_dpi_ofs_out(
-               0, OutWindows), qd_dpi_ofs_out(0, OutLoads), figures);
+      $display(
+          "  FAIL %s: %0d checks, %0d mismatches, %0d sweeps, %0d checks of candidates, %0d rejected, %0d better, %0d halvings, %0d clean of %0d windows, %0d loads%s",
+          test_name, checks, errors, qd_dpi_ofs_out(0, OutSweeps), qd_dpi_ofs_out(0, OutChecks),
+          qd_dpi_ofs_out(0, OutRejected), qd_dpi_ofs_out(0, OutBetter), qd_dpi_ofs_out(
+          0, OutHalvings), qd_dpi_ofs_out(0, OutClean), qd_dpi_ofs_out(0, OutWindows),
+          qd_dpi_ofs_out(0, OutLoads), figures);
     end
   endtask
 
@@ -457,7 +469,7 @@ module qd_offset_tb;
   // Offsets of a bank skewed from even spacing
   function automatic void skewed_bank(int bank, int skew);
     int offsets[6];
-    int slopes[6];
+    int slopes [6];
     int count;
     int index;
     count = $countones(bank);
@@ -478,13 +490,13 @@ module qd_offset_tb;
   function automatic int synthetic_ripple();
     int span;
     int on_fine;
-    int starts[6];
+    int starts  [6];
     int low;
     int high;
     span = 16 * period;
     on_fine = int'((longint'(duty_fraction) * span) >>> 16);
     for (int k = 0; k < 6; k++) starts[k] = 16 * int'((longint'(offset_in_use(k)) * period) >>> 16);
-    low = 1 << 30;
+    low  = 1 << 30;
     high = -(1 << 30);
     for (int x = 0; x < span; x += 16) begin
       int value;
@@ -522,7 +534,7 @@ module qd_offset_tb;
   // Evenly spaced offsets in reset and before any load; loads without and with write-back
   task automatic test_loads();
     int offsets[6] = '{100, 11000, 22000, 33000, 44000, 55000};
-    int slopes[6] = '{1, 2, 3, 4, 5, 6};
+    int slopes [6] = '{1, 2, 3, 4, 5, 6};
     begin_test("loads");
     store_random_banks();
     store_bank(63, offsets, slopes);
@@ -571,8 +583,12 @@ module qd_offset_tb;
     ripple_start = synthetic_ripple();
     run_periods(periods);
     ripple_end = synthetic_ripple();
-    end_test($sformatf(", synthetic ripple %0d codes at the bank offsets, %0d after %0d periods",
-                       ripple_start, ripple_end, periods));
+    end_test($sformatf(
+             ", synthetic ripple %0d codes at the bank offsets, %0d after %0d periods",
+             ripple_start,
+             ripple_end,
+             periods
+             ));
   endtask
 
   // Tainted sums, dithered period, several measure and settle settings
@@ -585,7 +601,7 @@ module qd_offset_tb;
     dither = 40;
     cfg.enable = 1'b1;
     for (int step = 0; step < 4; step++) begin
-      cfg.settle_periods = 6'(random_range(0, 3));
+      cfg.settle_periods  = 6'(random_range(0, 3));
       cfg.measure_periods = 6'(random_range(0, 4));
       run_periods(40);
     end
@@ -643,7 +659,9 @@ module qd_offset_tb;
     run_periods(20);
     for (int step = 0; step < 30; step++) begin
       wait_clocks(random_range(1, 3000));
-      case (random_range(0, 3))
+      case (random_range(
+          0, 3
+      ))
         0: begin
           pause = 1'b1;
           wait_clocks(random_range(1, 2000));
@@ -685,7 +703,7 @@ module qd_offset_tb;
       check(!store_req.valid && ready, "load port not idle in reset");
       rst_ni = 1'b1;
       load.valid = 1'b1;
-      load.bank  = 6'h0F;
+      load.bank = 6'h0F;
       @(negedge clk_i);
       load = '0;
     end
@@ -713,15 +731,14 @@ module qd_offset_tb;
 
     if (only == "all" || only == "arithmetic") test_arithmetic();
     if (only == "all" || only == "loads") test_loads();
-    if (only == "all" || only == "descent_four")
-      test_descent("descent_four", 15, 16384, 300, 4, 0);
-    if (only == "all" || only == "descent_five")
-      test_descent("descent_five", 31, 16384, 300, 4, 0);
+    if (only == "all" || only == "descent_four") test_descent("descent_four", 15, 16384, 300, 4, 0);
+    if (only == "all" || only == "descent_five") test_descent("descent_five", 31, 16384, 300, 4, 0);
     if (only == "all" || only == "descent_three")
       test_descent("descent_three", 7, 26214, 200, 4, 0);
     if (only == "all" || only == "descent_leading")
       test_descent("descent_leading", 45, 20000, 150, 12, 1);
-    if (only == "all" || only == "descent_dual") test_descent("descent_dual", 63, 12000, 150, 12, 2);
+    if (only == "all" || only == "descent_dual")
+      test_descent("descent_dual", 63, 12000, 150, 12, 2);
     if (only == "all" || only == "taint_dither") test_taint_dither();
     if (only == "all" || only == "halving") test_halving();
     if (only == "all" || only == "rejection") test_rejection();
