@@ -1,5 +1,6 @@
 /* Current balancing model */
 
+#include <stdio.h>
 #include <string.h>
 
 #include "qd_model.h"
@@ -144,6 +145,7 @@ void qd_mtx_clock(qd_mtx_t *state, const qd_mtx_in_t *in) {
   int next_pending[QD_PHASES];
   int late = 0;
   int issue = -1;
+  int loading_now;
   int clean;
   int ok;
   int k;
@@ -259,7 +261,9 @@ void qd_mtx_clock(qd_mtx_t *state, const qd_mtx_in_t *in) {
     state->count_accepted++;
   }
 
-  /* Load answers, then the end and the start of a load */
+  /* Load answers, then the end and the start of a load; a load in progress in this clock
+     keeps the next one waiting */
+  loading_now = state->loading;
   if (state->loading) {
     long long since = t - state->load_start;
     if (since >= LOAD_FIRST_ANSWER && since < LOAD_FIRST_ANSWER + LOAD_WORDS && in->store_valid) {
@@ -276,7 +280,7 @@ void qd_mtx_clock(qd_mtx_t *state, const qd_mtx_in_t *in) {
     }
   }
   {
-    int start = state->waiting && !state->loading && t - state->last_issue > LOAD_GAP;
+    int start = state->waiting && !loading_now && t - state->last_issue > LOAD_GAP;
     int waiting = state->waiting && !start;
 
     if (start) {
@@ -373,4 +377,16 @@ int qd_dpi_mtx_error(int s0, int s1, int s2, int s3, int s4, int s5, int active,
   int sum[QD_PHASES] = {s0, s1, s2, s3, s4, s5};
 
   return (int)qd_matrix_error(sum, active, phase);
+}
+
+void qd_dpi_mtx_trace(int instance) {
+  const qd_mtx_t *state = &mtx_model[instance];
+  int k;
+
+  printf("    model clock %lld: waiting %d loading %d start %lld bank %d requested %d valid %d mask %d "
+         "last issue %lld pending", state->clock, state->waiting, state->loading,
+         state->load_start, state->load_bank, state->requested, state->bank_valid,
+         state->bank_mask, state->last_issue);
+  for (k = 0; k < QD_PHASES; k++) printf(" %d", state->pending[k]);
+  printf("\n");
 }

@@ -855,6 +855,7 @@ int qd_dpi_mtx_out(int instance, int phase);
 /* Totals: 0 accepted, 1 replaced, 2 issued, 3 written, 4 discarded, 5 loads, 6 overflow */
 long long qd_dpi_mtx_count(int instance, int which);
 /* Transaction-level arithmetic for the directed cases */
+void qd_dpi_mtx_trace(int instance);
 int qd_dpi_mtx_error(int s0, int s1, int s2, int s3, int s4, int s5, int active, int phase);
 
 /* Offset optimizer, clock level */

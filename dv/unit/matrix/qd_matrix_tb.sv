@@ -47,6 +47,8 @@ module qd_matrix_tb;
     input int phase
   );
 
+  import "DPI-C" function void qd_dpi_mtx_trace(input int model_id);
+
   localparam int unsigned Period = 1200;
   localparam int unsigned StoreWords = MatrixWords;
 
@@ -102,6 +104,7 @@ module qd_matrix_tb;
   int clamped_writes = 0;
   int loads_seen = 0;
   int trim_peak = 0;
+  bit trace_on = 1'b0;
 
   function automatic void fail(string what);
     errors++;
@@ -118,22 +121,20 @@ module qd_matrix_tb;
   // ---------------------------------------------------------------------------
 
   logic [StoreWordW-1:0] store_mem[StoreWords];
-  logic [1:0] answer_valid;
-  logic [StoreWordW-1:0] answer_data[2];
+  logic answer_valid;
+  logic [StoreWordW-1:0] answer_data;
   int burst = 0;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      answer_valid <= '0;
+      answer_valid <= 1'b0;
       store_rsp    <= '0;
       burst = 0;
     end else begin
-      // answer the read of two clocks ago
-      store_rsp.valid <= answer_valid[1];
-      store_rsp.data  <= answer_valid[1] ? answer_data[1] : StoreWordW'($urandom);
-      answer_valid[1] <= answer_valid[0];
-      answer_data[1]  <= answer_data[0];
-      answer_valid[0] <= 1'b0;
+      // the read of the clock before returns now, two clocks after its request
+      store_rsp.valid <= answer_valid;
+      store_rsp.data <= answer_valid ? answer_data : StoreWordW'($urandom);
+      answer_valid <= 1'b0;
 
       if (store_req.valid) begin
         burst++;
@@ -145,8 +146,8 @@ module qd_matrix_tb;
           if (int'(store_req.addr) < int'(StoreWords))
             store_mem[int'(store_req.addr)] = store_req.wdata;
         end else begin
-          answer_valid[0] <= 1'b1;
-          answer_data[0]  <= store_mem[int'(store_req.addr)%int'(StoreWords)];
+          answer_valid <= 1'b1;
+          answer_data  <= store_mem[int'(store_req.addr)%int'(StoreWords)];
         end
       end else begin
         burst = 0;
@@ -206,6 +207,13 @@ module qd_matrix_tb;
       check(late == phase_mask_t'(flags[7:2]), $sformatf(
             "late %b, expected %b", late, phase_mask_t'(flags[7:2])));
       late_seen += $countones(late);
+      if (trace_on && (load.valid || reload || store_req.valid || flags[0] || late != '0)) begin
+        $display(
+            "  [%0d] load %0b bank %0d reload %0b active %b pause %0b enable %0b store %0b %0d ready %0b late %b",
+            cycle, load.valid, load.bank, reload, active, pause, cfg.enable, store_req.valid,
+            store_req.addr, ready, late);
+        qd_dpi_mtx_trace(0);
+      end
 
       // step the model with the inputs of this clock
       for (int k = 0; k < 6; k++) begin
@@ -652,6 +660,7 @@ module qd_matrix_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", only)) only = "all";
+    trace_on = $test$plusargs("trace");
     $display("qd_matrix unit test, seed %0d, test %s", seed, only);
 
     rst_ni = 1'b0;

@@ -143,21 +143,20 @@ module qd_offset_tb;
   // ---------------------------------------------------------------------------
 
   logic [StoreWordW-1:0] store_mem[StoreWords];
-  logic [1:0] answer_valid;
-  logic [StoreWordW-1:0] answer_data[2];
+  logic answer_valid;
+  logic [StoreWordW-1:0] answer_data;
   int burst = 0;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      answer_valid <= '0;
+      answer_valid <= 1'b0;
       store_rsp    <= '0;
       burst = 0;
     end else begin
-      store_rsp.valid <= answer_valid[1];
-      store_rsp.data  <= answer_valid[1] ? answer_data[1] : StoreWordW'($urandom);
-      answer_valid[1] <= answer_valid[0];
-      answer_data[1]  <= answer_data[0];
-      answer_valid[0] <= 1'b0;
+      // the read of the clock before returns now, two clocks after its request
+      store_rsp.valid <= answer_valid;
+      store_rsp.data <= answer_valid ? answer_data : StoreWordW'($urandom);
+      answer_valid <= 1'b0;
       if (store_req.valid) begin
         burst++;
         check(burst <= int'(StoreBurstMax), $sformatf("load port burst of %0d clocks", burst));
@@ -168,8 +167,8 @@ module qd_offset_tb;
             store_mem[int'(store_req.addr)] = store_req.wdata;
           store_writes++;
         end else begin
-          answer_valid[0] <= 1'b1;
-          answer_data[0]  <= store_mem[int'(store_req.addr)%int'(StoreWords)];
+          answer_valid <= 1'b1;
+          answer_data  <= store_mem[int'(store_req.addr)%int'(StoreWords)];
         end
       end else begin
         burst = 0;
@@ -301,7 +300,7 @@ module qd_offset_tb;
     word.after_edge = item.after;
     word.tainted = item.tainted;
     word.at = qd_fine_time_t'(item.at);
-    word.edge_at = qd_fine_time_t'(item.edge_time);
+    word.edge_time = qd_fine_time_t'(item.edge_time);
     word.sum = CurrentSumW'(item.value);
     return word;
   endfunction
@@ -377,7 +376,7 @@ module qd_offset_tb;
       qd_dpi_ofs_clock(0, int'(timebase.now), int'(timebase.master_start), int'(timebase.period),
                        int'(active), int'(cluster.valid), int'(cluster.sum),
                        int'(cluster.after_edge), int'(cluster.tainted), int'(cluster.at),
-                       int'(cluster.edge_at), int'(load.valid), int'(load.bank), int'(pause),
+                       int'(cluster.edge_time), int'(load.valid), int'(load.bank), int'(pause),
                        int'(store_rsp.valid), longint'(store_rsp.data));
     end
   end
