@@ -132,8 +132,14 @@ static void target(const qd_ofs_t *state, int enable, int out[QD_PHASES]) {
   }
 }
 
-void qd_ofs_outputs(const qd_ofs_t *state, qd_ofs_out_t *out) {
+/* Write-back decision of a sequence, made in its first clock */
+static int sequence_writes(const qd_ofs_t *state, const qd_ofs_in_t *in) {
+  return in->writeback && state->sequence_from_load && state->loaded;
+}
+
+void qd_ofs_outputs(const qd_ofs_t *state, const qd_ofs_in_t *in, qd_ofs_out_t *out) {
   long long since = state->clock - state->sequence_start;
+  int write = since == 0 ? sequence_writes(state, in) : state->sequence_write;
   int k;
 
   for (k = 0; k < QD_PHASES; k++) {
@@ -145,14 +151,14 @@ void qd_ofs_outputs(const qd_ofs_t *state, qd_ofs_out_t *out) {
   out->store_addr = 0;
   out->store_wdata = 0;
   if (state->running) {
-    if (state->sequence_write && since < 6) {
+    if (write && since < 6) {
       out->store_valid = 1;
       out->store_write = 1;
       out->store_addr = state->bank * 6 + (int)since;
       out->store_wdata = ((long long)(state->slope[since] & 0xFFFF) << 16) |
                          (state->accepted[since] & 0xFFFF);
     } else {
-      long long read = state->sequence_write ? since - 6 : since;
+      long long read = write ? since - 6 : since;
       if (read >= 0 && read < 6) {
         out->store_valid = 1;
         out->store_addr = state->sequence_bank * 6 + (int)read;
@@ -426,9 +432,12 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in) {
   request = in->enable && (in->load_valid || !state->enable_before);
   if (state->running) {
     long long since = t - state->sequence_start;
-    long long read = state->sequence_write ? since - 8 : since - 2;
-    int commit = state->sequence_write ? 14 : 8;
+    long long read;
+    int commit;
 
+    if (since == 0) state->sequence_write = sequence_writes(state, in);
+    read = state->sequence_write ? since - 8 : since - 2;
+    commit = state->sequence_write ? 14 : 8;
     if (read >= 0 && read < 6 && in->store_valid) state->word[read] = in->store_data;
     if (since == commit) {
       for (k = 0; k < QD_PHASES; k++) {
@@ -442,17 +451,21 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in) {
       state->running = 0;
       state->count_loads++;
     }
-  } else if (state->pending) {
-    state->running = 1;
-    state->sequence_start = t;
-    state->sequence_bank = state->pending_bank;
-    state->sequence_write = in->writeback && state->pending_from_load && state->loaded;
-    state->pending = 0;
   }
   if (request) {
     state->pending = 1;
     state->pending_bank = in->load_valid ? (in->load_bank & 0x3F) : (in->active & 0x3F);
     state->pending_from_load = in->load_valid;
+  }
+
+  /* A pending request starts its sequence in the next clock when none runs then */
+  if (state->pending && !state->running) {
+    state->running = 1;
+    state->sequence_start = t + 1;
+    state->sequence_bank = state->pending_bank;
+    state->sequence_from_load = state->pending_from_load;
+    state->sequence_write = 0;
+    state->pending = 0;
   }
   if (!in->enable && !state->running) {
     memcpy(state->accepted, state->bank_offset, sizeof(state->accepted));
@@ -524,7 +537,7 @@ long long qd_dpi_ofs_out(int instance, int field) {
   qd_ofs_out_t out;
   const qd_ofs_t *state = &ofs_model[instance];
 
-  qd_ofs_outputs(state, &out);
+  qd_ofs_outputs(state, &ofs_in[instance], &out);
   if (field < QD_PHASES) return out.offset[field];
   if (field < 2 * QD_PHASES) return out.slope[field - QD_PHASES];
   switch (field) {

@@ -684,6 +684,7 @@ typedef struct {
   long long sequence_start;
   int sequence_bank;
   int sequence_write;
+  int sequence_from_load;
   long long word[QD_PHASES];
 
   /* master periods */
@@ -752,7 +753,8 @@ typedef struct {
 } qd_ofs_t;
 
 void qd_ofs_reset(qd_ofs_t *state);
-void qd_ofs_outputs(const qd_ofs_t *state, qd_ofs_out_t *out);
+/* Outputs of the present clock; the configuration of the clock decides a write-back */
+void qd_ofs_outputs(const qd_ofs_t *state, const qd_ofs_in_t *in, qd_ofs_out_t *out);
 void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in);
 
 /* ------------------------------------------------------------------------ */

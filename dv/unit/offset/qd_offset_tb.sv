@@ -119,6 +119,8 @@ module qd_offset_tb;
   int tests_failed = 0;
   string test_name = "";
   int store_writes = 0;
+  bit trace_on = 1'b0;
+  logic enable_seen = 1'b0;
 
   function automatic void fail(string what);
     errors++;
@@ -346,6 +348,12 @@ module qd_offset_tb;
     if (!rst_ni) begin
       qd_dpi_ofs_reset(0);
     end else begin
+      // configuration of this clock first, it decides a write-back in the first clock of a load
+      qd_dpi_ofs_config(0, int'(cfg.enable), int'(cfg.writeback), int'(cfg.settle_periods),
+                        int'(cfg.measure_periods), int'(cfg.delta_init), int'(cfg.delta_floor),
+                        int'(cfg.bound), int'(cfg.window_guard), int'(cfg_sample.iph_lead),
+                        int'(cfg_dpwm.mode));
+      for (int k = 0; k < 6; k++) qd_dpi_ofs_on_time(0, k, int'(timing[k].on_time));
       for (int k = 0; k < 6; k++) begin
         expected = qd_dpi_ofs_out(0, k);
         check(longint'(offset[k]) == expected, $sformatf(
@@ -367,12 +375,15 @@ module qd_offset_tb;
                 "store data %08x, expected %08x", store_req.wdata, (flags >> 16) & 64'hFFFF_FFFF));
       end
       check(ready == flags[15], $sformatf("ready %0b, expected %0b", ready, flags[15]));
+      if (trace_on && (load.valid || store_req.valid || flags[0] || ready != flags[15] ||
+                       cfg.enable != enable_seen)) begin
+        $display(
+            "  [%0d] load %0b bank %0d enable %0b writeback %0b active %b store %0b %0b %0d %08x ready %0b model store %0b ready %0b",
+            cycle, load.valid, load.bank, cfg.enable, cfg.writeback, active, store_req.valid,
+            store_req.write, store_req.addr, store_req.wdata, ready, flags[0], flags[15]);
+      end
+      enable_seen = cfg.enable;
 
-      qd_dpi_ofs_config(0, int'(cfg.enable), int'(cfg.writeback), int'(cfg.settle_periods),
-                        int'(cfg.measure_periods), int'(cfg.delta_init), int'(cfg.delta_floor),
-                        int'(cfg.bound), int'(cfg.window_guard), int'(cfg_sample.iph_lead),
-                        int'(cfg_dpwm.mode));
-      for (int k = 0; k < 6; k++) qd_dpi_ofs_on_time(0, k, int'(timing[k].on_time));
       qd_dpi_ofs_clock(0, int'(timebase.now), int'(timebase.master_start), int'(timebase.period),
                        int'(active), int'(cluster.valid), int'(cluster.sum),
                        int'(cluster.after_edge), int'(cluster.tainted), int'(cluster.at),
@@ -721,6 +732,7 @@ module qd_offset_tb;
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", only)) only = "all";
     model_drive = $test$plusargs("model_drive");
+    trace_on = $test$plusargs("trace");
     $display("qd_offset unit test, seed %0d, test %s", seed, only);
 
     rst_ni = 1'b0;
