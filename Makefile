@@ -57,7 +57,7 @@ elab:
 # Tests: each has a build-NAME and a run-NAME rule, and run-NAME leaves
 # $(LOGS)/NAME.log and fails when its log shows a failing case.
 TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dpwm top_models top_regs \
-  top_latency top_missed top_spike top_reset top_loop macro_regs matrix_s1 matrix_s2 matrix_loop offset_s1 offset_s2
+  top_latency top_missed top_spike top_reset top_loop macro_regs matrix_s1 matrix_s2 matrix_loop offset_s1 offset_s2 top_ripple top_balance
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
 VBIN = $(VERILATOR) --binary -j 0 --timing --assert --x-assign unique --x-initial unique \
@@ -209,6 +209,14 @@ run-top_models: build-standin
 	  $(TALLY) $(LOGS)/top_models.log
 
 run-top_loop: $(BUILD)/tb/loop_expect.txt
+
+# Shed cases of the offset optimizer, then the brute-force sweep at each measured duty
+run-top_ripple: build-top $(BUILD)/tb/loop_expect.txt
+	@mkdir -p $(LOGS)
+	rm -f $(BUILD)/tb/ripple_results.txt
+	$(BUILD)/tb/top/tb_top +TEST=ripple $(TOP_ARGS) +RIPPLE_OUT=$(BUILD)/tb/ripple_results.txt \
+	  > $(LOGS)/top_ripple.log 2>&1; $(PYTHON) dv/tb/tb_ripple_check.py $(BUILD)/tb/ripple_results.txt \
+	  $(LOGS)/top_ripple.log >> $(LOGS)/top_ripple.log 2>&1; $(TALLY) $(LOGS)/top_ripple.log
 
 run-top_%: build-top
 	@mkdir -p $(LOGS)

@@ -9,6 +9,8 @@ dv/tb/tb_top_obs_regs.sv
 dv/tb/tb_top_obs_comp.sv
 dv/tb/tb_top_obs_dpwm.sv
 dv/tb/tb_top_obs_sample.sv
+dv/tb/tb_top_obs_offset.sv
+dv/tb/tb_top_obs_matrix.sv
 dv/tb/tb_top.sv
 dv/tb/tb_top_dpi.cc
 dv/model/model_comp.c

@@ -411,6 +411,7 @@ module tb_top;
 `ifndef TB_STANDIN
   `include "tb_top_test_regs.svh"
   `include "tb_top_test_loop.svh"
+  `include "tb_top_test_phase.svh"
 `endif
 
   // Run the selected test
@@ -434,6 +435,8 @@ module tb_top;
       "missed": test_missed();
       "spike": test_spike();
       "reset": test_reset();
+      "ripple": test_ripple();
+      "balance": test_balance();
 `endif
       default: begin
         case_begin(test);

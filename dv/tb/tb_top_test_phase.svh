@@ -1,0 +1,264 @@
+// Coupled-phase tests: offset optimizer after a shed
+
+import tb_top_phase_pkg::*;
+
+bind qd_offset tb_top_obs_offset u_obs_offset (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .active_i(active_i),
+    .offset_o(offset_o),
+    .ready_o (ready_o)
+);
+
+bind qd_matrix tb_top_obs_matrix u_obs_matrix (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .cfg_i    (cfg_i),
+    .active_i (active_i),
+    .pause_i  (pause_i),
+    .current_i(current_i),
+    .trim_o   (trim_o),
+    .late_o   (late_o)
+);
+
+localparam int RipplePeriodClocks = 1200;
+localparam int RippleTargetPeriods = 300;
+
+// Peak-to-peak total inductor current of every 1,200-clock window
+bit  ripple_watch = 1'b0;
+real ripple_low;
+real ripple_high;
+int  ripple_clock;
+real ripple_periods[$];
+
+always @(posedge clk) begin
+  if (ripple_watch) begin
+    real total;
+    total = 0.0;
+    foreach (iph_amps[k]) total += iph_amps[k];
+    if (ripple_clock == 0 || total < ripple_low) ripple_low = total;
+    if (ripple_clock == 0 || total > ripple_high) ripple_high = total;
+    ripple_clock++;
+    if (ripple_clock == RipplePeriodClocks) begin
+      ripple_periods.push_back(ripple_high - ripple_low);
+      ripple_clock = 0;
+    end
+  end
+end
+
+function automatic void ripple_start();
+  ripple_periods.delete();
+  ripple_clock = 0;
+  ripple_watch = 1'b1;
+endfunction
+
+// Mean of the window ripples first to last, counted from 1
+function automatic real ripple_mean(int first, int last);
+  real total;
+  total = 0.0;
+  for (int i = first - 1; i < last; i++) total += ripple_periods[i];
+  return total / real'(last - first + 1);
+endfunction
+
+// Write one bank of the offset store through STORE_ADDR and STORE_DATA, slopes 0
+task automatic offset_bank_write(int bank, int offsets[6]);
+  apb.write(AddrStoreAddr, 32'h8000 | 32'(bank * 6));
+  for (int k = 0; k < 6; k++) apb.write(AddrStoreData, 32'(offsets[k] & 16'hFFFF));
+endtask
+
+// Evenly spaced offsets over the phases of a mask, lowest phase at 0
+function automatic void even_offsets(int mask, output int offsets[6]);
+  int count;
+  int index;
+  count = $countones(mask);
+  index = 0;
+  for (int k = 0; k < 6; k++) begin
+    offsets[k] = 0;
+    if ((mask >> k & 1) == 0) continue;
+    offsets[k] = (index * 65536 + count / 2) / count;
+    index++;
+  end
+endfunction
+
+// Append one line of figures for the brute-force comparison
+function automatic void ripple_result(string name, int mask, real vin, real duty, real even,
+                                      real at_target, real at_end);
+  string path;
+  int    file;
+  if (!$value$plusargs("RIPPLE_OUT=%s", path)) path = "build/tb/ripple_results.txt";
+  file = $fopen(path, "a");
+  if (file == 0) begin
+    error($sformatf("cannot write %s", path));
+    return;
+  end
+  $fdisplay(file, "%s 0x%02h %.3f %.6f %.5f %.5f %.5f", name, mask, vin, duty, even, at_target,
+            at_end);
+  $fclose(file);
+endfunction
+
+// Shed from six phases to a mask with the optimizer on, and follow the ripple for 400 periods
+task automatic shed_ripple(string name, int mask, real vin, real load);
+  int     offsets[6];
+  real    six;
+  real    even;
+  real    at_target;
+  real    at_end;
+  real    duty;
+  longint changes;
+  case_begin(name);
+  loop_start(load, 20, 1'b0);
+  check(offset_observers == 1, $sformatf("offset observers bound: %0d", offset_observers));
+  if (vin != 48.0) tb_plant_vin(vin);
+
+  // Even banks for six phases and for the shed set, then the optimizer on
+  even_offsets(63, offsets);
+  offset_bank_write(63, offsets);
+  even_offsets(mask, offsets);
+  offset_bank_write(mask, offsets);
+  write_config(config_index("OFS_CTRL"), 32'h0004_0401);
+  commit_and_wait("offset optimizer on");
+  clocks(settle_us * ClocksPerUs);
+
+  // Six phases for the record
+  ripple_start();
+  clocks(20 * RipplePeriodClocks + 10);
+  six = ripple_mean(11, 20);
+
+  // Shed
+  write_config(config_index("PWM_MODE"), 32'(mask) << 8);
+  commit_and_wait("shed");
+  changes = offset_changes;
+  ripple_start();
+  clocks((RippleTargetPeriods - 10) * RipplePeriodClocks);
+  u_gates.on_sum   = 0;
+  u_gates.on_count = 0;
+  clocks(10 * RipplePeriodClocks + 10);
+  duty = (u_gates.on_count > 0) ?
+      real'(u_gates.on_sum) / real'(u_gates.on_count) / real'(16 * RipplePeriodClocks) : 0.0;
+  at_target = ripple_mean(RippleTargetPeriods - 9, RippleTargetPeriods);
+  $display("  offsets after %0d periods: %0d, %0d, %0d, %0d, %0d, %0d (active %b)",
+           RippleTargetPeriods, offset_seen[0], offset_seen[1], offset_seen[2], offset_seen[3],
+           offset_seen[4], offset_seen[5], offset_active);
+  clocks(100 * RipplePeriodClocks);
+  ripple_watch = 1'b0;
+  even = ripple_mean(3, 8);
+  at_end = ripple_mean(RippleTargetPeriods + 91, RippleTargetPeriods + 100);
+  $display("  ripple %.3f A at six phases, %.3f A after the shed at the bank offsets", six, even);
+  $display("  ripple %.3f A at period %0d, %.3f A at period %0d, mean duty %.4f, Vin %.1f V",
+           at_target, RippleTargetPeriods, at_end, RippleTargetPeriods + 100, duty, vin);
+  check(offset_active == phase_mask_t'(mask), $sformatf("active mask %b after the shed",
+                                                          offset_active));
+  check(offset_changes > changes, "offsets never changed after the shed");
+  check(duty > 0.0, "no high-side pulse measured");
+  ripple_result(name, mask, vin, duty, even, at_target, at_end);
+  loop_finish();
+  case_end();
+endtask
+
+task automatic test_ripple();
+  run_case("shed_to_four_ripple");
+  run_case("shed_to_five_ripple");
+  run_case("shed_to_three_ripple");
+  run_case("shed_to_four_ripple_40v");
+endtask
+
+`TB_CASE_PROCESS(shed_to_four_ripple)
+`TB_CASE_PROCESS(shed_to_five_ripple)
+`TB_CASE_PROCESS(shed_to_three_ripple)
+`TB_CASE_PROCESS(shed_to_four_ripple_40v)
+
+task automatic shed_to_four_ripple();
+  shed_ripple("shed_to_four_ripple", 8'h0F, 48.0, 24.0);
+endtask
+
+task automatic shed_to_five_ripple();
+  shed_ripple("shed_to_five_ripple", 8'h1F, 48.0, 24.0);
+endtask
+
+task automatic shed_to_three_ripple();
+  shed_ripple("shed_to_three_ripple", 8'h07, 48.0, 24.0);
+endtask
+
+// A second duty: 12 V from 40 V
+task automatic shed_to_four_ripple_40v();
+  shed_ripple("shed_to_four_ripple_40v", 8'h0F, 40.0, 24.0);
+endtask
+
+// Balancing of the natural imbalance of the plant at 45 A with the committed design bank
+localparam int BalanceGain = 2048;
+localparam int BalanceShift = 8;
+
+// Largest distance of a phase's mean current from the mean of the phases, over a window
+task automatic phase_imbalance(longint length, string what, output real worst);
+  real mean;
+  real phase_mean[6];
+  vout_window();
+  clocks(length);
+  vout_watch = 1'b0;
+  mean = 0.0;
+  foreach (phase_mean[k]) begin
+    phase_mean[k] = iph_sum[k] / real'(vout_count);
+    mean += phase_mean[k] / 6.0;
+  end
+  worst = 0.0;
+  foreach (phase_mean[k]) begin
+    real deviation;
+    deviation = phase_mean[k] - mean;
+    if (deviation < 0.0) deviation = -deviation;
+    if (deviation > worst) worst = deviation;
+  end
+  $display("  %s: phase currents %.3f, %.3f, %.3f, %.3f, %.3f, %.3f A, largest distance from the mean %.3f A",
+           what, phase_mean[0], phase_mean[1], phase_mean[2], phase_mean[3], phase_mean[4],
+           phase_mean[5], worst);
+endtask
+
+task automatic matrix_bank_write(int bank);
+  logic [31:0] words[MatrixWords];
+  string path;
+  if (!$value$plusargs("MATRIX_BANKS=%s", path)) path = "dv/scripts/gen/matrix_banks.hex";
+  foreach (words[i]) words[i] = 'x;
+  $readmemh(path, words);
+  check(!$isunknown(words[18*bank]) && !$isunknown(words[18*bank+17]), $sformatf(
+        "matrix bank %0d not read from %s", bank, path));
+  apb.write(AddrStoreAddr, 32'(18 * bank));
+  for (int i = 0; i < 18; i++) apb.write(AddrStoreData, words[18*bank+i]);
+endtask
+
+task automatic balance_natural();
+  real imbalance_off;
+  real imbalance_on;
+  case_begin("balance_natural");
+  loop_start(LoadNominal);
+  check(matrix_observers == 1, $sformatf("matrix observers bound: %0d", matrix_observers));
+  clocks(settle_us * ClocksPerUs);
+  phase_imbalance(200 * ClocksPerUs, "balancing off", imbalance_off);
+
+  // Design bank of six phases, then balancing on; the commit reloads the bank
+  matrix_bank_write(63);
+  write_config(config_index("MTX_CTRL"), 32'(BalanceGain) << 16 | 32'(BalanceShift) << 4 | 32'h1);
+  commit_and_wait("balancing on");
+  clocks(800 * ClocksPerUs);
+  matrix_steps = 0;
+  matrix_step_worst = 0.0;
+  foreach (matrix_drift[k]) matrix_drift[k] = 0.0;
+  phase_imbalance(400 * ClocksPerUs, "balancing on", imbalance_on);
+  $display("  trims %0d, %0d, %0d, %0d, %0d, %0d duty LSB", matrix_trim[0], matrix_trim[1],
+           matrix_trim[2], matrix_trim[3], matrix_trim[4], matrix_trim[5]);
+  $display("  %0d trim steps against the floating-point rows: largest difference %.2f LSB, summed %.1f, %.1f, %.1f, %.1f, %.1f, %.1f LSB",
+           matrix_steps, matrix_step_worst, matrix_drift[0], matrix_drift[1], matrix_drift[2],
+           matrix_drift[3], matrix_drift[4], matrix_drift[5]);
+  check(matrix_steps > 0, "no trim step compared");
+  check(imbalance_on <= 0.125, $sformatf(
+        "phase currents %.3f A from their mean with balancing on (limit 0.125 A)", imbalance_on));
+  check(matrix_step_worst <= 2.0, $sformatf(
+        "trim step %.2f LSB from the floating-point row (limit 2)", matrix_step_worst));
+  check_eq(matrix_late, 0, "late matrix rows");
+  loop_finish();
+  case_end();
+endtask
+
+task automatic test_balance();
+  run_case("balance_natural");
+endtask
+
+`TB_CASE_PROCESS(balance_natural)
