@@ -57,7 +57,7 @@ elab:
 # Tests: each has a build-NAME and a run-NAME rule, and run-NAME leaves
 # $(LOGS)/NAME.log and fails when its log shows a failing case.
 TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dpwm top_models top_regs \
-  top_latency top_missed top_spike top_reset top_loop macro_regs matrix_s1 matrix_s2 matrix_loop offset_s1 offset_s2 top_ripple top_balance
+  top_latency top_missed top_spike top_reset top_loop macro_regs matrix_s1 matrix_s2 matrix_loop offset_s1 offset_s2 top_ripple top_balance top_phase
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
 VBIN = $(VERILATOR) --binary -j 0 --timing --assert --x-assign unique --x-initial unique \

@@ -11,7 +11,10 @@ os.environ.setdefault('OMP_NUM_THREADS', '1')
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'scripts'))
 
+import numpy as np  # noqa: E402
+
 import offset_sweep as osw  # noqa: E402
+import plant_model as pm  # noqa: E402
 
 TARGET = 1.10
 CLOSING = re.compile(r'^(\d+) passed, (\d+) failed')
@@ -41,7 +44,9 @@ def main():
         print('FAIL ripple_sweep: no ripple figures from the simulation')
         failed += 1
 
-    for name, mask, vin, duty, even, at_target, at_end in lines:
+    for fields in lines:
+        name, mask, vin, duty, even, at_target, at_end = fields[:7]
+        words = [int(x) for x in fields[7:13]]
         mask, vin, duty = int(mask, 16), float(vin), float(duty)
         even, at_target, at_end = float(even), float(at_target), float(at_end)
         print(f'sweeping mask 0x{mask:02X} at duty {duty:.4f}, {vin:g} V for {name}')
@@ -52,6 +57,16 @@ def main():
         failed += not good
         print(f'  brute-force minimum {minimum:.3f} A at offsets (clocks) '
               + ', '.join(f'{x:g}' for x in offsets))
+
+        # The same plant model at the offsets that the block reached and at the even ones
+        active = pm.phases(mask)
+        weights = pm.slope_weights(mask)
+        reached = np.array([[words[k] * pm.PERIOD_CLOCKS / 65536.0 for k in active]])
+        spaced = np.array([[i * pm.PERIOD_CLOCKS / len(active) for i in range(len(active))]])
+        model_reached = osw.true_ripple(reached, duty, weights, vin=vin)[0]
+        model_even = osw.true_ripple(spaced, duty, weights, vin=vin)[0]
+        print(f'  plant model at the offsets reached by period 300: {model_reached:.3f} A; at even '
+              f'offsets {model_even:.3f} A against {even:.3f} A measured after the shed')
         print(f'  {"PASS" if good else "FAIL"} {name} target: ripple {at_target:.3f} A at 300 periods, '
               f'{ratio:.3f} times the minimum (limit {TARGET:.2f}); at the bank offsets '
               f'{even:.3f} A ({even / minimum:.3f} times), at 400 periods {at_end:.3f} A '

@@ -437,6 +437,7 @@ module tb_top;
       "reset": test_reset();
       "ripple": test_ripple();
       "balance": test_balance();
+      "phase": test_phase();
 `endif
       default: begin
         case_begin(test);

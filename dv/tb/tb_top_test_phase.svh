@@ -82,7 +82,7 @@ endfunction
 
 // Append one line of figures for the brute-force comparison
 function automatic void ripple_result(string name, int mask, real vin, real duty, real even,
-                                      real at_target, real at_end);
+                                      real at_target, real at_end, int offsets[6]);
   string path;
   int    file;
   if (!$value$plusargs("RIPPLE_OUT=%s", path)) path = "build/tb/ripple_results.txt";
@@ -91,8 +91,9 @@ function automatic void ripple_result(string name, int mask, real vin, real duty
     error($sformatf("cannot write %s", path));
     return;
   end
-  $fdisplay(file, "%s 0x%02h %.3f %.6f %.5f %.5f %.5f", name, mask, vin, duty, even, at_target,
-            at_end);
+  $fdisplay(file, "%s 0x%02h %.3f %.6f %.5f %.5f %.5f %0d %0d %0d %0d %0d %0d", name, mask, vin,
+            duty, even, at_target, at_end, offsets[0], offsets[1], offsets[2], offsets[3],
+            offsets[4], offsets[5]);
   $fclose(file);
 endfunction
 
@@ -136,6 +137,7 @@ task automatic shed_ripple(string name, int mask, real vin, real load);
   duty = (u_gates.on_count > 0) ?
       real'(u_gates.on_sum) / real'(u_gates.on_count) / real'(16 * RipplePeriodClocks) : 0.0;
   at_target = ripple_mean(RippleTargetPeriods - 9, RippleTargetPeriods);
+  foreach (offsets[k]) offsets[k] = int'(offset_seen[k]);
   $display("  offsets after %0d periods: %0d, %0d, %0d, %0d, %0d, %0d (active %b)",
            RippleTargetPeriods, offset_seen[0], offset_seen[1], offset_seen[2], offset_seen[3],
            offset_seen[4], offset_seen[5], offset_active);
@@ -150,7 +152,7 @@ task automatic shed_ripple(string name, int mask, real vin, real load);
                                                           offset_active));
   check(offset_changes > changes, "offsets never changed after the shed");
   check(duty > 0.0, "no high-side pulse measured");
-  ripple_result(name, mask, vin, duty, even, at_target, at_end);
+  ripple_result(name, mask, vin, duty, even, at_target, at_end, offsets);
   loop_finish();
   case_end();
 endtask
@@ -262,3 +264,145 @@ task automatic test_balance();
 endtask
 
 `TB_CASE_PROCESS(balance_natural)
+
+// Load ramp down and up through every phase count with phase management on
+localparam int HalfCodesPerAmp = 32;
+
+function automatic logic [31:0] pair_word(real low_amps, real high_amps);
+  return 32'(int'(high_amps * HalfCodesPerAmp)) << 16 | 32'(int'(low_amps * HalfCodesPerAmp));
+endfunction
+
+int     count_changes = 0;
+int     count_reversals = 0;
+int     count_last = 6;
+int     count_direction = 0;
+int     count_seen_min = 6;
+int     count_seen_max = 0;
+bit     count_watch = 1'b0;
+
+always @(posedge clk) begin
+  if (count_watch) begin
+    int count;
+    count = $countones(offset_active);
+    if (count != count_last) begin
+      int direction;
+      direction = (count > count_last) ? 1 : -1;
+      if (count_direction != 0 && direction != count_direction) count_reversals++;
+      count_direction = direction;
+      count_changes++;
+      $display("  [%0d us] %0d active phases (%b) at %.1f A", cycle / ClocksPerUs, count,
+               offset_active, tb_plant_iload());
+      count_last = count;
+    end
+    if (count < count_seen_min) count_seen_min = count;
+    if (count > count_seen_max) count_seen_max = count;
+  end
+end
+
+task automatic phase_load_ramp();
+  real vout_low;
+  real vout_high;
+  int  down_changes;
+  int  down_reversals;
+  case_begin("phase_load_ramp");
+  loop_start(LoadNominal, 20, 1'b0);
+  clocks(settle_us * ClocksPerUs);
+
+  // Thresholds 6, 14, 22, 30 and 38 A with 3 A of hysteresis, 16 periods of dwell
+  write_config(config_index("PH_ADD12"), pair_word(6.0, 14.0));
+  write_config(config_index("PH_ADD34"), pair_word(22.0, 30.0));
+  write_config(config_index("PH_ADD5"), pair_word(38.0, 3.0));
+  write_config(config_index("PH_CTRL"), 32'h0000_1001);
+  commit_and_wait("phase management on");
+  count_last = $countones(offset_active);
+  count_changes = 0;
+  count_reversals = 0;
+  count_direction = 0;
+  count_seen_min = 6;
+  count_seen_max = 0;
+  count_watch = 1'b1;
+  vout_window();
+
+  // 45 A to 3 A and back at 20 A/ms
+  tb_plant_load(3.0, 0.02);
+  clocks(2500 * ClocksPerUs);
+  down_changes = count_changes;
+  down_reversals = count_reversals;
+  tb_plant_load(LoadNominal, 0.02);
+  clocks(2500 * ClocksPerUs);
+  count_watch = 1'b0;
+  vout_watch = 1'b0;
+  $display("  ramp down: %0d count changes, %0d reversals; ramp up: %0d changes, %0d reversals",
+           down_changes, down_reversals, count_changes - down_changes,
+           count_reversals - down_reversals);
+  $display("  phase counts from %0d to %0d, Vout %.4f to %.4f V", count_seen_min, count_seen_max,
+           vout_min, vout_max);
+  check(count_seen_min == 1 && count_seen_max == 6, "not every phase count was reached");
+  check(down_changes == 5 && count_changes == 10, $sformatf(
+        "%0d count changes, expected 5 down and 5 up", count_changes));
+  check(count_reversals == 1, $sformatf("%0d reversals of the count direction, expected 1",
+                                        count_reversals));
+  check(vout_min > VoutTarget * 0.97 && vout_max < VoutTarget * 1.03,
+        "Vout outside 3% during the ramps");
+  loop_finish();
+  case_end();
+endtask
+
+task automatic test_phase();
+  run_case("phase_load_ramp");
+  run_case("diode_emulation_light");
+endtask
+
+`TB_CASE_PROCESS(phase_load_ramp)
+
+// Diode emulation at light load: no phase current below zero by more than the fall of the
+// current over the zero-cross path (synchronizer, gate registers and margin, 6 clocks)
+localparam real ZeroCrossClocks = 6.0;
+
+real current_floor[6];
+bit  floor_watch = 1'b0;
+
+always @(posedge clk) begin
+  if (floor_watch) begin
+    foreach (current_floor[k])
+      if (offset_active[k] && iph_amps[k] < current_floor[k]) current_floor[k] = iph_amps[k];
+  end
+end
+
+task automatic diode_emulation_light();
+  real allowed;
+  real lowest;
+  case_begin("diode_emulation_light");
+  loop_start(LoadNominal, 20, 1'b0);
+  clocks(settle_us * ClocksPerUs);
+  write_config(config_index("PH_ADD12"), pair_word(6.0, 14.0));
+  write_config(config_index("PH_ADD34"), pair_word(22.0, 30.0));
+  write_config(config_index("PH_ADD5"), pair_word(38.0, 3.0));
+  write_config(config_index("PH_DE"), pair_word(4.0, 1.0));
+  write_config(config_index("PH_CTRL"), 32'h0000_1003);
+  commit_and_wait("phase management and diode emulation on");
+  tb_plant_load(1.5, 0.05);
+  clocks(1500 * ClocksPerUs);
+  foreach (current_floor[k]) current_floor[k] = 1.0e9;
+  floor_watch = 1'b1;
+  vout_window();
+  clocks(500 * ClocksPerUs);
+  floor_watch = 1'b0;
+  vout_watch = 1'b0;
+
+  // One active winding falls at Vout over its own inductance while its low side conducts
+  allowed = -VoutTarget / 2.0e-6 * ZeroCrossClocks / 480.0e6;
+  lowest = 1.0e9;
+  foreach (current_floor[k]) if (current_floor[k] < lowest) lowest = current_floor[k];
+  $display("  %b active at 1.5 A: lowest phase current %.3f A (limit %.3f A), Vout %.4f to %.4f V",
+           offset_active, lowest, allowed, vout_min, vout_max);
+  check(lowest < 1.0e9, "no active phase observed");
+  check(lowest >= allowed, $sformatf("phase current %.3f A below zero beyond the zero-cross delay",
+                                     lowest));
+  check(vout_min > VoutTarget * 0.99 && vout_max < VoutTarget * 1.01,
+        "Vout outside 1% in diode emulation");
+  loop_finish();
+  case_end();
+endtask
+
+`TB_CASE_PROCESS(diode_emulation_light)
