@@ -127,7 +127,8 @@ mask in use, when the shedding order or the candidates have changed, and this ch
 without waiting for the dwell.
 
 The dwell count D is 0 after reset. It becomes 0 in the clock after a change is applied or a
-transient add is seen, and it counts every other boundary clock, up to 255.
+transient add is seen with phase management on, and it counts every other boundary clock, up to
+255.
 
 Bank-load handshake
 -------------------
@@ -146,15 +147,19 @@ A change decided at boundary b runs as follows.
 Clock                           Event
 ==============================  ==============================================================
 b                               Decision, change in progress from clock b + 1
-b + 2                           ``load_o.valid`` with the target mask
-first boundary b' after b + 2   Applied when ``matrix_ready_i`` and ``offset_ready_i`` are
-with both ready inputs high     seen high in clock b' and ``load_o.valid`` is low in b'
+b + 2                           ``load_o.valid`` with the target mask, unless the last request
+                                already named it
+first later boundary b' that    Applied when ``matrix_ready_i`` and ``offset_ready_i`` are
+meets the conditions            seen high in clock b', ``load_o.valid`` is low in b' and the
+                                last request named the target
 b' + 1                          ``ctrl_o.active`` is the target, less any phase that has left
                                 the candidates meanwhile
 ==============================  ==============================================================
 
 The ready inputs are only looked at in boundary clocks, so a reload after a configuration commit,
-which ``qd_regs`` issues in the clock after a boundary, delays nothing. With the 20-clock loads of
+which ``qd_regs`` issues in the clock after a boundary, delays nothing. The manager has no other
+link to the configuration commit or to the compensator bank swap, so neither of them ever waits
+for a phase change, and a phase change never waits for them. With the 20-clock loads of
 ``qd_matrix`` and a master period of at least 512 clocks, a change is applied at the boundary after
 its decision. Added phases take their first pulse at their own next period boundary, and shed
 phases finish the pulse in progress (see the DPWM document).
