@@ -34,6 +34,9 @@ loopsteady      Floating-point loop on the C plant, phase duties in steady state
 comp_s1, s2     ``qd_comp`` unit bench, every output clock-exact against the model
 sample_s1, s3   ``qd_sample`` unit bench, every output clock-exact against the model
 dpwm            ``qd_dpwm`` unit bench, edge cells, invariants and the model, 26 tests
+matrix_s1, s2   ``qd_matrix`` unit bench, every output clock-exact against the model
+matrix_loop     Balancing loop with the committed design banks on the averaged array
+offset_s1, s2   ``qd_offset`` unit bench, every output clock-exact against the model
 top_*           Top-level testbench below
 ==============  ===========================================================================
 
@@ -41,6 +44,48 @@ The unit benches of ``qd_comp``, ``qd_sample`` and ``qd_dpwm`` drive the unit's 
 directed and random stimulus on fixed seeds, with reset asserted in mid-operation, and compare
 every output in every clock with the C reference model (``dv/model``). The DPWM bench rebuilds
 every gate edge in fine steps and checks the gate invariants at that resolution.
+
+The benches of ``qd_matrix`` and ``qd_offset`` serve the load port from a store model that
+follows the rules of the interface specification (Load ports): a read requested in clock t
+returns in clock t + 2, and the bench checks the burst length and the address range. Their
+models (``model_matrix.c``, ``model_offset.c``) follow the unit documents clock by clock.
+
+================  ======================================================================
+Case              What it checks
+================  ======================================================================
+matrix arithmetic Error rule of the matrix document against hand-computed values
+first_load        No trim moves before the first bank load, then the load and its timing
+random_stream     Period schedule of samples with 15% tainted, random gains and shifts
+random_times      Samples and update points at random clocks, several in one clock
+active_sets       Every one of the 63 active sets with its design bank
+corners           Gains 0 to 65535, shifts 0 to 15, trim limits 0 to 32767, full-scale
+                  coefficients and errors, clamp at the limit
+pause_enable      Pause and enable toggled in mid-stream and inside rows
+mask_change       Active set changed in mid-stream, loads requested late, early or twice
+reload            Store rewritten under a running bank, commit reloads, reload and request
+                  in one clock, reload during a load
+late_rows         Peaks 0 to 60 clocks before their own update points, all six in one clock
+reset (matrix)    Reset in mid-operation and a load request in the first clock after it
+offset arithmetic Run extension of the offset document against hand-computed values
+loads             Even offsets before any load, loads from an enable rise and from
+                  ``load_i``, write-back, a request replacing a pending one, requests while
+                  disabled
+descent_four      Descent on four phases at 25% duty from skewed bank offsets, 300 periods
+descent_five,     The same on five phases, on three phases at 40% duty, and in leading and
+three, leading,   dual-edge modulation with a wider sample-window guard
+dual
+taint_dither      8% tainted sums, dithered period, settle and measure counts changed
+halving           A flat estimate: delta halves at every sweep down to the floor, a lower
+                  ``delta_init`` and a zero step during the descent
+rejection         Candidates outside the bound and inside sample windows
+pause_mask        Pause, disable and mask changes with write-back in mid-descent
+reset (offset)    Reset in mid-descent and a load request in the first clock after it
+================  ======================================================================
+
+``matrix_loop`` runs the fixed-point rules of the matrix document with the committed banks on
+the averaged coupled array of the plant parameters, with a duty skew of up to 9 LSB per phase,
+at 40 A for 3,000 periods in every active set of two or more phases. It checks that the
+imbalance ends within two current LSB (0.125 A) and that no trim ends at its limit.
 
 Mutants
 -------

@@ -1,5 +1,6 @@
 /* Offset optimizer model */
 
+#include <stdio.h>
 #include <string.h>
 
 #include "qd_model.h"
@@ -404,6 +405,17 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in) {
       if (state->measure_count >= state->sweep_measure) {
         int better = !state->baseline && state->measure_sum < state->reference;
 
+        if (state->trace) {
+          printf("    offset model clock %lld: %s", t, state->baseline ? "baseline" : "candidate");
+          if (!state->baseline)
+            printf(" phase %d %c", state->free_phase[state->free_index], state->sign ? '-' : '+');
+          printf(" measured %d over %d windows from period %lld, reference %d%s, offsets",
+                 state->measure_sum, state->sweep_measure, state->apply_period,
+                 state->baseline ? state->measure_sum : state->reference,
+                 better ? ", better" : "");
+          for (k = 0; k < QD_PHASES; k++) printf(" %d", state->measure_offset[k]);
+          printf("\n");
+        }
         state->count_measurements++;
         state->last_measurement = state->measure_sum;
         if (state->baseline) state->reference = state->measure_sum;
@@ -484,7 +496,10 @@ static qd_ofs_t ofs_model[OFS_INSTANCES];
 static qd_ofs_in_t ofs_in[OFS_INSTANCES];
 
 void qd_dpi_ofs_reset(int instance) {
+  int trace = ofs_model[instance].trace;
+
   qd_ofs_reset(&ofs_model[instance]);
+  ofs_model[instance].trace = trace;
   memset(&ofs_in[instance], 0, sizeof(ofs_in[instance]));
 }
 
@@ -504,6 +519,8 @@ void qd_dpi_ofs_config(int instance, int enable, int writeback, int settle_perio
   in->iph_lead = iph_lead;
   in->mode = mode;
 }
+
+void qd_dpi_ofs_trace(int instance, int on) { ofs_model[instance].trace = on; }
 
 void qd_dpi_ofs_on_time(int instance, int phase, int on_time) {
   ofs_in[instance].on_time[phase] = on_time;

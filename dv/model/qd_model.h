@@ -738,6 +738,7 @@ typedef struct {
   int last_measurement;
 
   /* totals */
+  int trace;
   int overflow;
   long long count_sweeps;
   long long count_checks;
@@ -883,6 +884,8 @@ void qd_dpi_ofs_config(int instance, int enable, int writeback, int settle_perio
                        int measure_periods, int delta_init, int delta_floor, int bound,
                        int window_guard, int iph_lead, int mode);
 void qd_dpi_ofs_on_time(int instance, int phase, int on_time);
+/* Print every measurement of the descent */
+void qd_dpi_ofs_trace(int instance, int on);
 void qd_dpi_ofs_clock(int instance, int now, int master_start, int period, int active,
                       int cluster_valid, int cluster_sum, int cluster_after, int cluster_tainted,
                       int cluster_at, int cluster_edge, int load_valid, int load_bank, int pause,

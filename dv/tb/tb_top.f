@@ -16,4 +16,5 @@ dv/tb/tb_top_dpi.cc
 dv/model/model_comp.c
 dv/model/model_duty.c
 dv/model/model_sample.c
+dv/model/model_offset.c
 dv/plant/qd_plant.c

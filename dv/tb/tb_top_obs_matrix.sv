@@ -9,6 +9,11 @@ module tb_top_obs_matrix
     input cfg_matrix_t                      cfg_i,
     input phase_mask_t                      active_i,
     input logic                             pause_i,
+    input bank_load_t                       load_i,
+    input logic                             reload_i,
+    input store_req_t                       store_o,
+    input store_rsp_t                       store_i,
+    input logic                             ready_o,
     input phase_current_t [NumPhases-1:0]   current_i,
     input trim_t          [NumPhases-1:0]   trim_o,
     input phase_mask_t                      late_o
@@ -85,6 +90,17 @@ module tb_top_obs_matrix
         end
       end
       matrix_late += $countones(late_o);
+      matrix_loads += load_i.valid;
+      matrix_reloads += reload_i;
+      matrix_reads += store_o.valid && !store_o.write;
+      matrix_answers += store_i.valid;
+      if (store_i.valid && store_i.data != '0) matrix_nonzero++;
+      matrix_ready_clocks += ready_o;
+      matrix_pause_clocks += pause_i;
+      matrix_enable_clocks += cfg_i.enable;
+      for (int k = 0; k < NumPhases; k++)
+        matrix_clean += current_i[k].valid && !current_i[k].valley_tainted &&
+            !current_i[k].peak_tainted;
     end
   end
 

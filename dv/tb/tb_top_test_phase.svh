@@ -3,11 +3,22 @@
 import tb_top_phase_pkg::*;
 
 bind qd_offset tb_top_obs_offset u_obs_offset (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .active_i(active_i),
-    .offset_o(offset_o),
-    .ready_o (ready_o)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .cfg_i       (cfg_i),
+    .cfg_sample_i(cfg_sample_i),
+    .cfg_dpwm_i  (cfg_dpwm_i),
+    .timebase_i  (timebase_i),
+    .timing_i    (timing_i),
+    .active_i    (active_i),
+    .cluster_i   (cluster_i),
+    .load_i      (load_i),
+    .pause_i     (pause_i),
+    .store_i     (store_i),
+    .store_o     (store_o),
+    .offset_o    (offset_o),
+    .slope_o     (slope_o),
+    .ready_o     (ready_o)
 );
 
 bind qd_matrix tb_top_obs_matrix u_obs_matrix (
@@ -16,6 +27,11 @@ bind qd_matrix tb_top_obs_matrix u_obs_matrix (
     .cfg_i    (cfg_i),
     .active_i (active_i),
     .pause_i  (pause_i),
+    .load_i   (load_i),
+    .reload_i (reload_i),
+    .store_o  (store_o),
+    .store_i  (store_i),
+    .ready_o  (ready_o),
     .current_i(current_i),
     .trim_o   (trim_o),
     .late_o   (late_o)
@@ -30,6 +46,8 @@ real ripple_low;
 real ripple_high;
 int  ripple_clock;
 real ripple_periods[$];
+bit  ripple_at_bank[$];
+int  bank_offsets[6];
 
 always @(posedge clk) begin
   if (ripple_watch) begin
@@ -40,7 +58,11 @@ always @(posedge clk) begin
     if (ripple_clock == 0 || total > ripple_high) ripple_high = total;
     ripple_clock++;
     if (ripple_clock == RipplePeriodClocks) begin
+      bit at_bank;
+      at_bank = 1'b1;
+      foreach (bank_offsets[k]) if (offset_active[k] && int'(offset_seen[k]) != bank_offsets[k]) at_bank = 1'b0;
       ripple_periods.push_back(ripple_high - ripple_low);
+      ripple_at_bank.push_back(at_bank);
       ripple_clock = 0;
     end
   end
@@ -48,6 +70,7 @@ end
 
 function automatic void ripple_start();
   ripple_periods.delete();
+  ripple_at_bank.delete();
   ripple_clock = 0;
   ripple_watch = 1'b1;
 endfunction
@@ -58,6 +81,21 @@ function automatic real ripple_mean(int first, int last);
   total = 0.0;
   for (int i = first - 1; i < last; i++) total += ripple_periods[i];
   return total / real'(last - first + 1);
+endfunction
+
+// Mean ripple of the first periods run entirely at the bank offsets, skipping the first one
+function automatic real ripple_bank_mean(int count);
+  real total;
+  int  taken;
+  total = 0.0;
+  taken = 0;
+  for (int i = 1; i < ripple_periods.size() && taken < count; i++) begin
+    if (ripple_at_bank[i-1] && ripple_at_bank[i]) begin
+      total += ripple_periods[i];
+      taken++;
+    end
+  end
+  return taken > 0 ? total / real'(taken) : 0.0;
 endfunction
 
 // Write one bank of the offset store through STORE_ADDR and STORE_DATA, slopes 0
@@ -116,6 +154,7 @@ task automatic shed_ripple(string name, int mask, real vin, real load);
   offset_bank_write(63, offsets);
   even_offsets(mask, offsets);
   offset_bank_write(mask, offsets);
+  bank_offsets = offsets;
   write_config(config_index("OFS_CTRL"), 32'h0004_0401);
   commit_and_wait("offset optimizer on");
   clocks(settle_us * ClocksPerUs);
@@ -143,7 +182,8 @@ task automatic shed_ripple(string name, int mask, real vin, real load);
            offset_seen[4], offset_seen[5], offset_active);
   clocks(100 * RipplePeriodClocks);
   ripple_watch = 1'b0;
-  even = ripple_mean(3, 8);
+  even = ripple_bank_mean(5);
+  check(even > 0.0, "no period ran at the bank offsets after the shed");
   at_end = ripple_mean(RippleTargetPeriods + 91, RippleTargetPeriods + 100);
   $display("  ripple %.3f A at six phases, %.3f A after the shed at the bank offsets", six, even);
   $display("  ripple %.3f A at period %0d, %.3f A at period %0d, mean duty %.4f, Vin %.1f V",
@@ -151,6 +191,10 @@ task automatic shed_ripple(string name, int mask, real vin, real load);
   check(offset_active == phase_mask_t'(mask), $sformatf("active mask %b after the shed",
                                                           offset_active));
   check(offset_changes > changes, "offsets never changed after the shed");
+  $display("  qd_offset against its model: %0d clocks compared, %0d with a difference",
+           offset_compared, offset_errors);
+  check(offset_compared > 0, "offset model compared nothing");
+  check_eq(offset_errors, 0, "clocks where qd_offset differs from its model");
   check(duty > 0.0, "no high-side pulse measured");
   ripple_result(name, mask, vin, duty, even, at_target, at_end, offsets);
   loop_finish();
@@ -249,6 +293,9 @@ task automatic balance_natural();
   $display("  %0d trim steps against the floating-point rows: largest difference %.2f LSB, summed %.1f, %.1f, %.1f, %.1f, %.1f, %.1f LSB",
            matrix_steps, matrix_step_worst, matrix_drift[0], matrix_drift[1], matrix_drift[2],
            matrix_drift[3], matrix_drift[4], matrix_drift[5]);
+  $display("  matrix ports: %0d loads, %0d reloads, %0d reads, %0d answers (%0d nonzero), ready in %0d, paused in %0d, enabled in %0d clocks, %0d clean samples",
+           matrix_loads, matrix_reloads, matrix_reads, matrix_answers, matrix_nonzero,
+           matrix_ready_clocks, matrix_pause_clocks, matrix_enable_clocks, matrix_clean);
   check(matrix_steps > 0, "no trim step compared");
   check(imbalance_on <= 0.125, $sformatf(
         "phase currents %.3f A from their mean with balancing on (limit 0.125 A)", imbalance_on));
