@@ -208,7 +208,7 @@ run-top_models: build-standin
 	$(BUILD)/tb/standin/tb_standin +TEST=models $(TOP_ARGS) > $(LOGS)/top_models.log 2>&1; \
 	  $(TALLY) $(LOGS)/top_models.log
 
-run-top_loop: $(BUILD)/tb/loop_expect.txt
+run-top_loop run-top_balance run-top_phase: $(BUILD)/tb/loop_expect.txt
 
 # Shed cases of the offset optimizer, then the brute-force sweep at each measured duty
 run-top_ripple: build-top $(BUILD)/tb/loop_expect.txt

@@ -242,6 +242,36 @@ reset_closed_loop      Reset during APB traffic with the loop running,         R
                        after reset, regulation again
 =====================  ======================================================  =====================  ==============
 
+The coupled-phase cases run with the offset observer, which runs the offset model beside
+``qd_offset`` and compares every output in every clock, and with the matrix observer, which
+compares every trim step with the floating-point row of the plant's inductance matrix over
+2500 nH fed with the same samples. The ripple is the peak-to-peak total inductor current of the
+plant over each window of 1,200 clocks. ``dv/tb/tb_ripple_check.py`` then runs the brute-force
+sweep of ``offset_sweep.py`` at the duty and Vin that each case measured, and it also evaluates
+the plant model at the offsets that the block reached, as a check of the measurement.
+
+=======================  ======================================================  =====================  ==============
+Case                     What it checks                                          Finding or             Make target
+                                                                                 requirement
+=======================  ======================================================  =====================  ==============
+shed_to_four_ripple      Optimizer on from even banks, 24 A, shed from six to    Review 10 and 14,      top-ripple
+                         four phases by ``PWM_MODE.PHASE_EN``: ripple at period  ripple target
+                         300 within 10% of the brute-force minimum, qd_offset
+                         against its model, gate invariants, no missed update
+shed_to_five_ripple      The same for five phases                                Ripple target          top-ripple
+shed_to_three_ripple     The same for three phases                               Ripple target          top-ripple
+shed_to_four_ripple_40v  Four phases at 40 V input (30% duty)                    Ripple target          top-ripple
+balance_natural          Balancing on at 45 A with the design bank: phase        Coupled balancing,     top-balance
+                         currents within 0.125 A of their mean, every trim       2 LSB
+                         step within 2 LSB of the floating-point row, no late
+                         row
+phase_load_ramp          Phase management on, load 45 A to 3 A and back at       Phase management       top-phase
+                         20 A/ms: every count from six to one and back, one
+                         change per count each way, no missed update
+diode_emulation_light    Diode emulation at 1.5 A: no phase current below        Diode emulation        top-phase
+                         zero by more than six clocks of its fall
+=======================  ======================================================  =====================  ==============
+
 Cases for the units that are not built yet are fixed now and are added with their units.
 
 ========================  ======================================================  =================
@@ -252,8 +282,6 @@ handback_charge_balance   After a 10 A to 50 A step, force-on ends by charge    
                           the load, and the rail settles within 1% in 30 us
                           without a second transient
 handback_first_duty       The first duty after handback equals the handback duty  Review 5
-shed_to_four_ripple       Ripple within 10% of the brute-force minimum within     Review 10 and 14
-                          300 periods after shedding to four phases at 25% duty
 step_from_two_phases      10 A to 50 A from two active phases, every allowed      Review 8
                           phase joins the force-on at once
 hiccup_restart            Hiccup release off a boundary with the duty at its      Review 6
