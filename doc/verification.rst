@@ -326,6 +326,42 @@ reset_closed_loop      outputs at their reset values in reset, a read in the fir
                        clock after reset completes, regulation again
 =====================  ============================================================  ======  =========
 
+The coupled-phase suites below were run one at a time with their make targets or the binary and
+``+CASE``, on seeds 1 and 2 for the unit benches, on a machine shared with other builds. The
+top-level wall times were taken at a load average near 50 on eight cores and are several times
+what the same cases take on an idle machine.
+
+=======================  ==========================================================  ======  =========
+Case                     Figure                                                      Result  Wall time
+=======================  ==========================================================  ======  =========
+matrix_s1, matrix_s2     11 cases each, every output clock-exact against the model,  pass    14 s each
+                         8.3 million checks, 96 late rows in late_rows, 63 banks
+                         loaded in active_sets, largest trim 32,767 in corners
+offset_s1, offset_s2     12 cases each, every output clock-exact against the model,  pass    64 s each
+                         about 32 million checks, the descent over 300 periods
+                         on four and five phases, halving to the floor, every
+                         candidate of the rejection case rejected
+matrix_loop balance      imbalance within 0.125 A in 54 of 57 active sets; the       fail    48 s
+                         other three end at 0.126 to 0.148 A with trims held at
+                         the limit
+matrix_loop headroom     mean trim 2,037 to 2,048 after 3,000 periods in every set,  fail    (above)
+                         at least one trim at +2,048
+shed_to_four_ripple      14.30 A at six phases (plant model 14.37 A at the same      fail    310 s
+                         offsets), 5.42 A at period 300 against a brute-force
+                         minimum of 2.43 A at duty 0.2505 (2.23 times, limit
+                         1.10); one step accepted (phase 1 from 16,384 to
+                         17,407), which the plant model puts at 5.48 A against
+                         3.86 A at the bank offsets; 0 missed updates, gate
+                         invariants hold; an assertion of the offset store port
+                         in ``qd_regs`` fires early in the case
+balance_natural          0.330 A largest distance from the mean with balancing off,  fail    325 s
+                         0.391 A with it on; no trim step, every trim stays 0
+phase_load_ramp          six phases over the whole ramp from 45 A to 3 A and back,   fail    1,047 s
+                         no count change; Vout 11.894 to 12.104 V, 0 missed
+diode_emulation_light    six phases active at 1.5 A, lowest phase current -6.01 A    fail    772 s
+                         (limit -0.075 A), Vout within 1%, 0 missed
+=======================  ==========================================================  ======  =========
+
 The three closed-loop cases regulate Vout and fail only the 2 LSB duty target. The compensator
 takes its error from the mean of the last 12 grid samples, so the master-period ripple no longer
 sets the duty of each phase, and the phase currents stay within 7.2 A to 7.8 A at 45 A. The mean
