@@ -10,6 +10,7 @@
 #define ESTIMATE_LATENCY 16
 #define DISTANCE_MAX 8191
 #define FRACTION_MAX 32767
+#define GIVE_UP 16
 
 static const int even_offset[QD_PHASES] = {0, 10923, 21845, 32768, 43691, 54613};
 
@@ -57,43 +58,47 @@ int qd_offset_run(int sum_a, int at_a, int edge_a, int sum_b, int at_b, int edge
   return 1;
 }
 
-/* Candidate rejection by the sample windows */
+/* Candidate rejection by the sample windows: an instant of one phase inside the widened
+   blanking window of an edge of another phase, with the two edges in separate clusters */
 int qd_offset_window_reject(const int offset[QD_PHASES], const int on_time[QD_PHASES], int active,
-                            int stepped, int period, int mode, int lead, int guard) {
-  int64_t span = 16LL * period;
-  int64_t rise[QD_PHASES];
-  int64_t fall[QD_PHASES];
+                            int stepped, const qd_ofs_window_cfg_t *cfg) {
+  int64_t span = 16LL * cfg->period;
+  int64_t edge[QD_PHASES][2];
+  int64_t rise_dead = cfg->dead_rise > 16 ? cfg->dead_rise : 16;
+  int64_t fall_dead = cfg->dead_fall > 16 ? cfg->dead_fall : 16;
+  int64_t apart = 16LL * (cfg->guard < 16 ? 16 - cfg->guard : 0);
+  int64_t after = 16LL * (cfg->own_after + cfg->guard);
+  int64_t before = 16LL * (cfg->own_before + cfg->guard);
   int j;
   int k;
 
-  if (guard == 0) return 0;
   for (k = 0; k < QD_PHASES; k++) {
-    int64_t start = ((int64_t)offset[k] * period) >> 16;
+    int64_t start = ((int64_t)offset[k] * cfg->period) >> 16;
     int64_t relative = 0;
 
-    if (mode == 1) relative = span - on_time[k];
-    if (mode == 2) relative = 8LL * period - (on_time[k] >> 1);
-    rise[k] = positive_mod(16 * start + relative, span);
-    fall[k] = positive_mod(rise[k] + on_time[k], span);
+    if (cfg->mode == 1) relative = span - on_time[k];
+    if (cfg->mode == 2) relative = 8LL * cfg->period - (on_time[k] >> 1);
+    edge[k][0] = positive_mod(16 * start + relative, span);
+    edge[k][1] = positive_mod(edge[k][0] + on_time[k], span);
   }
   for (j = 0; j < QD_PHASES; j++) {
     for (k = 0; k < QD_PHASES; k++) {
-      int64_t edges[2];
-      int64_t instants[2];
-      int e;
-      int i;
+      int x;
+      int z;
 
       if (j == k || !((active >> j) & 1) || !((active >> k) & 1)) continue;
       if (j != stepped && k != stepped) continue;
       if (on_time[j] == 0 || on_time[k] == 0) continue;
-      edges[0] = rise[j];
-      edges[1] = fall[j];
-      instants[0] = positive_mod(rise[k] - 16LL * lead, span);
-      instants[1] = positive_mod(fall[k] - 16LL * lead, span);
-      for (e = 0; e < 2; e++) {
-        for (i = 0; i < 2; i++) {
-          int64_t distance = positive_mod(edges[e] - instants[i], span);
-          if (distance < 16LL * guard || distance > span - 16LL * guard) return 1;
+      for (x = 0; x < 2; x++) {
+        for (z = 0; z < 2; z++) {
+          int64_t instant = positive_mod(edge[k][z] - 16LL * cfg->lead, span);
+          int64_t distance = positive_mod(instant - edge[j][x], span);
+          int64_t separation = positive_mod(edge[k][z] - edge[j][x], span);
+          int inside;
+
+          if (x == 0) inside = distance <= after || distance >= span - before - rise_dead;
+          else inside = distance <= after + fall_dead || distance >= span - before;
+          if (inside && separation >= apart && separation <= span - apart) return 1;
         }
       }
     }
@@ -175,6 +180,7 @@ static void measure_start(qd_ofs_t *state, const int offsets[QD_PHASES], long lo
   state->mode = QD_OFS_MEASURE;
   state->measure_begin = begin;
   state->apply_period = -1;
+  state->measure_unclean = 0;
   state->measure_count = 0;
   state->measure_sum = 0;
 }
@@ -241,9 +247,20 @@ static void check_start(qd_ofs_t *state, const qd_ofs_in_t *in) {
   difference = (int)qd_sign_extend(candidate[phase] - state->bank_offset[phase], 16);
   if (step == 0) reject = 1;
   if (difference < -in->bound || difference > in->bound) reject = 1;
-  if (qd_offset_window_reject(candidate, in->on_time, state->sweep_active, phase, in->period,
-                              in->mode, in->iph_lead, in->window_guard))
-    reject = 1;
+  {
+    qd_ofs_window_cfg_t window;
+
+    window.period = in->period;
+    window.mode = in->mode;
+    window.lead = in->iph_lead;
+    window.guard = in->window_guard;
+    window.own_before = in->own_before;
+    window.own_after = in->own_after;
+    window.dead_rise = in->dead_rise;
+    window.dead_fall = in->dead_fall;
+    if (qd_offset_window_reject(candidate, in->on_time, state->sweep_active, phase, &window))
+      reject = 1;
+  }
   state->count_checks++;
   if (reject) {
     state->count_rejected++;
@@ -396,13 +413,28 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in) {
     if (state->mode == QD_OFS_MEASURE && t >= state->measure_begin) {
       if (state->apply_period < 0 && in->master_start) state->apply_period = state->period_index + 1;
       for (i = 0; i < state->passed_count; i++) {
-        if (state->apply_period < 0 || !state->passed_clean[i]) continue;
+        if (state->apply_period < 0) continue;
         if (state->passed_period[i] < state->apply_period + 2 + state->sweep_settle) continue;
-        if (state->measure_count >= state->sweep_measure) continue;
+        if (state->measure_count >= state->sweep_measure || state->measure_unclean >= GIVE_UP)
+          continue;
+        if (!state->passed_clean[i]) {
+          state->measure_unclean++;
+          continue;
+        }
         state->measure_sum += state->passed_estimate[i];
         state->measure_count++;
       }
-      if (state->measure_count >= state->sweep_measure) {
+      if (state->measure_unclean >= GIVE_UP && state->measure_count < state->sweep_measure) {
+        state->count_give_ups++;
+        if (state->trace) printf("    offset model clock %lld: %s gives up\n", t,
+                                 state->baseline ? "baseline" : "candidate");
+        if (state->baseline) {
+          state->mode = QD_OFS_WAIT_SWEEP;
+          state->next_clock = t + 1;
+        } else {
+          advance(state, in, 0, t + 1);
+        }
+      } else if (state->measure_count >= state->sweep_measure) {
         int better = !state->baseline && state->measure_sum < state->reference;
 
         if (state->trace) {
@@ -505,9 +537,14 @@ void qd_dpi_ofs_reset(int instance) {
 
 void qd_dpi_ofs_config(int instance, int enable, int writeback, int settle_periods,
                        int measure_periods, int delta_init, int delta_floor, int bound,
-                       int window_guard, int iph_lead, int mode) {
+                       int window_guard, int iph_lead, int mode, int own_before, int own_after,
+                       int dead_rise, int dead_fall) {
   qd_ofs_in_t *in = &ofs_in[instance];
 
+  in->own_before = own_before;
+  in->own_after = own_after;
+  in->dead_rise = dead_rise;
+  in->dead_fall = dead_fall;
   in->enable = enable;
   in->writeback = writeback;
   in->settle_periods = settle_periods;
@@ -575,6 +612,7 @@ long long qd_dpi_ofs_out(int instance, int field) {
     case QD_OFS_OUT_HALVINGS: return state->count_halvings;
     case QD_OFS_OUT_STOPS: return state->count_stops;
     case QD_OFS_OUT_LAST: return state->last_measurement;
+    case QD_OFS_OUT_GIVE_UPS: return state->count_give_ups;
     default: return state->overflow;
   }
 }

@@ -611,9 +611,21 @@ int qd_offset_reciprocal(int m);
    when no run is formed */
 int qd_offset_run(int sum_a, int at_a, int edge_a, int sum_b, int at_b, int edge_b,
                   int64_t *left, int64_t *right);
+/* Settings of the sample-window rule: dead times in fine steps, the rest in clocks */
+typedef struct {
+  int period;
+  int mode;
+  int lead;
+  int guard;
+  int own_before;
+  int own_after;
+  int dead_rise;
+  int dead_fall;
+} qd_ofs_window_cfg_t;
+
 /* Sample-window rule of a candidate stepped in one phase; returns 1 to reject */
 int qd_offset_window_reject(const int offset[QD_PHASES], const int on_time[QD_PHASES], int active,
-                            int stepped, int period, int mode, int lead, int guard);
+                            int stepped, const qd_ofs_window_cfg_t *cfg);
 
 typedef struct {
   int enable;
@@ -626,6 +638,10 @@ typedef struct {
   int window_guard;
   int iph_lead;
   int mode;
+  int own_before;
+  int own_after;
+  int dead_rise;
+  int dead_fall;
   int now;
   int master_start;
   int period;
@@ -733,6 +749,7 @@ typedef struct {
   int measure_offset[QD_PHASES];
   long long measure_begin;
   long long apply_period;
+  int measure_unclean;
   int measure_count;
   int measure_sum;
   int last_measurement;
@@ -751,6 +768,7 @@ typedef struct {
   long long count_loads;
   long long count_halvings;
   long long count_stops;
+  long long count_give_ups;
 } qd_ofs_t;
 
 void qd_ofs_reset(qd_ofs_t *state);
@@ -877,12 +895,14 @@ enum {
   QD_OFS_OUT_HALVINGS = 23,
   QD_OFS_OUT_STOPS = 24,
   QD_OFS_OUT_LAST = 25,
-  QD_OFS_OUT_OVERFLOW = 26
+  QD_OFS_OUT_OVERFLOW = 26,
+  QD_OFS_OUT_GIVE_UPS = 27
 };
 void qd_dpi_ofs_reset(int instance);
 void qd_dpi_ofs_config(int instance, int enable, int writeback, int settle_periods,
                        int measure_periods, int delta_init, int delta_floor, int bound,
-                       int window_guard, int iph_lead, int mode);
+                       int window_guard, int iph_lead, int mode, int own_before, int own_after,
+                       int dead_rise, int dead_fall);
 void qd_dpi_ofs_on_time(int instance, int phase, int on_time);
 /* Print every measurement of the descent */
 void qd_dpi_ofs_trace(int instance, int on);

@@ -67,7 +67,11 @@ module tb_top_obs_offset
     input int bound,
     input int window_guard,
     input int iph_lead,
-    input int mode
+    input int mode,
+    input int own_before,
+    input int own_after,
+    input int dead_rise,
+    input int dead_fall
   );
   import "DPI-C" function void qd_dpi_ofs_on_time(
     input int model_id,
@@ -115,7 +119,9 @@ module tb_top_obs_offset
       qd_dpi_ofs_config(0, int'(cfg_i.enable), int'(cfg_i.writeback), int'(cfg_i.settle_periods),
                         int'(cfg_i.measure_periods), int'(cfg_i.delta_init),
                         int'(cfg_i.delta_floor), int'(cfg_i.bound), int'(cfg_i.window_guard),
-                        int'(cfg_sample_i.iph_lead), int'(cfg_dpwm_i.mode));
+                        int'(cfg_sample_i.iph_lead), int'(cfg_dpwm_i.mode),
+                        int'(cfg_sample_i.own_before), int'(cfg_sample_i.own_after),
+                        int'(cfg_dpwm_i.dead_rise), int'(cfg_dpwm_i.dead_fall));
       for (int k = 0; k < NumPhases; k++) qd_dpi_ofs_on_time(0, k, int'(timing_i[k].on_time));
       differ = 1'b0;
       for (int k = 0; k < NumPhases; k++) begin

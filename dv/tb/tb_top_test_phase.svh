@@ -98,6 +98,14 @@ function automatic real ripple_bank_mean(int count);
   return taken > 0 ? total / real'(taken) : 0.0;
 endfunction
 
+// Start the loop with the valley samples ahead of the blanking of the low-side turn-off, which
+// opens 4 + 6 clocks before the turn-on here, so that the phase currents are clean
+task automatic coupled_start(real load);
+  loop_start(load, 20, 1'b0);
+  write_config(config_index("SMP_LEAD"), 32'd12);
+  commit_and_wait("current sampling lead");
+endtask
+
 // Write one bank of the offset store through STORE_ADDR and STORE_DATA, slopes 0
 task automatic offset_bank_write(int bank, int offsets[6]);
   apb.write(AddrStoreAddr, 32'h8000 | 32'(bank * 6));
@@ -145,7 +153,7 @@ task automatic shed_ripple(string name, int mask, real vin, real load);
   real    duty;
   longint changes;
   case_begin(name);
-  loop_start(load, 20, 1'b0);
+  coupled_start(load);
   check(offset_observers == 1, $sformatf("offset observers bound: %0d", offset_observers));
   if (vin != 48.0) tb_plant_vin(vin);
 
@@ -274,7 +282,7 @@ task automatic balance_natural();
   real imbalance_off;
   real imbalance_on;
   case_begin("balance_natural");
-  loop_start(LoadNominal);
+  coupled_start(LoadNominal);
   check(matrix_observers == 1, $sformatf("matrix observers bound: %0d", matrix_observers));
   clocks(settle_us * ClocksPerUs);
   phase_imbalance(200 * ClocksPerUs, "balancing off", imbalance_off);
@@ -352,7 +360,7 @@ task automatic phase_load_ramp();
   int  down_changes;
   int  down_reversals;
   case_begin("phase_load_ramp");
-  loop_start(LoadNominal, 20, 1'b0);
+  coupled_start(LoadNominal);
   clocks(settle_us * ClocksPerUs);
 
   // Thresholds 6, 14, 22, 30 and 38 A with 3 A of hysteresis, 16 periods of dwell
@@ -420,7 +428,7 @@ task automatic diode_emulation_light();
   real allowed;
   real lowest;
   case_begin("diode_emulation_light");
-  loop_start(LoadNominal, 20, 1'b0);
+  coupled_start(LoadNominal);
   clocks(settle_us * ClocksPerUs);
   write_config(config_index("PH_ADD12"), pair_word(6.0, 14.0));
   write_config(config_index("PH_ADD34"), pair_word(22.0, 30.0));

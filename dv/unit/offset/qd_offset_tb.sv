@@ -15,7 +15,11 @@ module qd_offset_tb;
     input int bound,
     input int window_guard,
     input int iph_lead,
-    input int mode
+    input int mode,
+    input int own_before,
+    input int own_after,
+    input int dead_rise,
+    input int dead_fall
   );
   import "DPI-C" function void qd_dpi_ofs_on_time(
     input int model_id,
@@ -70,6 +74,7 @@ module qd_offset_tb;
   localparam int OutStops = 24;
   localparam int OutLast = 25;
   localparam int OutOverflow = 26;
+  localparam int OutGiveUps = 27;
 
   logic clk_i;
   logic rst_ni;
@@ -352,7 +357,9 @@ module qd_offset_tb;
       qd_dpi_ofs_config(0, int'(cfg.enable), int'(cfg.writeback), int'(cfg.settle_periods),
                         int'(cfg.measure_periods), int'(cfg.delta_init), int'(cfg.delta_floor),
                         int'(cfg.bound), int'(cfg.window_guard), int'(cfg_sample.iph_lead),
-                        int'(cfg_dpwm.mode));
+                        int'(cfg_dpwm.mode), int'(cfg_sample.own_before),
+                        int'(cfg_sample.own_after), int'(cfg_dpwm.dead_rise),
+                        int'(cfg_dpwm.dead_fall));
       for (int k = 0; k < 6; k++) qd_dpi_ofs_on_time(0, k, int'(timing[k].on_time));
       for (int k = 0; k < 6; k++) begin
         expected = qd_dpi_ofs_out(0, k);
@@ -409,9 +416,13 @@ module qd_offset_tb;
     cfg.bound = 16'd4096;
     cfg.window_guard = 8'd4;
     cfg_sample = '0;
-    cfg_sample.iph_lead = 8'd8;
+    cfg_sample.iph_lead = 8'd12;
+    cfg_sample.own_before = 8'd4;
+    cfg_sample.own_after = 8'd24;
     cfg_dpwm = '0;
     cfg_dpwm.mode = ModeTrailing;
+    cfg_dpwm.dead_rise = 8'd96;
+    cfg_dpwm.dead_fall = 8'd64;
     active = 6'h3F;
     load = '0;
     pause = 1'b0;
@@ -448,11 +459,11 @@ module qd_offset_tb;
     if (errors == 0 && checks > 0) begin
       tests_passed++;
       $display(
-          "  PASS %s: %0d checks, %0d sweeps, %0d checks of candidates, %0d rejected, %0d better, %0d halvings, %0d clean of %0d windows, %0d loads%s",
+          "  PASS %s: %0d checks, %0d sweeps, %0d checks of candidates, %0d rejected, %0d better, %0d halvings, %0d clean of %0d windows, %0d loads, %0d give-ups%s",
           test_name, checks, qd_dpi_ofs_out(0, OutSweeps), qd_dpi_ofs_out(0, OutChecks),
           qd_dpi_ofs_out(0, OutRejected), qd_dpi_ofs_out(0, OutBetter), qd_dpi_ofs_out(
           0, OutHalvings), qd_dpi_ofs_out(0, OutClean), qd_dpi_ofs_out(0, OutWindows),
-          qd_dpi_ofs_out(0, OutLoads), figures);
+          qd_dpi_ofs_out(0, OutLoads), qd_dpi_ofs_out(0, OutGiveUps), figures);
     end else begin
       tests_failed++;
       $display(
