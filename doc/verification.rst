@@ -82,6 +82,9 @@ pause_mask        Pause, disable and mask changes with write-back in mid-descent
 reset (offset)    Reset in mid-descent and a load request in the first clock after it
 ================  ======================================================================
 
+No case of the offset bench reaches the give-up rule (16 unclean windows before the last clean
+one of a measurement), so that rule is not covered by the bench yet.
+
 ``matrix_loop`` runs the fixed-point rules of the matrix document with the committed banks on
 the averaged coupled array of the plant parameters, with a duty skew of up to 9 LSB per phase,
 at 40 A for 3,000 periods in every active set of two or more phases. It checks that the
@@ -340,7 +343,10 @@ matrix_s1, matrix_s2     11 cases each, every output clock-exact against the mod
 offset_s1, offset_s2     12 cases each, every output clock-exact against the model,  pass    64 s each
                          about 32 million checks, the descent over 300 periods
                          on four and five phases, halving to the floor, every
-                         candidate of the rejection case rejected
+                         candidate of the rejection case rejected. offset_s1
+                         again after the blanking-window rule and the give-up
+                         rule changed: 12 passed, 572 of 704 candidates
+                         rejected, no measurement gave up
 matrix_loop balance      imbalance within 0.125 A in 54 of 57 active sets; the       fail    48 s
                          other three end at 0.126 to 0.148 A with trims held at
                          the limit
