@@ -329,7 +329,10 @@ reset_closed_loop      outputs at their reset values in reset, a read in the fir
                        clock after reset completes, regulation again
 =====================  ============================================================  ======  =========
 
-The coupled-phase suites below were run one at a time with their make targets or the binary and
+Every coupled top-level case sets ``SMP_LEAD.IPH_LEAD`` to 12, because with the reset lead of 8
+every valley sample falls in the blanking of the low-side turn-off (see the offset document), so
+neither the matrix nor the phase manager nor the optimizer sees a clean current. The figures
+below marked with the reset lead were taken before that change. The coupled-phase suites below were run one at a time with their make targets or the binary and
 ``+CASE``, on seeds 1 and 2 for the unit benches, on a machine shared with other builds. The
 top-level wall times were taken at a load average near 50 on eight cores and are several times
 what the same cases take on an idle machine.
@@ -352,20 +355,24 @@ matrix_loop balance      imbalance within 0.125 A in 54 of 57 active sets; the  
                          the limit
 matrix_loop headroom     mean trim 2,037 to 2,048 after 3,000 periods in every set,  fail    (above)
                          at least one trim at +2,048
-shed_to_four_ripple      14.30 A at six phases (plant model 14.37 A at the same      fail    310 s
-                         offsets), 5.42 A at period 300 against a brute-force
-                         minimum of 2.43 A at duty 0.2505 (2.23 times, limit
-                         1.10); one step accepted (phase 1 from 16,384 to
-                         17,407), which the plant model puts at 5.48 A against
-                         3.86 A at the bank offsets; 0 missed updates, gate
-                         invariants hold; an assertion of the offset store port
-                         in ``qd_regs`` fires early in the case
-balance_natural          0.330 A largest distance from the mean with balancing off,  fail    325 s
-                         0.391 A with it on; no trim step, every trim stays 0
-phase_load_ramp          six phases over the whole ramp from 45 A to 3 A and back,   fail    1,047 s
-                         no count change; Vout 11.894 to 12.104 V, 0 missed
-diode_emulation_light    six phases active at 1.5 A, lowest phase current -6.01 A    fail    772 s
-                         (limit -0.075 A), Vout within 1%, 0 missed
+shed_to_four_ripple      SMP_LEAD.IPH_LEAD 12: 3.61 A at period 300 against a        fail    189 s
+                         brute-force minimum of 2.38 A at duty 0.2505 (1.52
+                         times, limit 1.10), 3.45 A at period 400; plant model
+                         3.56 A at the offsets reached (0, 15873, 32895, 49534)
+                         and 3.86 A at the even offsets; qd_offset equal to its
+                         model in all 1,708,813 clocks; 0 missed updates, gate
+                         invariants hold
+shed_to_five_ripple,     not run with the final build                                --      --
+three, four_40v
+balance_natural          SMP_LEAD.IPH_LEAD 12: 0.381 A largest distance from the     fail    200 s
+                         mean with balancing off, 0.825 A with it on; trims
+                         -280, 2048, 456, -1432, -2048, 2048; 614 steps, up to
+                         12.56 LSB from the floating-point row; 0 late rows
+phase_load_ramp          SMP_LEAD.IPH_LEAD 12: six to one phase between 35.8 A and   pass    254 s
+                         3.2 A, back to six at 39.0 A, one change per count each
+                         way, Vout 11.862 to 12.120 V, 0 missed updates
+diode_emulation_light    run only with the reset lead of 8: six phases active at     fail    772 s
+                         1.5 A, lowest phase current -6.01 A (limit -0.075 A)
 =======================  ==========================================================  ======  =========
 
 The three closed-loop cases regulate Vout and fail only the 2 LSB duty target. The compensator
