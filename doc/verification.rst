@@ -362,8 +362,12 @@ shed_to_four_ripple      SMP_LEAD.IPH_LEAD 12: 3.61 A at period 300 against a   
                          and 3.86 A at the even offsets; qd_offset equal to its
                          model in all 1,708,813 clocks; 0 missed updates, gate
                          invariants hold
-shed_to_five_ripple,     not run with the final build                                --      --
-three, four_40v
+shed_to_five_ripple      7.70 A at period 300 against 5.07 A at duty 0.2453 (1.52    fail    78 s
+                         times), plant model 7.33 A at the offsets reached
+shed_to_three_ripple     6.67 A at period 300 against 6.60 A at duty 0.2508 (1.01    pass    81 s
+                         times), plant model 7.14 A at the offsets reached
+shed_to_four_ripple_40v  4.89 A at period 300 against 4.28 A at 40 V, duty 0.3006    fail    82 s
+                         (1.14 times), plant model 4.80 A at the offsets reached
 balance_natural          SMP_LEAD.IPH_LEAD 12: 0.381 A largest distance from the     fail    200 s
                          mean with balancing off, 0.825 A with it on; trims
                          -280, 2048, 456, -1432, -2048, 2048; 614 steps, up to
