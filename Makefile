@@ -37,7 +37,7 @@ transient_TOP := qd_transient
 transient_F := rtl/transient/qd_transient.f
 
 .PHONY: lint lint-verilator lint-slang elab test ripple-check mutants synth pnr clean \
-  $(addprefix build-,model plant comp sample dpwm top standin macro) $(addprefix run-,$(TESTS))
+  $(addprefix build-,model plant comp sample dpwm top standin macro matrix offset) $(addprefix run-,$(TESTS))
 
 lint: lint-verilator lint-slang
 
@@ -63,6 +63,7 @@ elab:
 TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dpwm top_models top_regs \
   top_latency top_missed top_spike top_reset top_loop top_trn_step top_dead macro_regs \
   top_fault top_fault_spike top_fault_long top_seq top_hiccup \
+  matrix_s1 matrix_s2 matrix_loop offset_s1 offset_s2 top_ripple top_balance top_phase \
   $(addprefix top_float_,light nominal full vin_low vin_high)
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
@@ -134,6 +135,35 @@ run-sample_s%: build-sample
 	$(BUILD)/sample_tb/qd_sample_tb +seed=$* +verilator+seed+$* $(RAND) > $(LOGS)/sample_s$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/sample_s$*.log
 
+# Balancing matrix unit bench
+build-matrix:
+	@mkdir -p $(BUILD)
+	$(VBIN) --top-module qd_matrix_tb -Mdir $(BUILD)/matrix_tb -o qd_matrix_tb \
+	  -f rtl/matrix/qd_matrix.f dv/unit/matrix/qd_matrix_tb.sv dv/model/model_matrix.c \
+	  > $(BUILD)/matrix_tb.build.log 2>&1 || { tail -30 $(BUILD)/matrix_tb.build.log; exit 1; }
+
+run-matrix_s%: build-matrix
+	@mkdir -p $(LOGS)
+	$(BUILD)/matrix_tb/qd_matrix_tb +seed=$* +verilator+seed+$* $(RAND) > $(LOGS)/matrix_s$*.log 2>&1; \
+	  $(TALLY) $(LOGS)/matrix_s$*.log
+
+# Balancing loop with the committed banks on the averaged array
+run-matrix_loop:
+	@mkdir -p $(LOGS)
+	$(PYTHON) dv/unit/matrix/matrix_loop.py > $(LOGS)/matrix_loop.log 2>&1; $(TALLY) $(LOGS)/matrix_loop.log
+
+# Offset optimizer unit bench
+build-offset:
+	@mkdir -p $(BUILD)
+	$(VBIN) --top-module qd_offset_tb -Mdir $(BUILD)/offset_tb -o qd_offset_tb \
+	  -f rtl/offset/qd_offset.f dv/unit/offset/qd_offset_tb.sv dv/model/model_offset.c \
+	  > $(BUILD)/offset_tb.build.log 2>&1 || { tail -30 $(BUILD)/offset_tb.build.log; exit 1; }
+
+run-offset_s%: build-offset
+	@mkdir -p $(LOGS)
+	$(BUILD)/offset_tb/qd_offset_tb +seed=$* +verilator+seed+$* $(RAND) > $(LOGS)/offset_s$*.log 2>&1; \
+	  $(TALLY) $(LOGS)/offset_s$*.log
+
 # DPWM unit bench
 build-dpwm:
 	@mkdir -p $(BUILD)/dpwm_tb
@@ -197,6 +227,14 @@ run-top_float_%: build-top $(BUILD)/tb/loop_expect.txt
 	  $(PYTHON) dv/scripts/comp_response.py --compare $(LOGS)/top_float_$*.rec \
 	  --sv-log $(LOGS)/top_float_$*.sv.log > $(LOGS)/top_float_$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/top_float_$*.log
+run-top_balance run-top_phase: $(BUILD)/tb/loop_expect.txt
+
+# Shed cases of the offset optimizer, then the brute-force sweep at each measured duty
+run-top_ripple: build-top $(BUILD)/tb/loop_expect.txt
+	rm -f $(BUILD)/tb/ripple_results.txt
+	$(BUILD)/tb/top/tb_top +TEST=ripple $(TOP_ARGS) +RIPPLE_OUT=$(BUILD)/tb/ripple_results.txt \
+	  > $(LOGS)/top_ripple.log 2>&1; $(PYTHON) dv/tb/tb_ripple_check.py $(BUILD)/tb/ripple_results.txt \
+	  $(LOGS)/top_ripple.log >> $(LOGS)/top_ripple.log 2>&1; $(TALLY) $(LOGS)/top_ripple.log
 
 run-top_%: build-top
 	@mkdir -p $(LOGS)
@@ -206,6 +244,10 @@ run-top_%: build-top
 build-comp_s%: build-comp
 	@:
 build-sample_s%: build-sample
+	@:
+build-matrix_s%: build-matrix
+	@:
+build-offset_s%: build-offset
 	@:
 build-top_models: build-standin
 	@:

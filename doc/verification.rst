@@ -34,6 +34,9 @@ loopsteady      Floating-point loop on the C plant, phase duties in steady state
 comp_s1, s2     ``qd_comp`` unit bench, every output clock-exact against the model
 sample_s1, s3   ``qd_sample`` unit bench, every output clock-exact against the model
 dpwm            ``qd_dpwm`` unit bench, edge cells, invariants and the model, 26 tests
+matrix_s1, s2   ``qd_matrix`` unit bench, every output clock-exact against the model
+matrix_loop     Balancing loop with the committed design banks on the averaged array
+offset_s1, s2   ``qd_offset`` unit bench, every output clock-exact against the model
 top_*           Top-level testbench below
 top_float_*     Closed loop at 10 A, 45 A and 60 A at 48 V, and at 45 A at 36 V and 60 V,
                 replayed through the floating-point compensator (``comp_response.py
@@ -44,6 +47,51 @@ The unit benches of ``qd_comp``, ``qd_sample`` and ``qd_dpwm`` drive the unit's 
 directed and random stimulus on fixed seeds, with reset asserted in mid-operation, and compare
 every output in every clock with the C reference model (``dv/model``). The DPWM bench rebuilds
 every gate edge in fine steps and checks the gate invariants at that resolution.
+
+The benches of ``qd_matrix`` and ``qd_offset`` serve the load port from a store model that
+follows the rules of the interface specification (Load ports): a read requested in clock t
+returns in clock t + 2, and the bench checks the burst length and the address range. Their
+models (``model_matrix.c``, ``model_offset.c``) follow the unit documents clock by clock.
+
+================  ======================================================================
+Case              What it checks
+================  ======================================================================
+matrix arithmetic Error rule of the matrix document against hand-computed values
+first_load        No trim moves before the first bank load, then the load and its timing
+random_stream     Period schedule of samples with 15% tainted, random gains and shifts
+random_times      Samples and update points at random clocks, several in one clock
+active_sets       Every one of the 63 active sets with its design bank
+corners           Gains 0 to 65535, shifts 0 to 15, trim limits 0 to 32767, full-scale
+                  coefficients and errors, clamp at the limit
+pause_enable      Pause and enable toggled in mid-stream and inside rows
+mask_change       Active set changed in mid-stream, loads requested late, early or twice
+reload            Store rewritten under a running bank, commit reloads, reload and request
+                  in one clock, reload during a load
+late_rows         Peaks 0 to 60 clocks before their own update points, all six in one clock
+reset (matrix)    Reset in mid-operation and a load request in the first clock after it
+offset arithmetic Run extension of the offset document against hand-computed values
+loads             Even offsets before any load, loads from an enable rise and from
+                  ``load_i``, write-back, a request replacing a pending one, requests while
+                  disabled
+descent_four      Descent on four phases at 25% duty from skewed bank offsets, 300 periods
+descent_five,     The same on five phases, on three phases at 40% duty, and in leading and
+three, leading,   dual-edge modulation with a wider sample-window guard
+dual
+taint_dither      8% tainted sums, dithered period, settle and measure counts changed
+halving           A flat estimate: delta halves at every sweep down to the floor, a lower
+                  ``delta_init`` and a zero step during the descent
+rejection         Candidates outside the bound and inside sample windows
+pause_mask        Pause, disable and mask changes with write-back in mid-descent
+reset (offset)    Reset in mid-descent and a load request in the first clock after it
+================  ======================================================================
+
+No case of the offset bench reaches the give-up rule (16 unclean windows before the last clean
+one of a measurement), so that rule is not covered by the bench yet.
+
+``matrix_loop`` runs the fixed-point rules of the matrix document with the committed banks on
+the averaged coupled array of the plant parameters, with a duty skew of up to 9 LSB per phase,
+at 40 A for 3,000 periods in every active set of two or more phases. It checks that the
+imbalance ends within two current LSB (0.125 A) and that no trim ends at its limit.
 
 Mutants
 -------
@@ -285,6 +333,36 @@ hiccup_retry_latch     A fault that stays: three restarts, then the latch,     H
                        released by FAULT_CLR
 =====================  ======================================================  =====================  ==============
 
+The coupled-phase cases run with the offset observer, which runs the offset model beside
+``qd_offset`` and compares every output in every clock, and with the matrix observer, which
+compares every trim step with the floating-point row of the plant's inductance matrix over
+2500 nH fed with the same samples. The ripple is the peak-to-peak total inductor current of the
+plant over each window of 1,200 clocks. ``dv/tb/tb_ripple_check.py`` then runs the brute-force
+sweep of ``offset_sweep.py`` at the duty and Vin that each case measured, and it also evaluates
+the plant model at the offsets that the block reached, as a check of the measurement.
+
+=======================  ======================================================  =====================  ==============
+Case                     What it checks                                          Finding or             Make target
+                                                                                 requirement
+=======================  ======================================================  =====================  ==============
+shed_to_four_ripple      Optimizer on from even banks, 24 A, shed from six to    Review 10 and 14,      top-ripple
+                         four phases by ``PWM_MODE.PHASE_EN``: ripple at period  ripple target
+                         300 within 10% of the brute-force minimum, qd_offset
+                         against its model, gate invariants, no missed update
+shed_to_five_ripple      The same for five phases                                Ripple target          top-ripple
+shed_to_three_ripple     The same for three phases                               Ripple target          top-ripple
+shed_to_four_ripple_40v  Four phases at 40 V input (30% duty)                    Ripple target          top-ripple
+balance_natural          Balancing on at 45 A with the design bank: phase        Coupled balancing,     top-balance
+                         currents within 0.125 A of their mean, every trim       2 LSB
+                         step within 2 LSB of the floating-point row, no late
+                         row
+phase_load_ramp          Phase management on, load 45 A to 3 A and back at       Phase management       top-phase
+                         20 A/ms: every count from six to one and back, one
+                         change per count each way, no missed update
+diode_emulation_light    Diode emulation at 1.5 A: no phase current below        Diode emulation        top-phase
+                         zero by more than six clocks of its fall
+=======================  ======================================================  =====================  ==============
+
 Cases for the units that are not built yet are fixed now and are added with their units.
 
 ========================  ======================================================  =================
@@ -295,8 +373,6 @@ handback_charge_balance   After a 10 A to 50 A step, force-on ends by charge    
                           the load, and the rail settles within 1% in 30 us
                           without a second transient
 handback_first_duty       The first duty after handback equals the handback duty  Review 5
-shed_to_four_ripple       Ripple within 10% of the brute-force minimum within     Review 10 and 14
-                          300 periods after shedding to four phases at 25% duty
 step_from_two_phases      10 A to 50 A from two active phases, every allowed      Review 8
                           phase joins the force-on at once
 ========================  ======================================================  =================
@@ -339,7 +415,6 @@ Protection and sequencing cases, run once on seed 1 against the merged fault man
 sequencer, every suite in parallel on a heavily shared machine, so the wall times are several
 times those of an idle machine:
 
-=========================  ========================================================  ======  =========
 Case                       Figure                                                    Result  Wall time
 =========================  ========================================================  ======  =========
 fault table (56 rows)      every source with every response: event, log, LOG_TIME,   49 pass 15 to 30 s
@@ -379,7 +454,6 @@ hiccup_retry_latch         latched in the start at 10 A before the injection    
 regs, latency, missed,     unchanged by the new testbench files                      pass
 reset
 =========================  ========================================================  ======  =========
-
 The expectation FSM reported no deviation in any sequencer case that finished: every transition
 was legal and every reference step matched its prediction. The sequencer cases that failed did so
 on the plant or on fault trips at light load (1 to 10 A): the soft start in diode emulation lifts
@@ -396,6 +470,55 @@ than the kill, and only the all-phase figures above are kept. The sequencer case
 the output once power good has risen, because the output lags a fast reference ramp, and
 ``seq_cold_start`` now soft-stops at four times the reset step. ``run-top_loop``, ``run-top_spike``
 and ``run-macro_regs`` were not run against the merged design.
+=======
+Every coupled top-level case sets ``SMP_LEAD.IPH_LEAD`` to 12, because with the reset lead of 8
+every valley sample falls in the blanking of the low-side turn-off (see the offset document), so
+neither the matrix nor the phase manager nor the optimizer sees a clean current. The figures
+below marked with the reset lead were taken before that change. The coupled-phase suites below were run one at a time with their make targets or the binary and
+``+CASE``, on seeds 1 and 2 for the unit benches, on a machine shared with other builds. The
+top-level wall times were taken at a load average near 50 on eight cores and are several times
+what the same cases take on an idle machine.
+=======================  ==========================================================  ======  =========
+Case                     Figure                                                      Result  Wall time
+=======================  ==========================================================  ======  =========
+matrix_s1, matrix_s2     11 cases each, every output clock-exact against the model,  pass    14 s each
+                         8.3 million checks, 96 late rows in late_rows, 63 banks
+                         loaded in active_sets, largest trim 32,767 in corners
+offset_s1, offset_s2     12 cases each, every output clock-exact against the model,  pass    64 s each
+                         about 32 million checks, the descent over 300 periods
+                         on four and five phases, halving to the floor, every
+                         candidate of the rejection case rejected. offset_s1
+                         again after the blanking-window rule and the give-up
+                         rule changed: 12 passed, 572 of 704 candidates
+                         rejected, no measurement gave up
+matrix_loop balance      imbalance within 0.125 A in 54 of 57 active sets; the       fail    48 s
+                         other three end at 0.126 to 0.148 A with trims held at
+                         the limit
+matrix_loop headroom     mean trim 2,037 to 2,048 after 3,000 periods in every set,  fail    (above)
+                         at least one trim at +2,048
+shed_to_four_ripple      SMP_LEAD.IPH_LEAD 12: 3.61 A at period 300 against a        fail    189 s
+                         brute-force minimum of 2.38 A at duty 0.2505 (1.52
+                         times, limit 1.10), 3.45 A at period 400; plant model
+                         3.56 A at the offsets reached (0, 15873, 32895, 49534)
+                         and 3.86 A at the even offsets; qd_offset equal to its
+                         model in all 1,708,813 clocks; 0 missed updates, gate
+                         invariants hold
+shed_to_five_ripple      7.70 A at period 300 against 5.07 A at duty 0.2453 (1.52    fail    78 s
+                         times), plant model 7.33 A at the offsets reached
+shed_to_three_ripple     6.67 A at period 300 against 6.60 A at duty 0.2508 (1.01    pass    81 s
+                         times), plant model 7.14 A at the offsets reached
+shed_to_four_ripple_40v  4.89 A at period 300 against 4.28 A at 40 V, duty 0.3006    fail    82 s
+                         (1.14 times), plant model 4.80 A at the offsets reached
+balance_natural          SMP_LEAD.IPH_LEAD 12: 0.381 A largest distance from the     fail    200 s
+                         mean with balancing off, 0.825 A with it on; trims
+                         -280, 2048, 456, -1432, -2048, 2048; 614 steps, up to
+                         12.56 LSB from the floating-point row; 0 late rows
+phase_load_ramp          SMP_LEAD.IPH_LEAD 12: six to one phase between 35.8 A and   pass    254 s
+                         3.2 A, back to six at 39.0 A, one change per count each
+                         way, Vout 11.862 to 12.120 V, 0 missed updates
+diode_emulation_light    run only with the reset lead of 8: six phases active at     fail    772 s
+                         1.5 A, lowest phase current -6.01 A (limit -0.075 A)
+=======================  ==========================================================  ======  =========
 
 The three closed-loop cases regulate Vout and fail only the 2 LSB duty target. The compensator
 takes its error from the mean of the last 12 grid samples, so the master-period ripple no longer

@@ -486,6 +486,302 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in);
 int qd_duty_phase(int common, int trim, int trim_limit, int duty_min, int duty_max);
 
 /* ------------------------------------------------------------------------ */
+/* qd_matrix: current balancing                                              */
+/* ------------------------------------------------------------------------ */
+
+typedef struct {
+  int enable;
+  int gain;
+  int gain_shift;
+  int trim_limit;
+} qd_matrix_cfg_t;
+
+/* Transaction-level state: sums of peak and valley in half codes, trims, working bank */
+typedef struct {
+  int sum[QD_PHASES];
+  int trim[QD_PHASES];
+  int coef[QD_PHASES][QD_PHASES];
+  int64_t last_row;
+  long long count_updates;
+} qd_matrix_t;
+
+/* Error of one phase against the active mean, scaled by the reciprocal table */
+int64_t qd_matrix_error(const int sum[QD_PHASES], int active, int phase);
+/* Row times the error vector, Q1.15 product floored */
+int64_t qd_matrix_row(const int coef[QD_PHASES][QD_PHASES], const int64_t error[QD_PHASES],
+                      int row);
+int qd_matrix_integrate_step(int trim, int64_t row_value, int gain, int gain_shift,
+                             int trim_limit);
+
+void qd_matrix_reset(qd_matrix_t *state);
+void qd_matrix_load_word(qd_matrix_t *state, int row, int pair, uint32_t word);
+/* Takes the sum when both taints are clear; returns 1 if taken */
+int qd_matrix_current(qd_matrix_t *state, int phase, int valley, int peak, int valley_tainted,
+                      int peak_tainted);
+/* One integration step of a phase; returns its new trim */
+int qd_matrix_update(qd_matrix_t *state, const qd_matrix_cfg_t *cfg, int active, int phase);
+void qd_matrix_clear_inactive(qd_matrix_t *state, int active);
+
+/* Clock-level unit: inputs seen in one clock */
+typedef struct {
+  int enable;
+  int gain;
+  int gain_shift;
+  int trim_limit;
+  int pause;
+  int active;
+  int update;
+  int reload;
+  int load_valid;
+  int load_bank;
+  int store_valid;
+  long long store_data;
+  int current_valid[QD_PHASES];
+  int valley[QD_PHASES];
+  int peak[QD_PHASES];
+  int valley_tainted[QD_PHASES];
+  int peak_tainted[QD_PHASES];
+} qd_mtx_in_t;
+
+/* Outputs of one clock */
+typedef struct {
+  int trim[QD_PHASES];
+  int store_valid;
+  int store_addr;
+  int ready;
+  int late;
+} qd_mtx_out_t;
+
+#define QD_MTX_ROWS 6
+
+typedef struct {
+  int used;
+  int phase;
+  int mask;
+  int bank_ok;
+  int discarded;
+  long long issue;
+  long long discard_clock;
+  int64_t value;
+  int64_t product;
+  int64_t step;
+  int trim_before;
+} qd_mtx_row_t;
+
+typedef struct {
+  long long clock;
+  int sum[QD_PHASES];
+  int trim[QD_PHASES];
+  int pending[QD_PHASES];
+  int snap_sum[QD_PHASES][QD_PHASES];
+  int snap_mask[QD_PHASES];
+  qd_mtx_row_t row[QD_MTX_ROWS];
+  long long last_issue;
+  int late;
+  int overflow;
+
+  /* working bank and loads */
+  int coef[QD_PHASES][QD_PHASES];
+  int bank_valid;
+  int bank_mask;
+  int requested;
+  int requested_seen;
+  int waiting;
+  int loading;
+  int load_bank;
+  long long load_start;
+
+  /* totals */
+  long long count_accepted;
+  long long count_replaced;
+  long long count_issued;
+  long long count_written;
+  long long count_discarded;
+  long long count_loads;
+} qd_mtx_t;
+
+void qd_mtx_reset(qd_mtx_t *state);
+/* Outputs of the present clock, from the state alone */
+void qd_mtx_outputs(const qd_mtx_t *state, qd_mtx_out_t *out);
+/* Advance one clock with the inputs seen in it */
+void qd_mtx_clock(qd_mtx_t *state, const qd_mtx_in_t *in);
+
+/* ------------------------------------------------------------------------ */
+/* qd_offset: ripple estimate and descent                                    */
+/* ------------------------------------------------------------------------ */
+
+/* Reciprocal table R(m) = floor((2^21 + m) / (2 m)) for m = 128 to 255 */
+int qd_offset_reciprocal(int m);
+/* Straight run from an after-sample A to a before-sample B, extended to its edges; returns 0
+   when no run is formed */
+int qd_offset_run(int sum_a, int at_a, int edge_a, int sum_b, int at_b, int edge_b,
+                  int64_t *left, int64_t *right);
+/* Settings of the sample-window rule: dead times in fine steps, the rest in clocks */
+typedef struct {
+  int period;
+  int mode;
+  int lead;
+  int guard;
+  int own_before;
+  int own_after;
+  int dead_rise;
+  int dead_fall;
+} qd_ofs_window_cfg_t;
+
+/* Sample-window rule of a candidate stepped in one phase; returns 1 to reject */
+int qd_offset_window_reject(const int offset[QD_PHASES], const int on_time[QD_PHASES], int active,
+                            int stepped, const qd_ofs_window_cfg_t *cfg);
+
+typedef struct {
+  int enable;
+  int writeback;
+  int settle_periods;
+  int measure_periods;
+  int delta_init;
+  int delta_floor;
+  int bound;
+  int window_guard;
+  int iph_lead;
+  int mode;
+  int own_before;
+  int own_after;
+  int dead_rise;
+  int dead_fall;
+  int now;
+  int master_start;
+  int period;
+  int on_time[QD_PHASES];
+  int active;
+  int cluster_valid;
+  int cluster_sum;
+  int cluster_after;
+  int cluster_tainted;
+  int cluster_at;
+  int cluster_edge;
+  int load_valid;
+  int load_bank;
+  int pause;
+  int store_valid;
+  long long store_data;
+} qd_ofs_in_t;
+
+typedef struct {
+  int offset[QD_PHASES];
+  int slope[QD_PHASES];
+  int store_valid;
+  int store_write;
+  int store_addr;
+  long long store_wdata;
+  int ready;
+} qd_ofs_out_t;
+
+enum { QD_OFS_IDLE, QD_OFS_MEASURE, QD_OFS_CHECK, QD_OFS_WAIT_CHECK, QD_OFS_WAIT_SWEEP };
+
+#define QD_OFS_STARTS 8
+#define QD_OFS_RESULTS 16
+
+typedef struct {
+  long long pass_clock;
+  long long period;
+  int clean;
+  int estimate;
+} qd_ofs_result_t;
+
+typedef struct {
+  long long clock;
+  int offset[QD_PHASES];
+  int slope[QD_PHASES];
+
+  /* bank and loads */
+  int loaded;
+  int bank;
+  int bank_offset[QD_PHASES];
+  int accepted[QD_PHASES];
+  int enable_before;
+  int pending;
+  int pending_bank;
+  int pending_from_load;
+  int running;
+  long long sequence_start;
+  int sequence_bank;
+  int sequence_write;
+  int sequence_from_load;
+  long long word[QD_PHASES];
+
+  /* master periods */
+  long long period_index;
+  long long start_clock[QD_OFS_STARTS];
+  long long start_period[QD_OFS_STARTS];
+  int start_count;
+
+  /* estimate */
+  int have_previous;
+  int previous_sum;
+  int previous_at;
+  int previous_edge;
+  int previous_after;
+  int previous_tainted;
+  int window_open;
+  long long window_period;
+  int window_tainted;
+  int window_values;
+  int64_t window_max;
+  int64_t window_min;
+  qd_ofs_result_t result[QD_OFS_RESULTS];
+  int result_count;
+  int passed_count;
+  int passed_clean[QD_OFS_RESULTS];
+  int passed_estimate[QD_OFS_RESULTS];
+  long long passed_period[QD_OFS_RESULTS];
+
+  /* descent */
+  int mode;
+  int delta;
+  int sweep_settle;
+  int sweep_measure;
+  int sweep_active;
+  int free_phase[QD_PHASES];
+  int free_count;
+  int free_index;
+  int sign;
+  int baseline;
+  int any_better;
+  int reference;
+  long long next_clock;
+  long long check_start;
+  int check_reject;
+  int candidate[QD_PHASES];
+  int measure_offset[QD_PHASES];
+  long long measure_begin;
+  long long apply_period;
+  int measure_unclean;
+  int measure_count;
+  int measure_sum;
+  int last_measurement;
+
+  /* totals */
+  int trace;
+  int overflow;
+  long long count_sweeps;
+  long long count_checks;
+  long long count_rejected;
+  long long count_better;
+  long long count_measurements;
+  long long count_windows;
+  long long count_clean;
+  long long count_runs;
+  long long count_loads;
+  long long count_halvings;
+  long long count_stops;
+  long long count_give_ups;
+} qd_ofs_t;
+
+void qd_ofs_reset(qd_ofs_t *state);
+/* Outputs of the present clock; the configuration of the clock decides a write-back */
+void qd_ofs_outputs(const qd_ofs_t *state, const qd_ofs_in_t *in, qd_ofs_out_t *out);
+void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in);
+
+/* ------------------------------------------------------------------------ */
 /* DPI-C entry points (int and long long arguments only)                     */
 /* ------------------------------------------------------------------------ */
 
@@ -571,6 +867,59 @@ long long qd_dpi_comp_clock(int instance, int sample_valid, int code, int tag, i
 long long qd_dpi_comp_rewrite_output(long long b0, long long b1, long long b2, long long b3,
                                      long long a1, long long a2, long long a3, int duty,
                                      int error);
+
+/* Balancing matrix, clock level */
+void qd_dpi_mtx_reset(int instance);
+void qd_dpi_mtx_current(int instance, int phase, int valid, int valley, int peak,
+                        int valley_tainted, int peak_tainted);
+void qd_dpi_mtx_clock(int instance, int enable, int gain, int gain_shift, int trim_limit,
+                      int pause, int active, int update, int reload, int load_valid,
+                      int load_bank, int store_valid, long long store_data);
+/* Outputs of the present clock: trim of a phase, or the packed flags
+   store_valid | ready << 1 | late << 2 | store_addr << 8 for phase -1 */
+int qd_dpi_mtx_out(int instance, int phase);
+/* Totals: 0 accepted, 1 replaced, 2 issued, 3 written, 4 discarded, 5 loads, 6 overflow */
+long long qd_dpi_mtx_count(int instance, int which);
+/* Transaction-level arithmetic for the directed cases */
+void qd_dpi_mtx_trace(int instance);
+int qd_dpi_mtx_error(int s0, int s1, int s2, int s3, int s4, int s5, int active, int phase);
+
+/* Offset optimizer, clock level */
+enum {
+  QD_OFS_OUT_STORE = 12, /* store_valid | write << 1 | addr << 2 | ready << 15 | wdata << 16 */
+  QD_OFS_OUT_DELTA = 13,
+  QD_OFS_OUT_SWEEPS = 14,
+  QD_OFS_OUT_CHECKS = 15,
+  QD_OFS_OUT_REJECTED = 16,
+  QD_OFS_OUT_BETTER = 17,
+  QD_OFS_OUT_MEASUREMENTS = 18,
+  QD_OFS_OUT_WINDOWS = 19,
+  QD_OFS_OUT_CLEAN = 20,
+  QD_OFS_OUT_RUNS = 21,
+  QD_OFS_OUT_LOADS = 22,
+  QD_OFS_OUT_HALVINGS = 23,
+  QD_OFS_OUT_STOPS = 24,
+  QD_OFS_OUT_LAST = 25,
+  QD_OFS_OUT_OVERFLOW = 26,
+  QD_OFS_OUT_GIVE_UPS = 27
+};
+void qd_dpi_ofs_reset(int instance);
+void qd_dpi_ofs_config(int instance, int enable, int writeback, int settle_periods,
+                       int measure_periods, int delta_init, int delta_floor, int bound,
+                       int window_guard, int iph_lead, int mode, int own_before, int own_after,
+                       int dead_rise, int dead_fall);
+void qd_dpi_ofs_on_time(int instance, int phase, int on_time);
+/* Print every measurement of the descent */
+void qd_dpi_ofs_trace(int instance, int on);
+void qd_dpi_ofs_clock(int instance, int now, int master_start, int period, int active,
+                      int cluster_valid, int cluster_sum, int cluster_after, int cluster_tainted,
+                      int cluster_at, int cluster_edge, int load_valid, int load_bank, int pause,
+                      int store_valid, long long store_data);
+/* Fields 0..5 offsets, 6..11 slopes, then the QD_OFS_OUT values */
+long long qd_dpi_ofs_out(int instance, int field);
+/* Run value at the left (right = 0) or right edge, -1000000 when no run is formed */
+long long qd_dpi_ofs_run(int sum_a, int at_a, int edge_a, int sum_b, int at_b, int edge_b,
+                         int right);
 
 /* Duty path */
 int qd_dpi_duty_phase(int common, int trim, int trim_limit, int duty_min, int duty_max);

@@ -429,6 +429,7 @@ module tb_top;
   `include "tb_top_test_dead.svh"
   `include "tb_top_test_fault.svh"
   `include "tb_top_test_seq.svh"
+  `include "tb_top_test_phase.svh"
 `endif
 
   // Run the selected test
@@ -460,6 +461,9 @@ module tb_top;
       "fault_long": test_fault_long();
       "seq": test_seq();
       "hiccup": test_hiccup();
+      "ripple": test_ripple();
+      "balance": test_balance();
+      "phase": test_phase();
 `endif
       default: begin
         case_begin(test);

@@ -1,0 +1,463 @@
+// Coupled-phase tests: offset optimizer after a shed
+
+import tb_top_phase_pkg::*;
+
+bind qd_offset tb_top_obs_offset u_obs_offset (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .cfg_i       (cfg_i),
+    .cfg_sample_i(cfg_sample_i),
+    .cfg_dpwm_i  (cfg_dpwm_i),
+    .timebase_i  (timebase_i),
+    .timing_i    (timing_i),
+    .active_i    (active_i),
+    .cluster_i   (cluster_i),
+    .load_i      (load_i),
+    .pause_i     (pause_i),
+    .store_i     (store_i),
+    .store_o     (store_o),
+    .offset_o    (offset_o),
+    .slope_o     (slope_o),
+    .ready_o     (ready_o)
+);
+
+bind qd_matrix tb_top_obs_matrix u_obs_matrix (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .cfg_i    (cfg_i),
+    .active_i (active_i),
+    .pause_i  (pause_i),
+    .load_i   (load_i),
+    .reload_i (reload_i),
+    .store_o  (store_o),
+    .store_i  (store_i),
+    .ready_o  (ready_o),
+    .current_i(current_i),
+    .trim_o   (trim_o),
+    .late_o   (late_o)
+);
+
+localparam int RipplePeriodClocks = 1200;
+localparam int RippleTargetPeriods = 300;
+
+// Peak-to-peak total inductor current of every 1,200-clock window
+bit  ripple_watch = 1'b0;
+real ripple_low;
+real ripple_high;
+int  ripple_clock;
+real ripple_periods[$];
+bit  ripple_at_bank[$];
+int  bank_offsets[6];
+
+always @(posedge clk) begin
+  if (ripple_watch) begin
+    real total;
+    total = 0.0;
+    foreach (iph_amps[k]) total += iph_amps[k];
+    if (ripple_clock == 0 || total < ripple_low) ripple_low = total;
+    if (ripple_clock == 0 || total > ripple_high) ripple_high = total;
+    ripple_clock++;
+    if (ripple_clock == RipplePeriodClocks) begin
+      bit at_bank;
+      at_bank = 1'b1;
+      foreach (bank_offsets[k]) if (offset_active[k] && int'(offset_seen[k]) != bank_offsets[k]) at_bank = 1'b0;
+      ripple_periods.push_back(ripple_high - ripple_low);
+      ripple_at_bank.push_back(at_bank);
+      ripple_clock = 0;
+    end
+  end
+end
+
+function automatic void ripple_start();
+  ripple_periods.delete();
+  ripple_at_bank.delete();
+  ripple_clock = 0;
+  ripple_watch = 1'b1;
+endfunction
+
+// Mean of the window ripples first to last, counted from 1
+function automatic real ripple_mean(int first, int last);
+  real total;
+  total = 0.0;
+  for (int i = first - 1; i < last; i++) total += ripple_periods[i];
+  return total / real'(last - first + 1);
+endfunction
+
+// Mean ripple of the first periods run entirely at the bank offsets, skipping the first one
+function automatic real ripple_bank_mean(int count);
+  real total;
+  int  taken;
+  total = 0.0;
+  taken = 0;
+  for (int i = 1; i < ripple_periods.size() && taken < count; i++) begin
+    if (ripple_at_bank[i-1] && ripple_at_bank[i]) begin
+      total += ripple_periods[i];
+      taken++;
+    end
+  end
+  return taken > 0 ? total / real'(taken) : 0.0;
+endfunction
+
+// Start the loop with the valley samples ahead of the blanking of the low-side turn-off, which
+// opens 4 + 6 clocks before the turn-on here, so that the phase currents are clean
+task automatic coupled_start(real load);
+  loop_start(load, 20, 1'b0);
+  write_config(config_index("SMP_LEAD"), 32'd12);
+  commit_and_wait("current sampling lead");
+endtask
+
+// Write one bank of the offset store through STORE_ADDR and STORE_DATA, slopes 0
+task automatic offset_bank_write(int bank, int offsets[6]);
+  apb.write(AddrStoreAddr, 32'h8000 | 32'(bank * 6));
+  for (int k = 0; k < 6; k++) apb.write(AddrStoreData, 32'(offsets[k] & 16'hFFFF));
+endtask
+
+// Evenly spaced offsets over the phases of a mask, lowest phase at 0
+function automatic void even_offsets(int mask, output int offsets[6]);
+  int count;
+  int index;
+  count = $countones(mask);
+  index = 0;
+  for (int k = 0; k < 6; k++) begin
+    offsets[k] = 0;
+    if ((mask >> k & 1) == 0) continue;
+    offsets[k] = (index * 65536 + count / 2) / count;
+    index++;
+  end
+endfunction
+
+// Append one line of figures for the brute-force comparison
+function automatic void ripple_result(string name, int mask, real vin, real duty, real even,
+                                      real at_target, real at_end, int offsets[6]);
+  string path;
+  int    file;
+  if (!$value$plusargs("RIPPLE_OUT=%s", path)) path = "build/tb/ripple_results.txt";
+  file = $fopen(path, "a");
+  if (file == 0) begin
+    error($sformatf("cannot write %s", path));
+    return;
+  end
+  $fdisplay(file, "%s 0x%02h %.3f %.6f %.5f %.5f %.5f %0d %0d %0d %0d %0d %0d", name, mask, vin,
+            duty, even, at_target, at_end, offsets[0], offsets[1], offsets[2], offsets[3],
+            offsets[4], offsets[5]);
+  $fclose(file);
+endfunction
+
+// Shed from six phases to a mask with the optimizer on, and follow the ripple for 400 periods
+task automatic shed_ripple(string name, int mask, real vin, real load);
+  int     offsets[6];
+  real    six;
+  real    even;
+  real    at_target;
+  real    at_end;
+  real    duty;
+  longint changes;
+  case_begin(name);
+  coupled_start(load);
+  check(offset_observers == 1, $sformatf("offset observers bound: %0d", offset_observers));
+  if (vin != 48.0) tb_plant_vin(vin);
+
+  // Even banks for six phases and for the shed set, then the optimizer on
+  even_offsets(63, offsets);
+  offset_bank_write(63, offsets);
+  even_offsets(mask, offsets);
+  offset_bank_write(mask, offsets);
+  bank_offsets = offsets;
+  write_config(config_index("OFS_CTRL"), 32'h0004_0401);
+  commit_and_wait("offset optimizer on");
+  clocks(settle_us * ClocksPerUs);
+
+  // Six phases for the record
+  ripple_start();
+  clocks(20 * RipplePeriodClocks + 10);
+  six = ripple_mean(11, 20);
+
+  // Shed
+  write_config(config_index("PWM_MODE"), 32'(mask) << 8);
+  commit_and_wait("shed");
+  changes = offset_changes;
+  ripple_start();
+  clocks((RippleTargetPeriods - 10) * RipplePeriodClocks);
+  u_gates.on_sum   = 0;
+  u_gates.on_count = 0;
+  clocks(10 * RipplePeriodClocks + 10);
+  duty = (u_gates.on_count > 0) ?
+      real'(u_gates.on_sum) / real'(u_gates.on_count) / real'(16 * RipplePeriodClocks) : 0.0;
+  at_target = ripple_mean(RippleTargetPeriods - 9, RippleTargetPeriods);
+  foreach (offsets[k]) offsets[k] = int'(offset_seen[k]);
+  $display("  offsets after %0d periods: %0d, %0d, %0d, %0d, %0d, %0d (active %b)",
+           RippleTargetPeriods, offset_seen[0], offset_seen[1], offset_seen[2], offset_seen[3],
+           offset_seen[4], offset_seen[5], offset_active);
+  clocks(100 * RipplePeriodClocks);
+  ripple_watch = 1'b0;
+  even = ripple_bank_mean(5);
+  check(even > 0.0, "no period ran at the bank offsets after the shed");
+  at_end = ripple_mean(RippleTargetPeriods + 91, RippleTargetPeriods + 100);
+  $display("  ripple %.3f A at six phases, %.3f A after the shed at the bank offsets", six, even);
+  $display("  ripple %.3f A at period %0d, %.3f A at period %0d, mean duty %.4f, Vin %.1f V",
+           at_target, RippleTargetPeriods, at_end, RippleTargetPeriods + 100, duty, vin);
+  check(offset_active == phase_mask_t'(mask), $sformatf("active mask %b after the shed",
+                                                          offset_active));
+  check(offset_changes > changes, "offsets never changed after the shed");
+  $display("  qd_offset against its model: %0d clocks compared, %0d with a difference",
+           offset_compared, offset_errors);
+  check(offset_compared > 0, "offset model compared nothing");
+  check_eq(offset_errors, 0, "clocks where qd_offset differs from its model");
+  check(duty > 0.0, "no high-side pulse measured");
+  ripple_result(name, mask, vin, duty, even, at_target, at_end, offsets);
+  loop_finish();
+  case_end();
+endtask
+
+task automatic test_ripple();
+  run_case("shed_to_four_ripple");
+  run_case("shed_to_five_ripple");
+  run_case("shed_to_three_ripple");
+  run_case("shed_to_four_ripple_40v");
+endtask
+
+`TB_CASE_PROCESS(shed_to_four_ripple)
+`TB_CASE_PROCESS(shed_to_five_ripple)
+`TB_CASE_PROCESS(shed_to_three_ripple)
+`TB_CASE_PROCESS(shed_to_four_ripple_40v)
+
+task automatic shed_to_four_ripple();
+  shed_ripple("shed_to_four_ripple", 8'h0F, 48.0, 24.0);
+endtask
+
+task automatic shed_to_five_ripple();
+  shed_ripple("shed_to_five_ripple", 8'h1F, 48.0, 24.0);
+endtask
+
+task automatic shed_to_three_ripple();
+  shed_ripple("shed_to_three_ripple", 8'h07, 48.0, 24.0);
+endtask
+
+// A second duty: 12 V from 40 V
+task automatic shed_to_four_ripple_40v();
+  shed_ripple("shed_to_four_ripple_40v", 8'h0F, 40.0, 24.0);
+endtask
+
+// Balancing of the natural imbalance of the plant at 45 A with the committed design bank
+localparam int BalanceGain = 2048;
+localparam int BalanceShift = 8;
+
+// Largest distance of a phase's mean current from the mean of the phases, over a window
+task automatic phase_imbalance(longint length, string what, output real worst);
+  real mean;
+  real phase_mean[6];
+  vout_window();
+  clocks(length);
+  vout_watch = 1'b0;
+  mean = 0.0;
+  foreach (phase_mean[k]) begin
+    phase_mean[k] = iph_sum[k] / real'(vout_count);
+    mean += phase_mean[k] / 6.0;
+  end
+  worst = 0.0;
+  foreach (phase_mean[k]) begin
+    real deviation;
+    deviation = phase_mean[k] - mean;
+    if (deviation < 0.0) deviation = -deviation;
+    if (deviation > worst) worst = deviation;
+  end
+  $display("  %s: phase currents %.3f, %.3f, %.3f, %.3f, %.3f, %.3f A, largest distance from the mean %.3f A",
+           what, phase_mean[0], phase_mean[1], phase_mean[2], phase_mean[3], phase_mean[4],
+           phase_mean[5], worst);
+endtask
+
+task automatic matrix_bank_write(int bank);
+  logic [31:0] words[MatrixWords];
+  string path;
+  if (!$value$plusargs("MATRIX_BANKS=%s", path)) path = "dv/scripts/gen/matrix_banks.hex";
+  foreach (words[i]) words[i] = 'x;
+  $readmemh(path, words);
+  check(!$isunknown(words[18*bank]) && !$isunknown(words[18*bank+17]), $sformatf(
+        "matrix bank %0d not read from %s", bank, path));
+  apb.write(AddrStoreAddr, 32'(18 * bank));
+  for (int i = 0; i < 18; i++) apb.write(AddrStoreData, words[18*bank+i]);
+endtask
+
+task automatic balance_natural();
+  real imbalance_off;
+  real imbalance_on;
+  case_begin("balance_natural");
+  coupled_start(LoadNominal);
+  check(matrix_observers == 1, $sformatf("matrix observers bound: %0d", matrix_observers));
+  clocks(settle_us * ClocksPerUs);
+  phase_imbalance(200 * ClocksPerUs, "balancing off", imbalance_off);
+
+  // Design bank of six phases, then balancing on; the commit reloads the bank
+  matrix_bank_write(63);
+  write_config(config_index("MTX_CTRL"), 32'(BalanceGain) << 16 | 32'(BalanceShift) << 4 | 32'h1);
+  commit_and_wait("balancing on");
+  clocks(800 * ClocksPerUs);
+  matrix_steps = 0;
+  matrix_step_worst = 0.0;
+  foreach (matrix_drift[k]) matrix_drift[k] = 0.0;
+  phase_imbalance(400 * ClocksPerUs, "balancing on", imbalance_on);
+  $display("  trims %0d, %0d, %0d, %0d, %0d, %0d duty LSB", matrix_trim[0], matrix_trim[1],
+           matrix_trim[2], matrix_trim[3], matrix_trim[4], matrix_trim[5]);
+  $display("  %0d trim steps against the floating-point rows: largest difference %.2f LSB, summed %.1f, %.1f, %.1f, %.1f, %.1f, %.1f LSB",
+           matrix_steps, matrix_step_worst, matrix_drift[0], matrix_drift[1], matrix_drift[2],
+           matrix_drift[3], matrix_drift[4], matrix_drift[5]);
+  $display("  matrix ports: %0d loads, %0d reloads, %0d reads, %0d answers (%0d nonzero), ready in %0d, paused in %0d, enabled in %0d clocks, %0d clean samples",
+           matrix_loads, matrix_reloads, matrix_reads, matrix_answers, matrix_nonzero,
+           matrix_ready_clocks, matrix_pause_clocks, matrix_enable_clocks, matrix_clean);
+  check(matrix_steps > 0, "no trim step compared");
+  check(imbalance_on <= 0.125, $sformatf(
+        "phase currents %.3f A from their mean with balancing on (limit 0.125 A)", imbalance_on));
+  check(matrix_step_worst <= 2.0, $sformatf(
+        "trim step %.2f LSB from the floating-point row (limit 2)", matrix_step_worst));
+  check_eq(matrix_late, 0, "late matrix rows");
+  loop_finish();
+  case_end();
+endtask
+
+task automatic test_balance();
+  run_case("balance_natural");
+endtask
+
+`TB_CASE_PROCESS(balance_natural)
+
+// Load ramp down and up through every phase count with phase management on
+localparam int HalfCodesPerAmp = 32;
+
+function automatic logic [31:0] pair_word(real low_amps, real high_amps);
+  return 32'(int'(high_amps * HalfCodesPerAmp)) << 16 | 32'(int'(low_amps * HalfCodesPerAmp));
+endfunction
+
+int     count_changes = 0;
+int     count_reversals = 0;
+int     count_last = 6;
+int     count_direction = 0;
+int     count_seen_min = 6;
+int     count_seen_max = 0;
+bit     count_watch = 1'b0;
+
+always @(posedge clk) begin
+  if (count_watch) begin
+    int count;
+    count = $countones(offset_active);
+    if (count != count_last) begin
+      int direction;
+      direction = (count > count_last) ? 1 : -1;
+      if (count_direction != 0 && direction != count_direction) count_reversals++;
+      count_direction = direction;
+      count_changes++;
+      $display("  [%0d us] %0d active phases (%b) at %.1f A", cycle / ClocksPerUs, count,
+               offset_active, tb_plant_iload());
+      count_last = count;
+    end
+    if (count < count_seen_min) count_seen_min = count;
+    if (count > count_seen_max) count_seen_max = count;
+  end
+end
+
+task automatic phase_load_ramp();
+  real vout_low;
+  real vout_high;
+  int  down_changes;
+  int  down_reversals;
+  case_begin("phase_load_ramp");
+  coupled_start(LoadNominal);
+  clocks(settle_us * ClocksPerUs);
+
+  // Thresholds 6, 14, 22, 30 and 38 A with 3 A of hysteresis, 16 periods of dwell
+  write_config(config_index("PH_ADD12"), pair_word(6.0, 14.0));
+  write_config(config_index("PH_ADD34"), pair_word(22.0, 30.0));
+  write_config(config_index("PH_ADD5"), pair_word(38.0, 3.0));
+  write_config(config_index("PH_CTRL"), 32'h0000_1001);
+  commit_and_wait("phase management on");
+  count_last = $countones(offset_active);
+  count_changes = 0;
+  count_reversals = 0;
+  count_direction = 0;
+  count_seen_min = 6;
+  count_seen_max = 0;
+  count_watch = 1'b1;
+  vout_window();
+
+  // 45 A to 3 A and back at 20 A/ms
+  tb_plant_load(3.0, 0.02);
+  clocks(2500 * ClocksPerUs);
+  down_changes = count_changes;
+  down_reversals = count_reversals;
+  tb_plant_load(LoadNominal, 0.02);
+  clocks(2500 * ClocksPerUs);
+  count_watch = 1'b0;
+  vout_watch = 1'b0;
+  $display("  ramp down: %0d count changes, %0d reversals; ramp up: %0d changes, %0d reversals",
+           down_changes, down_reversals, count_changes - down_changes,
+           count_reversals - down_reversals);
+  $display("  phase counts from %0d to %0d, Vout %.4f to %.4f V", count_seen_min, count_seen_max,
+           vout_min, vout_max);
+  check(count_seen_min == 1 && count_seen_max == 6, "not every phase count was reached");
+  check(down_changes == 5 && count_changes == 10, $sformatf(
+        "%0d count changes, expected 5 down and 5 up", count_changes));
+  check(count_reversals == 1, $sformatf("%0d reversals of the count direction, expected 1",
+                                        count_reversals));
+  check(vout_min > VoutTarget * 0.97 && vout_max < VoutTarget * 1.03,
+        "Vout outside 3% during the ramps");
+  loop_finish();
+  case_end();
+endtask
+
+task automatic test_phase();
+  run_case("phase_load_ramp");
+  run_case("diode_emulation_light");
+endtask
+
+`TB_CASE_PROCESS(phase_load_ramp)
+
+// Diode emulation at light load: no phase current below zero by more than the fall of the
+// current over the zero-cross path (synchronizer, gate registers and margin, 6 clocks)
+localparam real ZeroCrossClocks = 6.0;
+
+real current_floor[6];
+bit  floor_watch = 1'b0;
+
+always @(posedge clk) begin
+  if (floor_watch) begin
+    foreach (current_floor[k])
+      if (offset_active[k] && iph_amps[k] < current_floor[k]) current_floor[k] = iph_amps[k];
+  end
+end
+
+task automatic diode_emulation_light();
+  real allowed;
+  real lowest;
+  case_begin("diode_emulation_light");
+  coupled_start(LoadNominal);
+  clocks(settle_us * ClocksPerUs);
+  write_config(config_index("PH_ADD12"), pair_word(6.0, 14.0));
+  write_config(config_index("PH_ADD34"), pair_word(22.0, 30.0));
+  write_config(config_index("PH_ADD5"), pair_word(38.0, 3.0));
+  write_config(config_index("PH_DE"), pair_word(4.0, 1.0));
+  write_config(config_index("PH_CTRL"), 32'h0000_1003);
+  commit_and_wait("phase management and diode emulation on");
+  tb_plant_load(1.5, 0.05);
+  clocks(1500 * ClocksPerUs);
+  foreach (current_floor[k]) current_floor[k] = 1.0e9;
+  floor_watch = 1'b1;
+  vout_window();
+  clocks(500 * ClocksPerUs);
+  floor_watch = 1'b0;
+  vout_watch = 1'b0;
+
+  // One active winding falls at Vout over its own inductance while its low side conducts
+  allowed = -VoutTarget / 2.0e-6 * ZeroCrossClocks / 480.0e6;
+  lowest = 1.0e9;
+  foreach (current_floor[k]) if (current_floor[k] < lowest) lowest = current_floor[k];
+  $display("  %b active at 1.5 A: lowest phase current %.3f A (limit %.3f A), Vout %.4f to %.4f V",
+           offset_active, lowest, allowed, vout_min, vout_max);
+  check(lowest < 1.0e9, "no active phase observed");
+  check(lowest >= allowed, $sformatf("phase current %.3f A below zero beyond the zero-cross delay",
+                                     lowest));
+  check(vout_min > VoutTarget * 0.99 && vout_max < VoutTarget * 1.01,
+        "Vout outside 1% in diode emulation");
+  loop_finish();
+  case_end();
+endtask
+
+`TB_CASE_PROCESS(diode_emulation_light)
