@@ -269,14 +269,11 @@ static void test_step(double expect)
     check(deviation <= 0.36, "deviation (V)", deviation, 0.36);
     check(settle <= 30e-6, "time to stay within 1% (us)", settle * 1e6, 30.0);
 
-    /* The on-time is truncated to whole fine steps, half a step is 1.7 duty LSB on average. The
-       dead band lets the loop rest anywhere within half a code (2 mV) of the reference, which
-       is 2.73 duty LSB at 48 V, so the settled duty may lie that much further from the model. */
+    /* The on-time is truncated to whole fine steps, half a step is 1.7 duty LSB on average */
     double truncation = 0.5 * 65536.0 / (PERIOD * FINE);
-    double band = 0.5 * 4e-3 * 65536.0 / 48.0;
     if (expect >= 0.0)
-        check(fabs(mean_duty - expect - truncation) <= 4.0 + band, "settled duty vs model (LSB)",
-              fabs(mean_duty - expect - truncation), 4.0 + band);
+        check(fabs(mean_duty - expect - truncation) <= 4.0, "settled duty vs model (LSB)",
+              fabs(mean_duty - expect - truncation), 4.0);
     check(plant_shoot_through() == 0, "shoot-through intervals", plant_shoot_through(), 0.0);
 }
 

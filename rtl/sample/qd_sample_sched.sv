@@ -35,7 +35,6 @@ module qd_sample_sched
   localparam int unsigned SinceW = 5;
   localparam int unsigned NumCands = 3;
   localparam int unsigned NumPairs = (NumPhases + 1) / 2;
-  localparam dead_t DeadMin = 8'd16;
   localparam logic [SinceW-1:0] SinceMax = '1;
 
   typedef struct packed {
@@ -116,7 +115,7 @@ module qd_sample_sched
 
   // Find instants that fall on the planned clock
   assign due_offset = qd_time_t'(Lookahead) + qd_time_t'(iph_lead_i);
-  assign dead_fall  = (dead_fall_i < DeadMin) ? DeadMin : dead_fall_i;
+  assign dead_fall  = dead_time_effective(dead_fall_i);
 
   always_comb begin
     for (int k = 0; k < NumPhases; k++) begin
