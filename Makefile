@@ -219,6 +219,35 @@ mutants:
 ripple-check:
 	$(PYTHON) dv/scripts/ripple_check.py
 
+# Formal proofs: unit:task of each .sby file in dv/formal
+PROOFS := seq:state seq:stop fault:kill fault:events fault:retry fault:latch phase:mask phase:dwell
+
+.PHONY: formal
+formal:
+	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal $(LOGS)
+	@rm -f $(LOGS)/formal.log
+	@passed=0; failed=0; \
+	for proof in $(PROOFS); do \
+	  unit=$${proof%%:*}; task=$${proof##*:}; name=$${unit}_$${task}; \
+	  echo "formal: proving $$name"; \
+	  start=$$(date +%s); \
+	  TERM=xterm timeout 240 sby -f -d $(BUILD)/formal/$$name dv/formal/qd_$$unit.sby $$task \
+	    > $(BUILD)/formal/$$name.log 2>&1; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  status=$$(cat $(BUILD)/formal/$$name/status 2>/dev/null | cut -d' ' -f1); \
+	  if [ "$$status" = PASS ]; then \
+	    passed=$$((passed + 1)); \
+	    echo "PASS formal_$$name ($${seconds} s)" | tee -a $(LOGS)/formal.log; \
+	  else \
+	    failed=$$((failed + 1)); \
+	    echo "FAIL formal_$$name ($${status:-ERROR}, $${seconds} s, see $(BUILD)/formal/$$name.log)" \
+	      | tee -a $(LOGS)/formal.log; \
+	    grep -h "failed assertion" $(BUILD)/formal/$$name.log | sed 's/^/  /'; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed" | tee -a $(LOGS)/formal.log
+	@$(TALLY) $(LOGS)/formal.log
+
 clean:
 	rm -rf $(BUILD)
 
