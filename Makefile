@@ -219,8 +219,11 @@ mutants:
 ripple-check:
 	$(PYTHON) dv/scripts/ripple_check.py
 
-# Formal proofs: unit:task of each .sby file in dv/formal
-PROOFS := seq:state seq:stop fault:kill fault:events fault:retry fault:latch phase:mask phase:dwell
+# Formal proofs, unit:task of each .sby file in dv/formal, then the same properties as
+# concurrent assertions in a Verilator run of each wrapper on three seeds
+PROOFS := seq:state seq:stop fault:kill fault:events fault:bound fault:retry fault:latch \
+  phase:mask phase:dwell
+FORMAL_SIMS := seq fault phase
 
 .PHONY: formal
 formal:
@@ -243,6 +246,37 @@ formal:
 	    echo "FAIL formal_$$name ($${status:-ERROR}, $${seconds} s, see $(BUILD)/formal/$$name.log)" \
 	      | tee -a $(LOGS)/formal.log; \
 	    grep -h "failed assertion" $(BUILD)/formal/$$name.log | sed 's/^/  /'; \
+	  fi; \
+	done; \
+	for unit in $(FORMAL_SIMS); do \
+	  name=formal_sim_$$unit; \
+	  echo "formal: simulating the $$unit wrapper in Verilator"; \
+	  if ! $(VERILATOR) --binary -j 2 --assert -Wno-fatal -Wno-lint -Wno-style -DTB_$${unit^^} \
+	      -Irtl/lib -CFLAGS -O1 --Mdir $(BUILD)/formal/sim_$$unit --top-module tb_formal \
+	      rtl/pkg/qd_pkg.sv rtl/fault/qd_fault_pkg.sv \
+	      $$(grep -v 'incdir\|_pkg.sv' rtl/$$unit/qd_$$unit.f) dv/formal/qd_$${unit}_formal.sv \
+	      dv/formal/tb_formal.sv > $(BUILD)/formal/$$name.log 2>&1; then \
+	    failed=$$((failed + 1)); \
+	    echo "FAIL $$name (build, see $(BUILD)/formal/$$name.log)" | tee -a $(LOGS)/formal.log; \
+	    continue; \
+	  fi; \
+	  for seed in 1 2 3; do \
+	    $(BUILD)/formal/sim_$$unit/Vtb_formal +verilator+seed+$$seed \
+	      +verilator+error+limit+1000000 >> $(BUILD)/formal/$$name.log 2>&1; \
+	  done; \
+	  grep "clocks done" $(BUILD)/formal/$$name.log; \
+	  broken=$$(grep -o 'assertion [A-Za-z0-9_]* failed' $(BUILD)/formal/$$name.log | sort -u | cut -d' ' -f2); \
+	  if [ "$$(grep -c 'clocks done' $(BUILD)/formal/$$name.log)" != 3 ]; then \
+	    failed=$$((failed + 1)); \
+	    echo "FAIL $$name (run ended early, see $(BUILD)/formal/$$name.log)" | tee -a $(LOGS)/formal.log; \
+	  elif [ -n "$$broken" ]; then \
+	    for assertion in $$broken; do \
+	      failed=$$((failed + 1)); \
+	      echo "FAIL $${name}_$$assertion" | tee -a $(LOGS)/formal.log; \
+	    done; \
+	  else \
+	    passed=$$((passed + 1)); \
+	    echo "PASS $$name" | tee -a $(LOGS)/formal.log; \
 	  fi; \
 	done; \
 	echo "$$passed passed, $$failed failed" | tee -a $(LOGS)/formal.log

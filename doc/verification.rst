@@ -60,6 +60,90 @@ waived with the reason given in its row. Row 17 survived the register test until
 ``regs_telemetry`` case was added. A run step that fails before its test writes a log is not
 counted as a kill.
 
+Formal proofs
+-------------
+
+``make formal`` proves the control properties of the sequencer, the fault manager and the phase
+manager with SymbiYosys. Each unit has a proof wrapper in ``dv/formal`` that instantiates it with
+free inputs, keeps the past values that a property looks back to, and states each property as an
+immediate assertion. Timers and periods are shrunk so that the engines converge: the sequencer
+runs with a master period of 2 clocks, ``FillSamples`` 1 and ``PgoodCountW`` 2, the fault manager
+with ``RetryClearPeriods`` 2, and the phase manager with ``dwell_periods`` of at most 3. The fault
+manager wrapper holds ``qd_fault_log`` and ``qd_fault_resp`` with all 28 fault conditions free,
+so its proofs hold for every behaviour of the detectors. ``make formal`` runs every proof task
+below, and every one is unbounded (``abc pdr``).
+
+================  ======  =========  ==========  =======  ==========================================================
+Proof             Unit    Engine     Kind        Result   Property
+================  ======  =========  ==========  =======  ==========================================================
+``seq:state``     seq     abc pdr    unbounded   PASS     The state is always one of the seven legal codes
+``seq:state``     seq     abc pdr    unbounded   PASS     ``run`` is high exactly in the three run states
+``seq:state``     seq     abc pdr    unbounded   PASS     ``rearm`` is high exactly in the first clock of soft start
+                                                          entered from prebias
+``seq:state``     seq     abc pdr    unbounded   PASS     ``pgood`` is high only in ``SeqRegulate``
+``seq:stop``      seq     abc pdr    unbounded   PASS     ``SeqOff`` is reached within 40 clocks of enable low with
+                                                          no fault and a stop step of at least 0xF000
+``fault:kill``    fault   abc pdr    unbounded   FAIL     Every latch or hiccup trip has the kill mask all ones in
+                                                          the next clock, and every phase-off trip its phase
+``fault:events``  fault   abc pdr    unbounded   PASS     Every event belongs to exactly one logged trip and carries
+                                                          the response that the trip applied
+``fault:bound``   fault   abc pdr    unbounded   PASS     No logged trip waits for its event more than 29 clocks
+                                                          after the last trip of any source
+``fault:retry``   fault   abc pdr    unbounded   PASS     A wait starts only while fewer than ``retry_limit`` waits
+                                                          have started since the retry count last cleared
+``fault:latch``   fault   abc pdr    unbounded   PASS     The latch holds until a clear or a falling enable
+``fault:latch``   fault   abc pdr    unbounded   PASS     The hiccup wait and the latch are never set together
+``phase:mask``    phase   abc pdr    unbounded   PASS     ``ctrl_o.active`` never holds a phase outside the
+                                                          candidates
+``phase:mask``    phase   abc pdr    unbounded   PASS     The mask in use moves only in the clock after a boundary
+                                                          with both banks ready, apart from a transient add or a
+                                                          lost candidate
+``phase:mask``    phase   abc pdr    unbounded   PASS     A joining phase was named in the last bank request, apart
+                                                          from a transient add
+``phase:dwell``   phase   abc pdr    unbounded   PASS     A count change is decided only after at least
+                                                          ``dwell_periods`` boundaries without a change or a
+                                                          transient add
+================  ======  =========  ==========  =======  ==========================================================
+
+The wrappers assume only the input rules that the unit documents state: reset in the first clock,
+``fault_i.hiccup`` low in the clock after ``fault_i.restart`` (sequencer), and the shrunk
+``dwell_periods`` (phase manager). The sequencer's master start comes from a counter in its
+wrapper. The progress bound of the sequencer is counted over clocks in which enable is low, no
+hiccup or latch is present and the stop step is at least 0xF000, so the ramp from full scale
+takes 17 master periods.
+
+Outside ``FORMAL``, each wrapper states the same properties as concurrent assertions.
+``make formal`` also builds each wrapper in Verilator with ``dv/formal/tb_formal.sv``, which
+drives the free inputs at random under the same input rules for 200,000 clocks on seeds 1, 2
+and 3, with the unit's own assertions on. A failing assertion is reported as its own case, and
+the run prints four activity counts per seed so that you can see what it reached (sequencer:
+rearms, clocks of power good, ends of soft stop, entries into regulation; fault manager: events,
+waits, latches, restarts; phase manager: joins, drops, bank requests, clocks of diode emulation).
+
+==========  ================================================  ==================================
+Wrapper     Activity, seed 1                                  Result
+==========  ================================================  ==================================
+seq         107, 37048, 80, 98                                PASS
+fault       15706, 1358, 715, 1182                            ``FaultFormalKillFollows_A`` fails
+phase       35, 252, 616, 38978                               ``DwellRespected_A`` fails on seeds
+                                                              2 and 3
+==========  ================================================  ==================================
+
+The ``fault:kill`` proof fails, and its concurrent form fails in simulation. Both counterexamples
+have a re-arm by a falling enable (or a clear) in a clock in which a hiccup-response source is
+still present and the latch is set or a hiccup wait runs. The source trips again, and the
+response table applies "hiccup, no action". The same edge clears the latch or ends the wait, so
+the kill mask falls to the phase-off phases in the next clock, and the source stays held with no
+response while its condition lasts. This disagrees with the rule that a clear never releases a
+fault that is still present. The case is listed in ``dv/known_issues.txt``, and the specification
+decides which side is fixed.
+
+The phase manager's own ``DwellRespected_A`` fails in simulation. Its boundary count restarts a
+clock after a transient add, while the dwell count restarts in the clock after the add itself.
+When a boundary falls in that clock, the design counts it as the phase manager document
+specifies, and the assertion does not. The proof ``phase:dwell``, which counts from the ports,
+passes.
+
 Building and running
 --------------------
 

@@ -1,6 +1,7 @@
 [tasks]
 kill
 events
+bound
 retry
 latch
 
@@ -13,6 +14,7 @@ abc pdr
 [script]
 kill: read_slang -DFORMAL -DFAULT_KILL -DQD_NO_ASSERT -I. qd_pkg.sv qd_fault_pkg.sv qd_fault_log.sv qd_fault_resp.sv qd_fault_formal.sv --top qd_fault_formal
 events: read_slang -DFORMAL -DFAULT_EVENTS -DQD_NO_ASSERT -I. qd_pkg.sv qd_fault_pkg.sv qd_fault_log.sv qd_fault_resp.sv qd_fault_formal.sv --top qd_fault_formal
+bound: read_slang -DFORMAL -DFAULT_BOUND -DQD_NO_ASSERT -I. qd_pkg.sv qd_fault_pkg.sv qd_fault_log.sv qd_fault_resp.sv qd_fault_formal.sv --top qd_fault_formal
 retry: read_slang -DFORMAL -DFAULT_RETRY -DQD_NO_ASSERT -I. qd_pkg.sv qd_fault_pkg.sv qd_fault_log.sv qd_fault_resp.sv qd_fault_formal.sv --top qd_fault_formal
 latch: read_slang -DFORMAL -DFAULT_LATCH -DQD_NO_ASSERT -I. qd_pkg.sv qd_fault_pkg.sv qd_fault_log.sv qd_fault_resp.sv qd_fault_formal.sv --top qd_fault_formal
 prep -top qd_fault_formal

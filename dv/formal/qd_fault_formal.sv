@@ -227,6 +227,8 @@ module qd_fault_formal
 `endif
 `ifdef FAULT_EVENTS
       fault_events_once : assert (events_once);
+`endif
+`ifdef FAULT_BOUND
       fault_events_bound : assert (events_bound);
 `endif
 `ifdef FAULT_RETRY

@@ -4,7 +4,9 @@
 
 module qd_phase_formal
   import qd_pkg::*;
-(
+#(
+    parameter logic [7:0] DwellMax = 8'd3
+) (
     input logic                           clk_i,
     input logic                           rst_ni,
     input cfg_phase_t                     cfg_i,
@@ -125,6 +127,11 @@ module qd_phase_formal
     if (init_q)
       assume (!rst_ni);
       else assume (rst_ni);
+  end
+
+  // Shrink the dwell to a few periods
+  always_comb begin
+    assume (cfg_i.dwell_periods <= DwellMax);
   end
 
   always_comb begin
