@@ -105,12 +105,12 @@ Proof             Unit    Engine     Kind        Result   Property
                                                           transient add
 ================  ======  =========  ==========  =======  ==========================================================
 
-The wrappers assume only the input rules that the unit documents state: reset in the first clock,
-``fault_i.hiccup`` low in the clock after ``fault_i.restart`` (sequencer), and the shrunk
-``dwell_periods`` (phase manager). The sequencer's master start comes from a counter in its
-wrapper. The progress bound of the sequencer is counted over clocks in which enable is low, no
+Every other input is free. The wrappers assume reset in the first clock only, and the sequencer
+wrapper assumes ``fault_i.hiccup`` low in the clock after ``fault_i.restart``, the input rule of
+the sequencer document. The sequencer's master start comes from a counter in its wrapper, and
+the phase manager wrapper limits ``dwell_periods`` to 3, both to keep the proofs short. The progress bound of the sequencer is counted over clocks in which enable is low, no
 hiccup or latch is present and the stop step is at least 0xF000, so the ramp from full scale
-takes 17 master periods.
+takes at most 18 master periods. The proof also holds with a bound of 39 clocks and fails with 36.
 
 Outside ``FORMAL``, each wrapper states the same properties as concurrent assertions.
 ``make formal`` also builds each wrapper in Verilator with ``dv/formal/tb_formal.sv``, which
