@@ -16,7 +16,7 @@ WAIVERS := scripts/lint_waivers.vlt
 VFLAGS_LINT := --lint-only -Wall -Irtl/lib $(WAIVERS)
 
 # Shipped builds: name, top module and file list
-LINT_BUILDS := top dpwm sample comp regs telem offset seq transient
+LINT_BUILDS := top dpwm sample comp regs telem offset seq transient fault matrix phase
 top_TOP := qd_top
 top_F := $(TOP_F)
 dpwm_TOP := qd_dpwm
@@ -35,6 +35,12 @@ seq_TOP := qd_seq
 seq_F := rtl/seq/qd_seq.f
 transient_TOP := qd_transient
 transient_F := rtl/transient/qd_transient.f
+fault_TOP := qd_fault
+fault_F := rtl/fault/qd_fault.f
+matrix_TOP := qd_matrix
+matrix_F := rtl/matrix/qd_matrix.f
+phase_TOP := qd_phase
+phase_F := rtl/phase/qd_phase.f
 
 .PHONY: lint lint-verilator lint-slang elab test ripple-check mutants synth pnr clean \
   $(addprefix build-,model plant comp sample dpwm top standin macro matrix offset) $(addprefix run-,$(TESTS))
@@ -263,6 +269,69 @@ mutants:
 
 ripple-check:
 	$(PYTHON) dv/scripts/ripple_check.py
+
+# Formal proofs, unit:task of each .sby file in dv/formal, then the same properties as
+# concurrent assertions in a Verilator run of each wrapper on three seeds
+PROOFS := seq:state seq:stop fault:kill fault:events fault:bound fault:retry fault:latch \
+  phase:mask phase:dwell
+FORMAL_SIMS := seq fault phase
+
+.PHONY: formal
+formal:
+	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal $(LOGS)
+	@rm -f $(LOGS)/formal.log
+	@passed=0; failed=0; \
+	for proof in $(PROOFS); do \
+	  unit=$${proof%%:*}; task=$${proof##*:}; name=$${unit}_$${task}; \
+	  echo "formal: proving $$name"; \
+	  start=$$(date +%s); \
+	  TERM=xterm timeout 240 sby -f -d $(BUILD)/formal/$$name dv/formal/qd_$$unit.sby $$task \
+	    > $(BUILD)/formal/$$name.log 2>&1; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  status=$$(cat $(BUILD)/formal/$$name/status 2>/dev/null | cut -d' ' -f1); \
+	  if [ "$$status" = PASS ]; then \
+	    passed=$$((passed + 1)); \
+	    echo "PASS formal_$$name ($${seconds} s)" | tee -a $(LOGS)/formal.log; \
+	  else \
+	    failed=$$((failed + 1)); \
+	    echo "FAIL formal_$$name ($${status:-ERROR}, $${seconds} s, see $(BUILD)/formal/$$name.log)" \
+	      | tee -a $(LOGS)/formal.log; \
+	    grep -h "failed assertion" $(BUILD)/formal/$$name.log | sed 's/^/  /'; \
+	  fi; \
+	done; \
+	for unit in $(FORMAL_SIMS); do \
+	  name=formal_sim_$$unit; \
+	  echo "formal: simulating the $$unit wrapper in Verilator"; \
+	  if ! $(VERILATOR) --binary -j 2 --assert -Wno-fatal -Wno-lint -Wno-style -DTB_$${unit^^} \
+	      -Irtl/lib -CFLAGS -O1 --Mdir $(BUILD)/formal/sim_$$unit --top-module tb_formal \
+	      rtl/pkg/qd_pkg.sv rtl/fault/qd_fault_pkg.sv \
+	      $$(grep -v 'incdir\|_pkg.sv' rtl/$$unit/qd_$$unit.f) dv/formal/qd_$${unit}_formal.sv \
+	      dv/formal/tb_formal.sv > $(BUILD)/formal/$$name.log 2>&1; then \
+	    failed=$$((failed + 1)); \
+	    echo "FAIL $$name (build, see $(BUILD)/formal/$$name.log)" | tee -a $(LOGS)/formal.log; \
+	    continue; \
+	  fi; \
+	  for seed in 1 2 3; do \
+	    $(BUILD)/formal/sim_$$unit/Vtb_formal +verilator+seed+$$seed \
+	      +verilator+error+limit+1000000 >> $(BUILD)/formal/$$name.log 2>&1; \
+	  done; \
+	  grep "clocks done" $(BUILD)/formal/$$name.log; \
+	  broken=$$(grep -o 'assertion [A-Za-z0-9_]* failed' $(BUILD)/formal/$$name.log | sort -u | cut -d' ' -f2); \
+	  if [ "$$(grep -c 'clocks done' $(BUILD)/formal/$$name.log)" != 3 ]; then \
+	    failed=$$((failed + 1)); \
+	    echo "FAIL $$name (run ended early, see $(BUILD)/formal/$$name.log)" | tee -a $(LOGS)/formal.log; \
+	  elif [ -n "$$broken" ]; then \
+	    for assertion in $$broken; do \
+	      failed=$$((failed + 1)); \
+	      echo "FAIL $${name}_$$assertion" | tee -a $(LOGS)/formal.log; \
+	    done; \
+	  else \
+	    passed=$$((passed + 1)); \
+	    echo "PASS $$name" | tee -a $(LOGS)/formal.log; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed" | tee -a $(LOGS)/formal.log
+	@$(TALLY) $(LOGS)/formal.log
 
 clean:
 	rm -rf $(BUILD)

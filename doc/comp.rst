@@ -42,7 +42,7 @@ Port                 Dir  Type or width       Description
 ``bank_o``           out  1                   Active coefficient bank
 ===================  ===  ==================  =====================================================
 
-``qd_top`` connects ``vref_i`` to ``cfg.comp.vref`` until the sequencer drives the reference.
+``qd_top`` connects ``vref_i`` to the reference of the sequencer.
 Every output is driven from a register and is 0 in reset. ``duty_o.duty`` and ``duty_o.tag``
 hold their last values between valid clocks. ``duty_preload_o`` is high only together with
 ``duty_o.valid``. The flags ``substituted`` and ``missing`` of ``sample_i`` are not used.

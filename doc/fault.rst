@@ -123,18 +123,25 @@ Responses
 The response of a fault code c is ``cfg_i.response[3c+2:3c]`` seen in the trip clock, a
 ``fault_resp_e`` value. The unit turns it into the applied response of the trip.
 
-=================================================  ==================================
-Table value                                        Applied response
-=================================================  ==================================
-``RespIgnore``                                     none, and no event
-``RespWarn``                                       warn
-``RespPhaseOff``, per-phase source                 phase-off
-``RespPhaseOff``, any other source                 latch
-``RespHiccup``, a wait is running or latched set   hiccup, no action
-``RespHiccup``, retry count < ``retry_limit``      hiccup, starts a wait
-``RespHiccup``, retry count >= ``retry_limit``     latch
-5, 6 or 7 (reserved)                               latch
-=================================================  ==================================
+==================================================  ==================================
+Table value                                         Applied response
+==================================================  ==================================
+``RespIgnore``                                      none, and no event
+``RespWarn``                                        warn
+``RespPhaseOff``, per-phase source                  phase-off
+``RespPhaseOff``, any other source                  latch
+``RespHiccup``, a wait or the latch stays set       hiccup, no action
+``RespHiccup``, retry count < ``retry_limit``       hiccup, starts a wait
+``RespHiccup``, retry count >= ``retry_limit``      latch
+5, 6 or 7 (reserved)                                latch
+==================================================  ==================================
+
+A wait stays set when it runs in clock t and neither ends at that edge nor is ended by a falling
+edge of ``enable_i``. The latch stays set when it is set in clock t and no clear K (below) is seen.
+The retry count in the table is 0 when K is seen in clock t. A hiccup source that a clear or a
+restart trips again therefore starts a new wait (or latches) in the same clock, so its kill never
+drops while the fault is present. A wait that starts in the clock in which the previous one ends
+gives no ``ctrl_o.restart`` pulse.
 
 The event carries the applied response (``RespLatch`` for a hiccup that ran out of retries).
 An ignored trip still sets H, so it does not trip again while its condition holds, but it is

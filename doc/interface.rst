@@ -906,7 +906,7 @@ Port                    Dir    Type or width      Description
 ``allowed_mask_i``      in     ``phase_mask_t``   Allowed phases from ``qd_fault``
 ``diode_emu_i``         in     1                  Diode emulation on, from ``qd_phase``
 ``comp_bank_i``         in     1                  Compensator bank in use, from ``qd_comp``
-``missed_i``            in     ``phase_mask_t``   Missed-update pulses from ``qd_dpwm``
+``missed_i``            in     ``phase_mask_t``   Missed updates of ``qd_dpwm`` ORed with late ``qd_matrix`` rows
 ``adc_fault_i``         in     ``adc_fault_t``    ADC fault flags from ``qd_sample``
 ``fault_event_i``       in     ``fault_event_t``  Fault events from ``qd_fault``
 ``telem_i``             in     ``telem_t``        Telemetry values from ``qd_telem``

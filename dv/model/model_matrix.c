@@ -7,6 +7,9 @@
 
 static const int64_t reciprocal[QD_PHASES + 1] = {0, 65536, 32768, 21845, 16384, 13107, 10923};
 
+/* Half of one step after a shift, 0 for no shift */
+static int64_t round_half(int shift) { return shift > 0 ? (1LL << (shift - 1)) : 0; }
+
 static int64_t floor_shift(int64_t value, int shift) {
   if (value >= 0) return value >> shift;
   return -(((-value) + (1LL << shift) - 1) >> shift);
@@ -41,13 +44,14 @@ int64_t qd_matrix_row(const int coef[QD_PHASES][QD_PHASES], const int64_t error[
   int64_t acc = 0;
   int j;
 
+  /* rounded, halves upward */
   for (j = 0; j < QD_PHASES; j++) acc += (int64_t)coef[row][j] * error[j];
-  return floor_shift(acc, 15);
+  return floor_shift((1LL << 14) + acc, 15);
 }
 
 int qd_matrix_integrate_step(int trim, int64_t row_value, int gain, int gain_shift,
                              int trim_limit) {
-  int64_t step = floor_shift(row_value * (int64_t)gain, gain_shift);
+  int64_t step = floor_shift(row_value * (int64_t)gain + round_half(gain_shift), gain_shift);
   return (int)qd_saturate((int64_t)trim - step, -trim_limit, trim_limit);
 }
 
@@ -192,7 +196,8 @@ void qd_mtx_clock(qd_mtx_t *state, const qd_mtx_in_t *in) {
       continue;
     }
     if (age == ROW_GAIN) row->product = row->value * (int64_t)in->gain;
-    if (age == ROW_SHIFT) row->step = floor_shift(row->product, in->gain_shift);
+    if (age == ROW_SHIFT)
+      row->step = floor_shift(row->product + round_half(in->gain_shift), in->gain_shift);
     if (age == ROW_TRIM) row->trim_before = state->trim[row->phase];
     if (age == ROW_WRITE) {
       if (!row->bank_ok) {

@@ -45,6 +45,9 @@ module qd_fault_resp
   logic        [    RetryW-1:0] retry_q;
   logic        [ RegulateW-1:0] regulate_q;
   logic                         retry_clear;
+  logic                         wait_stays;
+  logic                         latch_stays;
+  logic        [    RetryW-1:0] retry_now;
   phase_mask_t                  kill_q;
   logic                         fault_q;
   logic                         restart_q;
@@ -64,7 +67,7 @@ module qd_fault_resp
         RespWarn: applied[s] = RespWarn;
         RespPhaseOff: applied[s] = source_per_phase(s) ? RespPhaseOff : RespLatch;
         RespHiccup: begin
-          if (wait_q || latched_q || (retry_q < cfg_i.retry_limit)) begin
+          if (wait_stays || latch_stays || (retry_now < cfg_i.retry_limit)) begin
             applied[s] = RespHiccup;
           end else begin
             applied[s] = RespLatch;
@@ -97,8 +100,14 @@ module qd_fault_resp
 
   assign enable_fall = enable_q && !enable_i;
   assign clear       = clear_i || enable_fall;
-  assign start       = hiccup_trip && !wait_q && !latched_q && !latch_trip;
   assign wait_end    = wait_q && timebase_i.master_start && (timer_q == TimerW'(1));
+
+  // A re-arm that meets a present fault sees the state after this edge, so a clear or an ending
+  // wait never leaves a re-tripped hiccup source without its wait
+  assign wait_stays  = wait_q && !wait_end && !enable_fall;
+  assign latch_stays = latched_q && !clear;
+  assign retry_now   = clear ? '0 : retry_q;
+  assign start       = hiccup_trip && !wait_stays && !latch_stays && !latch_trip;
   assign retry_clear = (regulate_q == RegulateFull);
 
   assign latched_d   = (latched_q && !clear) || latch_trip;
@@ -125,7 +134,7 @@ module qd_fault_resp
       off_q     <= off_d;
       kill_q    <= {NumPhases{latched_d || wait_d}} | off_d;
       fault_q   <= latched_d || wait_d;
-      restart_q <= wait_end && !latch_trip && !enable_fall;
+      restart_q <= wait_end && !latch_trip && !enable_fall && !start;
 
       if (start) begin
         timer_q <= (cfg_i.hiccup_time == '0) ? TimerW'(1) : cfg_i.hiccup_time;
@@ -161,7 +170,7 @@ module qd_fault_resp
   `QD_ASSERT_NEXT(FaultPhaseOffKills_A, off_set != '0, (kill_q & $past(off_set)) == $past(off_set)
                   && (ctrl_o.allowed & $past(off_set)) == '0)
   `QD_ASSERT_NEXT(FaultLatchHolds_A, latched_q && !clear_i && !enable_fall, latched_q)
-  `QD_ASSERT_IMPL(FaultRetryBound_A, start, retry_q < cfg_i.retry_limit)
+  `QD_ASSERT_IMPL(FaultRetryBound_A, start, retry_now < cfg_i.retry_limit)
   `QD_ASSERT(FaultLatchOrWait_A, !(latched_q && wait_q))
   `QD_ASSERT(FaultOutputs_A,
              fault_q == (latched_q || wait_q) && kill_q == ({NumPhases{fault_q}} | off_q))

@@ -305,7 +305,7 @@ module qd_phase
       past_kept_q      <= applied_q & candidates;
       past_managed_q   <= managed;
       past_transient_q <= managed && transient_add_i;
-      if (mask_changed || past_transient_q) begin
+      if (mask_changed || (managed && transient_add_i)) begin
         since_change_q <= '0;
       end else if (boundary && since_change_q != '1) begin
         since_change_q <= since_change_q + DwellW'(1);

@@ -53,8 +53,8 @@ def trims_step(trim, sums, mask, bank, gain, shift, limit):
     count = int(active.sum())
     total = int(sums[active].sum())
     error = np.where(active, ((count * sums - total) * RECIPROCAL[count]) >> 16, 0)
-    row = (bank @ error) >> 15
-    step = (row * gain) >> shift
+    row = ((1 << 14) + bank @ error) >> 15
+    step = (row * gain + ((1 << (shift - 1)) if shift > 0 else 0)) >> shift
     return np.where(active, np.clip(trim - step, -limit, limit), trim)
 
 
