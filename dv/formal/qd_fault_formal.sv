@@ -202,7 +202,9 @@ module qd_fault_formal
   assign off_follows = !past_valid_q || (ctrl.kill & past_off_trip_q) == past_off_trip_q;
   assign events_once = event_extra == '0 && event_response_ok;
   assign events_bound = waiting_q == '0 || quiet_q <= QuietW'(EventBound);
-  assign retry_bound = !wait_started || starts_q < past_limit_q;
+  // A clear in the clock of the trip empties the count before the new wait counts
+  assign retry_bound = !wait_started ||
+      (((past_clear_q || past_enable_fall_q || retry_full) ? '0 : starts_q) < past_limit_q);
   assign latch_holds = !past_valid_q || !past_latched_q || past_clear_q || past_enable_fall_q ||
       ctrl.latched;
   assign latch_or_wait = !(ctrl.latched && ctrl.hiccup);
