@@ -226,7 +226,8 @@ Clock      Step
 =========  =====================================================================================
 a          W16 and the Vin code V are captured, and the reciprocal ``R(V)`` is looked up
 a + 1      The product ``W16 * R(V)`` is formed, level is loaded with ``min(16 * W16, goal)``
-a + 2      vref is loaded with the level, limited by the tracking code (below)
+a + 2      vref is loaded with the level, limited by the tracking code (below), and the product
+           is cleared if ``16 * W16`` was above goal in clock a + 1
 a + 3      12 * vref is formed
 a + 4      The preload error is formed from W12 as it is in clock a + 4
 a + 5      ``preload_o.valid`` is high with the preload duty and error
@@ -238,7 +239,8 @@ a + 1 (sampled as above), and with level otherwise. level and vref then keep the
 the rest of the state.
 
 The ramp start is the mean of the 16 codes, ``16 * W16`` in vref units, which is exact. If the
-prebias is above goal, level and vref start at goal, and the output falls to it in soft start.
+prebias is above goal, level and vref start at goal, the preload duty is 0, and the output falls
+to it in soft start.
 
 Preload duty and error
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -260,6 +262,13 @@ example, 16 codes of 3000 (12 V) and a Vin code of 3000 (48 V, i = 187, R = 2237
 ``D = floor(48000 * 22370 / 65536) = 16384``. Entries 0 to 63 (Vin codes below 1024, 16.4 V)
 saturate at 65535, where D is far above any duty limit.
 D fits in 16 bits without a clamp, and ``qd_comp`` clamps its output to the duty limits.
+
+When ``16 * W16`` is above goal in clock a + 1 (goal of that clock), the preload duty is 0
+instead of D. In diode emulation at light load the conversion ratio is above the duty, so a
+preload of the prebias over Vin lifts the output further and can reach the overvoltage
+threshold. With a duty of 0 the converter delivers nothing and never sinks current, and the
+load brings the output down to the reference, where the compensator takes over from its lower
+duty limit. The preload error is formed as below in both cases.
 
 The preload error is the error that ``qd_comp`` forms for a window sum W12 at the reference
 vref::

@@ -87,6 +87,7 @@ module qd_seq
   ref_t                                      vref;
   logic                                      at_goal;
   logic                                      at_zero;
+  logic                                      start_above;
   logic                                      below;
   logic                                      pgood;
 
@@ -146,7 +147,8 @@ module qd_seq
       .ref_update_i  (run_now),
       .vref_o        (vref),
       .at_goal_o     (at_goal),
-      .at_zero_o     (at_zero)
+      .at_zero_o     (at_zero),
+      .start_above_o (start_above)
   );
 
   qd_seq_pgood #(
@@ -291,7 +293,12 @@ module qd_seq
             product_q <= start_sum_q * recip_q;
             step_q    <= StepRef;
           end
-          StepRef:     step_q <= StepScale;
+          StepRef: begin
+            // Send no duty over a prebias above the goal. In diode emulation at light load any
+            // pulse lifts the output further, and the load alone must bring it down.
+            if (start_above) product_q <= '0;
+            step_q <= StepScale;
+          end
           StepScale: begin
             scaled_ref_q <= {1'b0, vref, 3'b000} + {2'b00, vref, 2'b00};
             step_q       <= StepError;

@@ -24,7 +24,8 @@ module qd_seq_ramp
     input  logic               ref_update_i,
     output ref_t               vref_o,
     output logic               at_goal_o,
-    output logic               at_zero_o
+    output logic               at_zero_o,
+    output logic               start_above_o
 );
 
   localparam int unsigned MarginW = 12;
@@ -43,6 +44,7 @@ module qd_seq_ramp
   ref_t                       track_q;
   logic                       track_on_q;
   logic                       master_q;
+  logic                       start_above_q;
 
   logic signed [GoalSumW-1:0] goal_sum;
   logic signed [GoalSumW-1:0] margin_scaled;
@@ -115,16 +117,17 @@ module qd_seq_ramp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      goal_q       <= '0;
-      level_q      <= '0;
-      vref_q       <= '0;
-      level_up_q   <= '0;
-      level_down_q <= '0;
-      level_stop_q <= '0;
-      vref_up_q    <= '0;
-      track_q      <= '0;
-      track_on_q   <= 1'b0;
-      master_q     <= 1'b0;
+      goal_q        <= '0;
+      level_q       <= '0;
+      vref_q        <= '0;
+      level_up_q    <= '0;
+      level_down_q  <= '0;
+      level_stop_q  <= '0;
+      vref_up_q     <= '0;
+      track_q       <= '0;
+      track_on_q    <= 1'b0;
+      master_q      <= 1'b0;
+      start_above_q <= 1'b0;
     end else begin
       goal_q       <= goal_d;
       level_q      <= level_d;
@@ -140,10 +143,18 @@ module qd_seq_ramp
       track_q      <= {track_code_i, {RefFracW{1'b0}}};
       track_on_q   <= track_en_i && track_valid_i;
       master_q     <= master_start_i;
+
+      // Note a prebias above the goal at the ramp start
+      if (clear_i) begin
+        start_above_q <= 1'b0;
+      end else if (start_load_i) begin
+        start_above_q <= start_i > goal_q;
+      end
     end
   end
 
   assign vref_o    = vref_q;
+  assign start_above_o = start_above_q;
   assign at_goal_o = level_q == goal_q;
   assign at_zero_o = level_q == '0;
 
