@@ -554,7 +554,7 @@ than the kill, and only the all-phase figures above are kept. The sequencer case
 the output once power good has risen, because the output lags a fast reference ramp, and
 ``seq_cold_start`` now soft-stops at four times the reset step. ``run-top_loop``, ``run-top_spike``
 and ``run-macro_regs`` were not run against the merged design.
-=======
+
 Every coupled top-level case sets ``SMP_LEAD.IPH_LEAD`` to 12, because with the reset lead of 8
 every valley sample falls in the blanking of the low-side turn-off (see the offset document), so
 neither the matrix nor the phase manager nor the optimizer sees a clean current. The figures
