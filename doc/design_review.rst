@@ -88,8 +88,8 @@ Review of the plan
      - high
      - On the transient flag every allowed phase joins the force-on at once. Banks load in the
        background and offsets are taken at handback.
-     - The 10 A to 50 A step from two active phases comes with ``qd_transient`` and ``qd_phase``,
-       which are not built yet.
+     - Not covered yet. ``top_trn_step`` runs the 10 A to 50 A step with every phase active, and
+       the step from two active phases is not written.
    * - 9
      - A continuous configuration CRC raises a false fault on an ordinary commit.
      - high
@@ -105,8 +105,9 @@ Review of the plan
      - high
      - Every active current ADC converts at every edge instant, and the estimate is the
        peak-to-peak of the measured total current.
-     - ``make ripple-check`` (Python, plant inductance matrix). The shed-to-four target comes
-       with ``qd_offset``, which is not built yet.
+     - ``make ripple-check`` (Python, plant inductance matrix). ``top_ripple`` runs the
+       shed-to-four target on the RTL in closed loop, which is missed (1.52 times the
+       brute-force minimum at period 300).
    * - 11
      - One saturation slope for all active sets trips falsely or misses, because the current rise
        on a coupled array depends on the active set.
@@ -156,7 +157,9 @@ Second review of the plan
      - high
      - Force-on ends by charge balance, then the phases are held off until the inductor current
        matches the load, and only then is the loop handed back. The same applies to overshoot.
-     - Comes with ``qd_transient``, which is not built yet.
+     - ``top_trn_step``: 10 A to 50 A and back at 48 V and 40 V, with the compensator observer
+       checking every duty word and preload. The handback itself is clean, but two of the four
+       steps miss the 30 us settling target (see the known issues).
    * - 16
      - The automatic grid choice can only move later, so the grid stays on switching edges although
        a clear gap exists earlier.
@@ -200,3 +203,73 @@ These faults were found by the top-level closed-loop tests against the plant, af
        has a notch at every multiple of 400 kHz. The banks are designed with it in the loop.
      - Comp unit bench, periodic-ripple case. Top-level steady-state case (phase duties
        within 2 LSB).
+
+Findings from the integrated runs
+---------------------------------
+
+These faults were found once every unit ran at the top level, by the top-level tests, the formal
+proofs and the review of the code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 20
+     - The one-period window resolves the error to a fraction of a code, finer than one DPWM step,
+       so no duty on the fine-step grid zeroes it and the integrator hunts between two steps.
+     - high
+     - A dead band of half a code on the window error restores a zero bin wider than one DPWM
+       step up to 76 V.
+     - ``top_float_*`` (every latched duty against the floating-point compensator fed with the
+       same samples) and ``loop_constant_on_time`` in ``top_loop``.
+   * - 21
+     - ``qd_dpwm`` raised a dead time below 16 fine steps to 16 while ``qd_sample`` placed its
+       blanking from the programmed value, so a window could be one clock short.
+     - medium
+     - One rule, ``dead_time_effective`` in ``qd_pkg``, used by every unit.
+     - ``top_dead``: dead times of 7 and 0 fine steps give 16 at the gates.
+   * - 22
+     - A clear or an enable fall while the latch is set or a hiccup wait runs re-trips a present
+       hiccup fault as "no action", and the same edge clears the latch or ends the wait, so the
+       fault stays present with no kill.
+     - high
+     - The response is decided on the latch, wait and retry count as they are after that edge,
+       so the re-trip starts a new wait or latches at once.
+     - ``make formal`` (``formal_fault_kill``, unbounded) and the same property in the Verilator
+       run of the formal wrapper.
+   * - 23
+     - The Vout stuck rule (code unchanged while the duty moves by a span) trips on a healthy
+       regulated output whose duty moves for a lost phase or a Vin dip.
+     - high
+     - Open. A rule that needs the duty at a clamp was tried and dropped, because an overcurrent
+       trips before the duty winds up when the converter is stuck. A rule that also needs the
+       code away from the reference is the next candidate.
+     - ``fault_faulted_phase`` and ``fault_vin_dip`` (known issues).
+   * - 24
+     - At light load the soft start in diode emulation lifts a prebias above the target, and it
+       ends at a duty far below Vout over Vin, so leaving diode emulation sinks current and trips
+       an overcurrent.
+     - high
+     - The preload duty is 0 for a prebias above the target (done). The end of soft start still
+       needs a second preload or diode emulation held until the duty catches up (open).
+     - ``seq_prebias_above``, ``seq_cold_start`` and the other sequencing cases (known issues).
+   * - 25
+     - With the reset values of ``SMP_LEAD.IPH_LEAD``, ``SMP_BLANK.OWN_BEFORE`` and
+       ``PWM_DEAD.RISE`` every valley sample falls in the low-side turn-off window, so balancing,
+       phase management, the optimizer and the current telemetry see no clean current.
+     - medium
+     - Open. You must set ``SMP_LEAD.IPH_LEAD`` to 11 or more (see the offset optimizer
+       document). The reset value is unchanged.
+     - Every coupled top-level case sets 12 and counts clean samples.
+   * - 26
+     - Floors in the matrix row result and step move every trim by up to one LSB per period at
+       zero error, so the trims drift together to the limit.
+     - medium
+     - The row result and the step are rounded. Nothing yet holds the common mode of the trims.
+     - ``matrix_s1``, ``matrix_s2`` (bit-exact), ``matrix_loop`` and ``balance_natural`` (known
+       issues).
