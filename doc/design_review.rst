@@ -59,8 +59,9 @@ Review of the plan
      - medium-high
      - The preload fills the error history with the present error and rewrites the output history
        so that the next output equals the preload duty at that error.
-     - Comp unit bench, preload cases (first output equals the preload duty). The top-level
-       handback test comes with ``qd_transient``, which is not built yet.
+     - Comp unit bench, preload cases (first output equals the preload duty). At the top level
+       the compensator observer checks every preload and the duty words after it against the
+       model in ``top_trn_step``.
    * - 6
      - A hiccup release at a clock that is not a period boundary starts a short pulse, then a full
        pulse at a stale clamp duty into a discharged output.

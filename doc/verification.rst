@@ -447,7 +447,8 @@ diode_emulation_light    Diode emulation at 1.5 A: no phase current below       
                          zero by more than six clocks of its fall
 =======================  ======================================================  =====================  ==============
 
-Cases for the units that are not built yet are fixed now and are added with their units.
+The planned cases below are not written as cases of their own yet. ``top_trn_step`` covers part
+of the first two.
 
 ========================  ======================================================  =================
 Planned case              What it checks                                          Finding

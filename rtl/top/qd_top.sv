@@ -460,13 +460,13 @@ module qd_top
       .telem_o       (telem)
   );
 
-  // Outputs owned by units not built yet
+  // System outputs and comparator thresholds
   assign pgood_o   = seq_ctrl.pgood;
   assign fault_o   = fault_ctrl.fault;
   assign ocp_thr_o = cfg.fault.ocp_code;
   assign ovp_thr_o = cfg.fault.ovp_code;
 
-  // Consumers of these signals are not built yet
+  // Unit outputs that only the testbench observers use
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_top;
   assign unused_top = ^{comp_preload_out, next_duty, next_tag, next_write, duty_in_use, cfg};
