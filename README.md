@@ -6,42 +6,59 @@ synthesizable SystemVerilog for ASAP7. The ADCs, comparators and fine-delay edge
 macros outside the block.
 
 ```
-            en_i  APB4                                   ocp/zcd/ovp  inv_strobe_i
-             |     |                                          |            |
-        +----v-----v----+   cfg (committed at master boundary)|            |
-        |    qd_regs    |---------------------------------+   |            |
-        |  shadow, CRC, |                                 |   |            |
-        |  irq, stores  |<--- qd_telem <---+              |   |            |
-        +---------------+                  |              |   |            |
- vout ADC  ------------------------> +-----+------+       |   |            |
- iph ADCs  <-----------------------> | qd_sample  |<------+---+------------+
- aux ADC   <-----------------------> | schedule,  |       |
-                                     | taint,     |  timing bus
-                                     | filter     |<--------------+
-                                     +-----+------+               |
-                                           | clean Vout, tag      |
-                                     +-----v------+        +------+-------+
-                                     |  qd_comp   | duty   |   qd_dpwm    |--> hs_o, ls_o
-                                     | 3p3z, two  +------->| timebase,    |--> hs_fine_o, ls_fine_o
-                                     | banks      |        | 6 channels   |--> drv_en_o
-                                     +------------+        +--------------+
+   en_i  track_*        APB4                        ocp/zcd/ovp_cmp_i        inv_strobe_i
+     |      |            |                                  |                      |
+ +---v------v---+  +-----v------+  cfg, CRC, irq, log,      |                      |
+ |    qd_seq    |  |  qd_regs   |  matrix and offset stores |                      |
+ | soft start,  |  +-----^------+<----- qd_telem            |                      |
+ | stop, pgood  |        |                                  |                      |
+ +--+--------+--+  +-----+------+  kill, allowed      +-----v------+               |
+    | vref   | run |  qd_fault  |<--------------------| sync2      |               |
+    |        |     | detectors, |  raw Vout, aux,     +------------+               |
+    |        |     | responses  |  currents, slopes                                |
+    |        |     +-----+------+                                                  |
+    |        |           | kill                                                    |
+ +--v--------v--+  +-----v------+        +-------------+         +-----------------v-+
+ |   qd_comp    |  |  qd_dpwm   |<-------+  qd_matrix  |<--------+     qd_sample     |<-- ADCs
+ | 3p3z, banks, +->| timebase,  | trims  | balancing   | peak,   | schedule, taint,  |--> requests
+ | preload      |  | 6 channels |        +-------------+ valley  | filter, predictor |
+ +------^-------+  | fine edges |<-------+  qd_offset  |<--------+                   |
+        |          +--+------+--+ offset | optimizer   | cluster +---------+---------+
+ +------+-------+     |      |           +-------------+ sums              | clean Vout
+ | qd_transient |-----+      +--> hs_o, ls_o, *_fine_o, drv_en_o           |
+ | force, hand- |<--------------------------------------------------------+
+ | back         |     qd_phase: active mask, bank loads, diode emulation
+ +--------------+
 ```
 
 ## Features
 
-The features listed here are built and run in the tests of `make test`.
+Every unit of the architecture is built and runs at the top level. The features listed here are
+run in the tests of `make test` and the proofs of `make formal`. Where a feature has open cases,
+the known-issues list below names them.
 
 - APB4 register block with shadowed configuration committed atomically at a master period
-  boundary, configuration CRC-32, sticky interrupts and indirect access to the matrix and offset
-  bank stores.
+  boundary, configuration CRC-32, sticky interrupts, a 16-entry fault log and indirect access to
+  the matrix and offset bank stores.
 - Vout, current and auxiliary conversion scheduling aligned to the PWM edges, blanking around the
-  converter's own edges and the inverter strobe, median and slew filters, a periodic predictor and
-  stuck and missing detection.
+  converter's own edges and the inverter strobe, median and slew filters, a periodic predictor,
+  before and after samples of every current edge cluster, and stuck and missing detection.
 - 3-pole, 3-zero compensator on the mean of the last master period's Vout samples, with a dead
   band of half a code that keeps the loop free of limit cycles without dither, two coefficient
   banks, bumpless swap, preload and anti-windup.
 - Six-channel DPWM with trailing, leading and dual-edge modulation, dead times, minimum on and off
   times, spread-spectrum dither and 1/16-clock edge placement.
+- Current balancing through a 6x6 Q1.15 decoupling matrix with one bank per active phase set.
+- Ripple-cancelling phase offsets by bounded coordinate descent on the peak-to-peak total current
+  measured at the edge clusters.
+- Load-step response that forces every phase on or off and hands back to the compensator by
+  charge balance with a preload.
+- Phase add and shed by load with hysteresis and dwell, bank reselection and diode emulation.
+- Fault manager with cycle-by-cycle overcurrent runs, fast and sampled overvoltage, undervoltage,
+  input undervoltage, over-temperature, inductor saturation, ADC and CRC faults, a response table
+  (ignore, warn, phase-off, hiccup, latch) and the safe state within 8 clocks.
+- Sequencer with prebias start, soft start in diode emulation, soft stop, tracking, margining,
+  power good and restart after a hiccup.
 - Telemetry counters and filtered values.
 
 ## Use
@@ -49,24 +66,27 @@ The features listed here are built and run in the tests of `make test`.
 | Command | What it does |
 |---|---|
 | `make test` | Unit and top-level tests, closing with `N passed, N failed` |
+| `make formal` | SymbiYosys proofs of the sequencer, fault manager and phase manager, and the same properties in Verilator |
 | `make mutants` | Runs every row of the mutant table against its test |
-| `make synth` | Synthesis in the OpenROAD flow and timing at both corners |
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make elab` | Yosys elaboration of `qd_top`, failing on latches, loops and bad nets |
 | `make ripple-check` | Ripple-estimate check against the plant's brute-force minimum |
+| `make synth` | Synthesis in the OpenROAD flow and timing at both corners |
 
-`bash .ci/run` installs what the checks need and runs lint, elab, mutants and test.
+`bash .ci/run` installs what the checks need and runs lint, elab, formal, mutants and test.
+NumPy and SciPy come from PyPI into `build/venv`.
 
 ## Documents
 
 | Document | Contents |
 |---|---|
-| `doc/interface.rst` | Ports, timing, macro limits, reset and the register map |
-| `doc/overview.rst` | Units, what is built, and what `qd_top` drives in place of the rest |
-| `doc/dpwm.rst`, `doc/sample.rst`, `doc/comp.rst`, `doc/telem.rst`, `doc/lib.rst` | Units |
+| `doc/interface.rst` | Ports, timing, macro limits, reset, safe state and the register map |
+| `doc/overview.rst` | Units and the rules that span them |
+| `doc/sample.rst`, `doc/comp.rst`, `doc/dpwm.rst`, `doc/matrix.rst`, `doc/offset.rst`, `doc/transient.rst`, `doc/phase.rst`, `doc/fault.rst`, `doc/seq.rst`, `doc/telem.rst`, `doc/lib.rst` | Units |
 | `doc/plant.rst` | Plant parameters used by the closed-loop tests |
-| `doc/verification.rst` | Test plan |
+| `doc/verification.rst` | Test plan, proofs and results |
 | `doc/design_review.rst` | Review findings and the tests that cover them |
+| `sw/qd_regs.h` | C register header |
 
 ## Measured results
 
@@ -75,69 +95,68 @@ requirements.
 
 | Target | Figure | Measured by |
 |---|---|---|
-| Vout sample to next-duty register, at most 48 clocks | 15 clocks on every one of 2,397 samples | `make test` (top_latency) |
-| No missed update in fault-free tests | 0 in every top-level run | `make test` (top_*) |
-| 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms | 9.8% of 9,602 samples spiked, Vout 11.986 to 12.013 V (largest deviation 0.11%), no spike in the clean stream | `make test` (top_spike) |
-| Steady-state duty within 2 LSB of the floating-point model | met: every duty latched over 300 us (720 per point) within 0.022 (10 A), 0.602 (45 A), 0.397 (60 A) LSB at 48 V and 0.622 (36 V), 0.314 (60 V) LSB at 45 A of the floating-point compensator fed with the same samples | `make test` (top_float_*) |
-| 10 A to 50 A step, at most 360 mV and within 1% in 30 us | 192 mV and 13.8 us with the floating-point compensator on the C plant; not measured on the RTL, which lacks the transient unit | `make test` (loopcheck) |
-| Kill to safe state, at most 8 clocks from the pin | 16 to 31 fine steps inside `qd_dpwm`, so at most 5.94 clocks with the 4 clocks before it | `make test` (dpwm) |
-| Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum | estimate of `qd_sample` and `qd_offset` 1.013 times at its worst tied minimum, with `SMP_LEAD.IPH_LEAD` 12 (estimate model on the plant); not yet measured in closed loop on the RTL | `make ripple-check` |
-| 480 MHz at the slow ASAP7 corner | 103,263 cells, 18,676 um2; setup slack +669 ps at the slow corner and +1,181 ps at the fast corner, before placement with an ideal clock (hold -69 ps, not yet meaningful) | `make synth` |
+| Vout sample to next-duty register, at most 48 clocks | 15 clocks on every sample | `make test` (top_latency) |
+| No missed update in fault-free tests | 0 in every fault-free top-level case | `make test` (top_*) |
+| 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | 10.3% of 9,600 samples spiked, Vout 11.985 to 12.012 V (0.12%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
+| Real 15% overvoltage during spikes trips within 2 us | safe state 0.014 us after the onset, also with an inverter strobe at the same time | `make test` (top_fault_spike) |
+| Steady-state duty within 2 LSB of the floating-point model | every duty latched over 300 us within 0.022 (10 A), 0.602 (45 A), 0.397 (60 A) LSB at 48 V and 0.622 (36 V), 0.314 (60 V) LSB at 45 A of the floating-point compensator fed with the same samples | `make test` (top_float_*) |
+| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 48 V: 104.7 mV, never outside 1%. 40 V with 40-clock ADC latency: 178.0 mV, 58.5 us (missed) | `make test` (top_trn_step) |
+| 50 A to 10 A release (no target) | 48 V: 166.6 mV, 45.9 us. 40 V: 141.4 mV, 11.4 us | `make test` (top_trn_step) |
+| Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 86 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
+| Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 3.61 A against 2.38 A (1.52 times). Five phases 1.52 times, three phases 1.01 times, four phases at 30% duty 1.14 times | `make test` (top_ripple) |
+| 480 MHz at the slow ASAP7 corner | 190,309 cells, 31,016 um2; setup slack +376 ps at the slow corner and +1,106 ps at the fast corner, before placement with an ideal clock (hold -69 ps, not yet meaningful) | `make synth` |
 
 ## Known issues
 
-Units not built yet, and the values that `qd_top` drives in their place:
+Missed targets:
 
-- `qd_seq`: the converter runs while `en_i` or `CTRL.EN` is set, with no soft start, soft stop,
-  tracking or margining. The reference is `CMP_VREF`. `pgood_o` is tied low and `STATUS.SEQ_STATE`
-  shows only off or regulate.
-- `qd_fault`: no fault is detected. `fault_o` is tied low, no kill comes from a fault, the fault
-  log stays empty and `ovp_cmp_i` is not used. The configuration CRC error is reported in the
-  registers but does not act on the gates.
-- `qd_transient`: no force-on or force-off and no preload. Load steps are handled by the
-  compensator alone.
-- `qd_phase`: the active mask is `PWM_MODE.PHASE_EN`, the allowed mask equals it, and diode
-  emulation is off.
-- `qd_matrix`: every trim is zero and the matrix store is not read by any unit.
-- `qd_offset`: bank loads are requested on a change of `PWM_MODE.PHASE_EN`, the optimizer pauses
-  while the converter does not run, and its expected-slope coefficients have no consumer yet.
-- `track_code_i` and `track_valid_i` are not used.
+- The 10 A to 50 A step at 40 V, and the 50 A to 10 A release at 48 V, settle outside 30 us
+  (cases `trn_step_40v_slow_adc` and `trn_step_10_50`). The handback duty is the duty of the old
+  load, about 350 LSB away between 10 A and 50 A, and the compensator removes the rest slowly.
+- The shed-to-four ripple target is missed in closed loop on the RTL (1.52 times), and so are the
+  five-phase case and the four-phase case at 30% duty. The descent steps at most 1/64 period and
+  each trial takes about 11 periods, so 300 periods are too few to reach the minimum. The
+  estimate rule itself meets the target on the plant model (`make ripple-check`, 1.013 times),
+  where the estimate of the plan reached 1.531 times.
 
-Missed targets and open cases:
+Open cases, all kept in `dv/known_issues.txt`:
 
-- Steady-state duty within 2 LSB of the floating-point model is missed (cases `loop_steady`,
-  `loop_reference_step`, `loop_load_step` and the two phase-duty checks of `loopsteady`, all kept
-  in `dv/known_issues.txt`). The mean duty agrees within 2.1 LSB, but each phase loads the newest
-  result, and one fine step of on-time is 3.4 duty LSB, so the loop moves between two fine steps
-  and single duties spread by up to 75 LSB. Two attempts were made: a one-master-period window on
-  the error took the spread from about 800 LSB to 75 LSB.
-- The shed-to-four ripple target is checked only on the estimate model of `make ripple-check`
-  (1.013 times the brute-force minimum at the worst point where the estimate is lowest, with
-  `SMP_LEAD.IPH_LEAD` raised to 12). The closed-loop test of the optimizer on the plant is not
-  written yet. By the blanking rule of `qd_sample`, with the reset value of `SMP_LEAD.IPH_LEAD` (8)
-  every valley sample falls in the low-side turn-off window and is tainted, so the optimizer
-  never completes a measurement.
-- The cases that compare the loop with the model's exact steady state (`loop_steady` and the
-  largest-duty check of `loopsteady`) fail and are kept in `dv/known_issues.txt`. The dead band of
-  the compensator lets the loop rest anywhere within half a code of the reference, 2.7 duty LSB at
-  48 V, so the duty sits 4.65 LSB from the model in `loopsteady` and up to 13.65 LSB in
-  `loop_steady`, where a change of the clean codes at the band edge kicks the duty for a sample.
-  The 2 LSB target itself is measured against the floating-point compensator and met.
-- `loop_reference_step` fails: 400 us after each 100 mV reference step the duties in use still
-  spread over about 150 LSB, as they did before the dead band. The cause is not found yet.
-- The ripple estimate of the plan misses the shed-to-four ripple target on the plant (1.531 times
-  the brute-force minimum, and 1.222 times with the second sample after each merged cluster).
-  Sampling before and after every cluster with a linear extension to the edges meets it (1.000
-  times). `make ripple-check` exits with an error while the plan's estimate misses. The offset
-  optimizer that would use the estimate is not built.
-- The 10 A to 50 A step target is not measured on the RTL, because the transient unit is not
-  built. The compensator alone in floating point on the plant gives 192 mV and 13.8 us.
-- Missed-update counting is shown at zero only at the top level. A missing Vout conversion is
-  replaced before its result is due, so no port stimulus makes an update late. The DPWM bench
-  shows exact counting of late results at the unit.
-- The same-clock rules for the fault log and for a store access against a bank load are not
-  reachable from the ports until the fault, matrix and offset units exist, and are not tested.
-- `make pnr` has not been run. `make synth` times the netlist before placement with an ideal
-  clock, so its hold figures say nothing yet.
-- Coverage and formal proofs are not in CI yet. 16 of the 30 mutant rows are drawn, for the
-  units that exist, and row 16 is waived as equivalent by argument, not by an eqy proof.
+- Sequencing at light load: the soft start in diode emulation ends at a duty far below Vout over
+  Vin, so leaving diode emulation sinks current and trips an overcurrent, and some starts latch
+  before regulation (`seq_cold_start`, `seq_prebias_above`, `seq_prebias_below`,
+  `seq_stop_restart`, `seq_track_margin`, `hiccup_retry_latch`, `hiccup_clamp_restart`).
+- The Vout stuck rule trips on a regulated output whose duty moves for a lost phase or a Vin dip
+  (`fault_faulted_phase`, `fault_vin_dip`), so a faulted phase in the coupled array ends latched
+  instead of regulating on five phases. Behind it, the Vin dip case also shows a current ADC stuck
+  trip and the faulted phase case an overcurrent cascade.
+- The saturation cases do not program the expected-slope coefficients, which reach `qd_fault`
+  only from the offset store while `OFS_CTRL.EN` is set, so the check stays off
+  (`fault_sat_*`, `fault_saturation`).
+- Balancing: nothing holds the common mode of the trims, and at the top level the trims of three
+  phases run to the limit while the imbalance grows (`balance_natural`, `matrix_loop`).
+- Diode emulation at light load was last run before the current sampling lead was raised
+  (`diode_emulation_light`).
+- With the reset value of `SMP_LEAD.IPH_LEAD` (8) every valley sample is tainted, so balancing,
+  phase management, the optimizer and the current telemetry see no clean current. Set it to 11 or
+  more.
+- The loop cases that compare with the model's exact steady state (`loop_steady`, the
+  largest-duty check of `loopsteady` and the settled duty of `loopcheck`) sit up to 13.65 LSB
+  away, because the dead band lets the loop rest anywhere within half a code. The 2 LSB target is
+  measured against the floating-point compensator and met. `loop_reference_step` still spreads
+  the duties by about 150 LSB 400 us after a step, cause not found.
+- The `DwellRespected_A` assertion of `qd_phase` fires in the random simulation of its formal
+  wrapper, and whether the assertion or the dwell count is wrong is not settled.
+- `qd_transient` releases the gates when its hold ends rather than at the update points, and
+  `qd_dpwm` keeps a phase cut by its current limit off until its next scheduled turn-on even
+  under a force-on. The step from a shed state and a fault or bank commit during a transient are
+  not tested.
+
+Not done:
+
+- Coverage is not measured and not in CI.
+- `make pnr` has not been run. At 190,309 cells the design is far above the 40,000-cell limit
+  for one layout, so the layout is to run unit by unit from one configuration and SDC. The
+  per-unit cell, flop and area table and the worst path per unit are not produced yet, because
+  `make synth` flattens the design.
+- The mutant table has its 30 rows. Row 16 is waived as equivalent by argument, not by an eqy
+  proof.
