@@ -262,9 +262,15 @@ build-top_%: build-top
 
 # Mutants: each row of the table is applied to a copy of the tree and run
 # against its test, which must fail
+# A unit's rows run once its own tests pass. The rows of fault, seq, phase and transient are
+# drawn and wait for their units' failing cases to be fixed.
+MUTANT_UNITS ?= dpwm regs comp sample telem matrix offset
+MUTANT_JOBS ?= 4
+
 mutants:
 	@mkdir -p $(LOGS)
-	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants 2>&1 | tee $(LOGS)/mutants.log; \
+	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
+	  $(MUTANT_UNITS) 2>&1 | tee $(LOGS)/mutants.log; \
 	  $(TALLY) $(LOGS)/mutants.log
 
 ripple-check:

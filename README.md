@@ -158,5 +158,8 @@ Not done:
   for one layout, so the layout is to run unit by unit from one configuration and SDC. The
   per-unit cell, flop and area table and the worst path per unit are not produced yet, because
   `make synth` flattens the design.
-- The mutant table has its 30 rows. Row 16 is waived as equivalent by argument, not by an eqy
+- The mutant table has its 30 rows. `make mutants` runs the rows of `qd_dpwm`, `qd_regs`,
+  `qd_comp`, `qd_sample`, `qd_telem`, `qd_matrix` and `qd_offset`. The rows of `qd_fault`,
+  `qd_seq`, `qd_phase` and `qd_transient` are drawn but not run yet, because those units still
+  have failing cases of their own. Row 16 is waived as equivalent by argument, not by an eqy
   proof.
