@@ -51,55 +51,7 @@ module tb_top_obs_offset
     input slope_t        [NumPhases-1:0]   slope_o,
     input logic                            ready_o
 );
-  import "DPI-C" function void qd_dpi_ofs_reset(input int model_id);
-  import "DPI-C" function void qd_dpi_ofs_trace(
-    input int model_id,
-    input int on
-  );
-  import "DPI-C" function void qd_dpi_ofs_config(
-    input int model_id,
-    input int enable,
-    input int writeback,
-    input int settle_periods,
-    input int measure_periods,
-    input int delta_init,
-    input int delta_floor,
-    input int bound,
-    input int window_guard,
-    input int iph_lead,
-    input int mode,
-    input int own_before,
-    input int own_after,
-    input int dead_rise,
-    input int dead_fall
-  );
-  import "DPI-C" function void qd_dpi_ofs_on_time(
-    input int model_id,
-    input int phase,
-    input int on_time
-  );
-  import "DPI-C" function void qd_dpi_ofs_clock(
-    input int model_id,
-    input int now,
-    input int master_start,
-    input int period,
-    input int active,
-    input int cluster_valid,
-    input int cluster_sum,
-    input int cluster_after,
-    input int cluster_tainted,
-    input int cluster_at,
-    input int cluster_edge,
-    input int load_valid,
-    input int load_bank,
-    input int pause,
-    input int store_valid,
-    input longint store_data
-  );
-  import "DPI-C" function longint qd_dpi_ofs_out(
-    input int model_id,
-    input int field
-  );
+  `include "qd_model_dpi.svh"
 
   // Publish the offsets in use, and compare every output with the model in every clock
   always @(posedge clk_i) begin

@@ -3,51 +3,8 @@
 module qd_matrix_tb;
   import qd_pkg::*;
 
-  import "DPI-C" function void qd_dpi_mtx_reset(input int model_id);
-  import "DPI-C" function void qd_dpi_mtx_current(
-    input int model_id,
-    input int phase,
-    input int valid,
-    input int valley,
-    input int peak,
-    input int valley_tainted,
-    input int peak_tainted
-  );
-  import "DPI-C" function void qd_dpi_mtx_clock(
-    input int model_id,
-    input int enable,
-    input int gain,
-    input int gain_shift,
-    input int trim_limit,
-    input int pause,
-    input int active,
-    input int update,
-    input int reload,
-    input int load_valid,
-    input int load_bank,
-    input int store_valid,
-    input longint store_data
-  );
-  import "DPI-C" function int qd_dpi_mtx_out(
-    input int model_id,
-    input int phase
-  );
-  import "DPI-C" function longint qd_dpi_mtx_count(
-    input int model_id,
-    input int which
-  );
-  import "DPI-C" function int qd_dpi_mtx_error(
-    input int s0,
-    input int s1,
-    input int s2,
-    input int s3,
-    input int s4,
-    input int s5,
-    input int active,
-    input int phase
-  );
+  `include "qd_model_dpi.svh"
 
-  import "DPI-C" function void qd_dpi_mtx_trace(input int model_id);
 
   localparam int unsigned Period = 1200;
   localparam int unsigned StoreWords = MatrixWords;

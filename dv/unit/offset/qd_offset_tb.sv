@@ -3,60 +3,7 @@
 module qd_offset_tb;
   import qd_pkg::*;
 
-  import "DPI-C" function void qd_dpi_ofs_reset(input int model_id);
-  import "DPI-C" function void qd_dpi_ofs_config(
-    input int model_id,
-    input int enable,
-    input int writeback,
-    input int settle_periods,
-    input int measure_periods,
-    input int delta_init,
-    input int delta_floor,
-    input int bound,
-    input int window_guard,
-    input int iph_lead,
-    input int mode,
-    input int own_before,
-    input int own_after,
-    input int dead_rise,
-    input int dead_fall
-  );
-  import "DPI-C" function void qd_dpi_ofs_on_time(
-    input int model_id,
-    input int phase,
-    input int on_time
-  );
-  import "DPI-C" function void qd_dpi_ofs_clock(
-    input int model_id,
-    input int now,
-    input int master_start,
-    input int period,
-    input int active,
-    input int cluster_valid,
-    input int cluster_sum,
-    input int cluster_after,
-    input int cluster_tainted,
-    input int cluster_at,
-    input int cluster_edge,
-    input int load_valid,
-    input int load_bank,
-    input int pause,
-    input int store_valid,
-    input longint store_data
-  );
-  import "DPI-C" function longint qd_dpi_ofs_out(
-    input int model_id,
-    input int field
-  );
-  import "DPI-C" function longint qd_dpi_ofs_run(
-    input int sum_a,
-    input int at_a,
-    input int edge_a,
-    input int sum_b,
-    input int at_b,
-    input int edge_b,
-    input int right
-  );
+  `include "qd_model_dpi.svh"
 
   localparam int unsigned StoreWords = OffsetWords;
   localparam int OutStore = 12;
