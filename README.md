@@ -161,5 +161,5 @@ Not done:
 - The mutant table has its 30 rows. `make mutants` runs the rows of `qd_dpwm`, `qd_regs`,
   `qd_comp`, `qd_sample`, `qd_telem`, `qd_matrix` and `qd_offset`. The rows of `qd_fault`,
   `qd_seq`, `qd_phase` and `qd_transient` are drawn but not run yet, because those units still
-  have failing cases of their own. Row 16 is waived as equivalent by argument, not by an eqy
-  proof.
+  have failing cases of their own. Rows 16 and 30 are waived as equivalent by argument, not by
+  an eqy proof (row 30 changes a signal that feeds only a cover point).
