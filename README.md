@@ -144,6 +144,8 @@ Open cases, all kept in `dv/known_issues.txt`:
   away, because the dead band lets the loop rest anywhere within half a code. The 2 LSB target is
   measured against the floating-point compensator and met. `loop_reference_step` still spreads
   the duties by about 150 LSB 400 us after a step, cause not found.
+- `dead_below_minimum` (top_dead) finds no Vout sample in an own-edge window after the dead
+  time is set below 16 fine steps, so it cannot judge the blanking. The cause is not investigated.
 - The `DwellRespected_A` assertion of `qd_phase` fires in the random simulation of its formal
   wrapper, and whether the assertion or the dwell count is wrong is not settled.
 - `qd_transient` releases the gates when its hold ends rather than at the update points, and
