@@ -562,6 +562,8 @@ def compare_record(path, sv_log=None, bank_index=0, limit=2.0):
                 match = re.match(r'^(?:\w+:\s*)?(\d+) passed, (\d+) failed', line)
                 if match:
                     closing = match
+                elif re.match(r'^\s*FAIL\s', line):
+                    print(line.rstrip())
         if closing is None:
             print(f'{sv_log}: no closing line')
             failed += 1

@@ -99,7 +99,7 @@ requirements.
 | No missed update in fault-free tests | 0 in every fault-free top-level case | `make test` (top_*) |
 | 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | 10.3% of 9,600 samples spiked, Vout 11.985 to 12.012 V (0.12%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
 | Real 15% overvoltage during spikes trips within 2 us | safe state 0.014 us after the onset, also with an inverter strobe at the same time | `make test` (top_fault_spike) |
-| Steady-state duty within 2 LSB of the floating-point model | every duty latched over 300 us within 0.022 (10 A), 0.602 (45 A), 0.397 (60 A) LSB at 48 V and 0.622 (36 V), 0.314 (60 V) LSB at 45 A of the floating-point compensator fed with the same samples | `make test` (top_float_*) |
+| Steady-state duty within 2 LSB of the floating-point model | not measured on the integrated design (see the known issues). Before the sequencer joined the top level, every duty latched over 300 us was within 0.022 (10 A), 0.602 (45 A), 0.397 (60 A) LSB at 48 V and 0.622 (36 V), 0.314 (60 V) LSB at 45 A of the floating-point compensator fed with the same samples | `make test` (top_float_*) |
 | 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 48 V: 104.7 mV, never outside 1%. 40 V with 40-clock ADC latency: 178.0 mV, 58.5 us (missed) | `make test` (top_trn_step) |
 | 50 A to 10 A release (no target) | 48 V: 166.6 mV, 45.9 us. 40 V: 141.4 mV, 11.4 us | `make test` (top_trn_step) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 86 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
@@ -146,6 +146,12 @@ Open cases, all kept in `dv/known_issues.txt`:
   the duties by about 150 LSB 400 us after a step, cause not found.
 - `dead_below_minimum` (top_dead) finds no Vout sample in an own-edge window after the dead
   time is set below 16 fine steps, so it cannot judge the blanking. The cause is not investigated.
+- The steady-state comparison with the floating-point compensator (`top_float_*`) stops at the
+  sequencer's prebias preload in its record, which the replay does not model, so it compares no
+  duty on the integrated design.
+- `qd_fault` re-trips a present hiccup fault in the restart clock and starts the next wait, as its
+  document says, while `qd_seq` asserts that hiccup is low in the clock after a restart
+  (`fault_ot_hiccup`, `fault_otwarn_hiccup`, `fault_adciph_hiccup`).
 - The `DwellRespected_A` assertion of `qd_phase` fires in the random simulation of its formal
   wrapper, and whether the assertion or the dwell count is wrong is not settled.
 - `qd_transient` releases the gates when its hold ends rather than at the update points, and
