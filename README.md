@@ -101,7 +101,7 @@ requirements.
 | Real 15% overvoltage during spikes trips within 2 us | safe state 0.014 us after the onset, also with an inverter strobe at the same time | `make test` (top_fault_spike) |
 | Steady-state duty within 2 LSB of the floating-point model | not measured on the integrated design (see the known issues). Before the sequencer joined the top level, every duty latched over 300 us was within 0.022 (10 A), 0.602 (45 A), 0.397 (60 A) LSB at 48 V and 0.622 (36 V), 0.314 (60 V) LSB at 45 A of the floating-point compensator fed with the same samples | `make test` (top_float_*) |
 | 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | not measured on the integrated design: the step cases find the output near 0 V, because their start does not bring the converter through the sequencer's soft start (known issue). Before the sequencer joined the top level, 104.7 mV and never outside 1% at 48 V, 178.0 mV and 58.5 us at 40 V | `make test` (top_trn_step) |
-| Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 86 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
+| Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 3.496 A, 1.467 times the minimum. Five phases 1.525 times (missed), three phases within the limit, four phases at 30% duty 1.123 times (missed) | `make test` (top_ripple) |
 | 480 MHz at the slow ASAP7 corner | 190,309 cells, 31,016 um2; setup slack +376 ps at the slow corner and +1,106 ps at the fast corner, before placement with an ideal clock (hold -69 ps, not yet meaningful) | `make synth` |
 
