@@ -6,6 +6,8 @@ SHELL := /bin/bash
 BUILD ?= build
 PYTHON ?= $(if $(wildcard build/venv/bin/python),build/venv/bin/python,python3)
 VERILATOR ?= verilator
+# Verilator build jobs (0: one per core)
+VJOBS ?= 0
 CFLAGS_MODEL ?= -O2 -std=c11 -Wall -Wextra
 export TMPDIR := /tmp
 
@@ -73,7 +75,7 @@ TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dp
   $(addprefix top_float_,light nominal full vin_low vin_high)
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
-VBIN = $(VERILATOR) --binary -j 0 --timing --assert --x-assign unique --x-initial unique -Idv/model \
+VBIN = $(VERILATOR) --binary -j $(VJOBS) --timing --assert --x-assign unique --x-initial unique -Idv/model \
   -CFLAGS -O2
 RAND = +verilator+rand+reset+2
 
@@ -173,7 +175,7 @@ run-offset_s%: build-offset
 # DPWM unit bench
 build-dpwm:
 	@mkdir -p $(BUILD)/dpwm_tb
-	$(VERILATOR) --binary --timing --assert --timescale 1ps/1ps -j 0 -Wno-WIDTH -Wno-ZERODLY \
+	$(VERILATOR) --binary --timing --assert --timescale 1ps/1ps -j $(VJOBS) -Wno-WIDTH -Wno-ZERODLY \
 	  --top-module tb_dpwm -Mdir $(BUILD)/dpwm_tb/obj -o tb_dpwm -f rtl/lib/qd_lib.f \
 	  -f rtl/dpwm/qd_dpwm.f -f dv/unit/dpwm/tb_dpwm.f dv/model/model_dpwm.c \
 	  -CFLAGS "-O2 -I$(CURDIR)/dv/model" > $(BUILD)/dpwm_tb/build.log 2>&1 || \
@@ -187,7 +189,7 @@ run-dpwm: build-dpwm
 # models alone against the plant
 VTOP = $(VERILATOR) --binary --timing --assert -O2 --timescale 1ps/1ps --x-assign unique \
   --x-initial unique -Wno-fatal -Idv/tb -Idv/model -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/plant -CFLAGS -I$(CURDIR)/sw \
-  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" -j 0 --top-module tb_top
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" -j $(VJOBS) --top-module tb_top
 
 build-top:
 	@mkdir -p $(BUILD)/tb
