@@ -397,14 +397,62 @@ module tb_top;
   string case_request = "";
   int    cases_started = 0;
   int    cases_done = 0;
+  int    case_calls = 0;
+  int    shard_index = 1;
+  int    shard_count = 1;
 
+  // Skip the cases that +CASE or +SHARD=i/n leaves out. Shard i of n takes every n-th
+  // case of the test in call order from the i-th, so the n shards run each case once.
   task automatic run_case(string name);
     string only;
+    int    call;
+    call = case_calls++;
     if ($value$plusargs("CASE=%s", only) && only != name) return;
+    if (call % shard_count != shard_index - 1) return;
     case_request = name;
     cases_started++;
     wait (cases_done == cases_started);
   endtask
+
+  // Read the shard of this run
+  function automatic void shard_setup();
+    string text;
+    int    fields;
+    if (!$value$plusargs("SHARD=%s", text)) return;
+    fields = $sscanf(text, "%d/%d", shard_index, shard_count);
+    if (fields != 2 || shard_index < 1 || shard_index > shard_count) begin
+      shard_index = 1;
+      shard_count = 1;
+      case_begin("case_selection");
+      error($sformatf("bad +SHARD=%s", text));
+      case_end();
+    end
+  endfunction
+
+  // Fail a run whose +CASE or +ROW selected no case, so a misspelt name never passes
+  function automatic void selection_check(string test);
+    string only;
+    if (cases_started != 0) return;
+    if (!$value$plusargs("CASE=%s", only) && !$value$plusargs("ROW=%s", only)) return;
+    case_begin("case_selection");
+    error($sformatf("no case selected by +CASE or +ROW in test %s", test));
+    case_end();
+  endfunction
+
+  // Stop a run that passes +CYCLE_LIMIT clocks, failing the running case
+  longint cycle_limit = 0;
+
+  initial void'($value$plusargs("CYCLE_LIMIT=%d", cycle_limit));
+
+  always @(posedge clk) begin
+    if (cycle_limit > 0 && cycle == cycle_limit) begin
+      if (case_name == "") case_begin("cycle_limit");
+      error($sformatf("cycle limit of %0d clocks reached", cycle_limit));
+      case_end();
+      summary();
+      $finish;
+    end
+  end
 
   `define TB_CASE_PROCESS(task_name) \
   initial begin \
@@ -444,6 +492,8 @@ module tb_top;
     if ($test$plusargs("PROGRESS")) progress_every = 50 * 480;
     start = tb_wall_seconds();
     $display("test %s", test);
+    shard_setup();
+    if (shard_count > 1) $display("shard %0d of %0d", shard_index, shard_count);
     case (test)
       "models": test_models();
 `ifndef TB_STANDIN
@@ -471,6 +521,7 @@ module tb_top;
         case_end();
       end
     endcase
+    selection_check(test);
     $display("test %s: %0d clocks, %.1f s wall time", test, cycle, tb_wall_seconds() - start);
     summary();
     $finish;
