@@ -8,9 +8,11 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/mutants.tsv"
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+KNOWN = "dv/known_issues.txt"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "args", "waiver"]
 
 # Fault operators, tried in this order on the drawn line
 OPERATORS = [
@@ -89,7 +91,11 @@ def read_table():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE) as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    for row in rows:
+        row["args"] = row.get("args") or ""
+        row["waiver"] = row.get("waiver") or ""
+    return rows
 
 
 def write_table(rows):
@@ -117,7 +123,7 @@ def draw(args):
                     continue
                 rows.append({"id": str(next_id), "unit": unit, "file": path, "line": str(number),
                              "kind": kind, "old": text.strip(), "new": new.strip(), "test": test,
-                             "waiver": ""})
+                             "args": "", "waiver": ""})
                 taken.add((path, str(number)))
                 print(f"drew mutant {next_id}: {path}:{number} ({kind})")
                 next_id += 1
@@ -125,14 +131,92 @@ def draw(args):
     write_table(rows)
 
 
-def run_one(row, files, build_root, timeout):
-    """Apply one mutant to a copy of the tree and run its test; return (killed, message)."""
-    work = os.path.join(build_root, f"mutant_{row['id']}")
+def copy_tree(files, work):
     shutil.rmtree(work, ignore_errors=True)
     for name in files:
         target = os.path.join(work, name)
         os.makedirs(os.path.dirname(target), exist_ok=True)
         shutil.copy2(name, target)
+
+
+def make_env(work, build_root):
+    """Give each copy its own build folder and one compiler cache for all of them."""
+    env = dict(os.environ, BUILD=os.path.abspath(os.path.join(work, "build")))
+    env.setdefault("CCACHE_DIR", os.path.join(os.path.dirname(build_root), "ccache"))
+    # Every copy lies at the same depth under the root, so the cache sees equal relative paths
+    env["CCACHE_BASEDIR"] = os.path.abspath(build_root)
+    return env
+
+
+def tail(text, count=3):
+    return " | ".join(text.strip().splitlines()[-count:])
+
+
+def known_cases():
+    cases = []
+    with open(KNOWN) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                cases.append(line)
+    return cases
+
+
+def verdict(log):
+    """Read a run log: the failing cases it names, or why it holds no test failure."""
+    with open(log, errors="replace") as handle:
+        lines = handle.read().splitlines()
+    known = known_cases()
+    failing = []
+    errors = 0
+    for line in lines:
+        match = re.match(r"^\s*FAIL\s+(.*)$", line)
+        if match:
+            text = match.group(1)
+            if text.startswith("case_selection"):
+                return None, "its case selection ran no case"
+            if not any(text.startswith(entry) for entry in known):
+                failing.append(text.split()[0].rstrip(":"))
+        elif "%Error" in line:
+            errors += 1
+    totals = [re.match(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed", line) for line in lines]
+    totals = [match for match in totals if match]
+    # An assertion that stops a unit bench leaves an error and no closing line
+    if not totals and errors:
+        failing.append("simulation error")
+    return failing, ""
+
+
+def run_test(row, work, env, args, plusargs):
+    """Run the row's test in a copy; return (killed, message), killed None when it did not run."""
+    log = os.path.join(env["BUILD"], "logs", f"{row['test']}.log")
+    if os.path.exists(log):
+        os.remove(log)
+    command = ["make", "-C", work, f"run-{row['test']}", f"PLUSARGS={plusargs}"]
+    try:
+        result = subprocess.run(command, env=env, capture_output=True, text=True,
+                                timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        return None, "wall-clock time-out, not a kill"
+    # A run step that fails before its test writes a log is no kill
+    if not os.path.exists(log):
+        return None, f"test did not run: {tail(result.stdout + result.stderr)}"
+    failing, reason = verdict(log)
+    if failing is None:
+        return None, reason
+    if result.returncode == 0:
+        return False, f"survived {row['test']} {plusargs}".rstrip()
+    if not failing:
+        return None, "run failed with no failing case in its log, not a kill"
+    named = ", ".join(sorted(set(failing))[:3])
+    return True, f"killed by {row['test']} {plusargs} ({named})".replace("  ", " ")
+
+
+def run_one(row, files, args):
+    """Apply one mutant to a copy of the tree and run its test; return (killed, message)."""
+    begin = time.monotonic()
+    work = os.path.join(args.build, f"mutant_{row['id']}")
+    copy_tree(files, work)
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
@@ -143,26 +227,43 @@ def run_one(row, files, build_root, timeout):
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    env = dict(os.environ, BUILD=os.path.abspath(os.path.join(work, "build")))
+    env = make_env(work, args.build)
     build = subprocess.run(["make", "-C", work, f"build-{row['test']}"], env=env,
                            capture_output=True, text=True)
+    built = time.monotonic()
     if build.returncode != 0:
-        tail = " | ".join((build.stdout + build.stderr).strip().splitlines()[-3:])
-        return False, f"does not build: {tail}"
-    log = os.path.join(env["BUILD"], "logs", f"{row['test']}.log")
-    try:
-        result = subprocess.run(["make", "-C", work, f"run-{row['test']}"], env=env,
-                                capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return False, "wall-clock time-out, not a kill"
-    # A run step that fails before its test writes a log is no kill.
-    if not os.path.exists(log):
-        tail = " | ".join((result.stdout + result.stderr).strip().splitlines()[-3:])
-        return False, f"test did not run: {tail}"
-    shutil.rmtree(work, ignore_errors=True)
-    if result.returncode != 0:
-        return True, f"killed by {row['test']}"
-    return False, f"survived {row['test']}"
+        return False, f"does not build: {tail(build.stdout + build.stderr)}"
+
+    # Run the row's own case first, and the whole test only if that case does not kill
+    killed, message = run_test(row, work, env, args, row["args"])
+    if killed is not True and row["args"]:
+        first = message
+        killed, message = run_test(row, work, env, args, "")
+        message = f"{first}; whole test: {message}"
+        if killed:
+            message += " (its args column names the wrong case)"
+    seconds = f"build {built - begin:.0f} s, run {time.monotonic() - built:.0f} s"
+    if killed:
+        shutil.rmtree(work, ignore_errors=True)
+    return bool(killed), f"{message}, {seconds}"
+
+
+def warm(rows, files, args):
+    """Build each test of the rows once in an unchanged copy, to fill the compiler cache."""
+    work = os.path.join(args.build, "unchanged")
+    copy_tree(files, work)
+    env = make_env(work, args.build)
+    for test in sorted({row["test"] for row in rows}):
+        begin = time.monotonic()
+        build = subprocess.run(["make", "-C", work, f"build-{test}"], env=env,
+                               capture_output=True, text=True)
+        seconds = time.monotonic() - begin
+        if build.returncode != 0:
+            print(f"unchanged tree does not build {test}: {tail(build.stdout + build.stderr)}",
+                  flush=True)
+            return False
+        print(f"built {test} of the unchanged tree in {seconds:.0f} s", flush=True)
+    return True
 
 
 def run(args):
@@ -170,13 +271,22 @@ def run(args):
     if not rows:
         print("no mutant rows to run")
         return 1
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only.split(",")]
     files = subprocess.run(["git", "ls-files"], capture_output=True, text=True,
                            check=True).stdout.split()
+    args.build = os.path.abspath(args.build)
+    if not warm(rows, files, args):
+        print(f"0 passed, {len(rows)} failed")
+        return 1
+
+    # Start the top-level rows first, as they take longest
+    rows.sort(key=lambda row: (not row["test"].startswith("top_"), int(row["id"])))
     waived = {row["id"] for row in rows if row.get("waiver")}
     print(f"running {len(rows)} mutant rows, {args.jobs} at a time", flush=True)
     killed = survived = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, row, files, args.build, args.timeout): row for row in rows}
+        futures = {pool.submit(run_one, row, files, args): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             was_killed, message = future.result()
@@ -203,6 +313,7 @@ def main():
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--timeout", type=int, default=600)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--only", default="", help="comma-separated row ids")
     run_parser.add_argument("units", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
