@@ -11,6 +11,14 @@ VJOBS ?= 0
 CFLAGS_MODEL ?= -O2 -std=c11 -Wall -Wextra
 export TMPDIR := /tmp
 
+# Compiler cache of the Verilator builds. Every generated C++ file is compiled on its own,
+# so a mutant copy or the macro build recompiles only the files that differ.
+CCACHE ?= $(shell command -v ccache 2>/dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+VCACHE = --output-groups 0 $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE))
+
 LOGS := $(BUILD)/logs
 LIB_F := rtl/lib/qd_lib.f
 TOP_F := rtl/qd_top.f
@@ -44,7 +52,7 @@ matrix_F := rtl/matrix/qd_matrix.f
 phase_TOP := qd_phase
 phase_F := rtl/phase/qd_phase.f
 
-.PHONY: lint lint-verilator lint-slang elab test ripple-check mutants synth pnr clean \
+.PHONY: lint lint-verilator lint-slang elab test builds ripple-check mutants synth pnr clean \
   $(addprefix build-,model plant comp sample dpwm top standin macro matrix offset) $(addprefix run-,$(TESTS))
 
 lint: lint-verilator lint-slang
@@ -75,14 +83,37 @@ TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dp
   $(addprefix top_float_,light nominal full vin_low vin_high)
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
-VBIN = $(VERILATOR) --binary -j $(VJOBS) --timing --assert --x-assign unique --x-initial unique -Idv/model \
+VBIN = $(VERILATOR) --binary -j $(VJOBS) $(VCACHE) --timing --assert --x-assign unique --x-initial unique -Idv/model \
   -CFLAGS -O2
 RAND = +verilator+rand+reset+2
+# Extra plusargs of a run, such as +CASE=name to run one case
+PLUSARGS ?=
+
+# Every build that the tests run, with the top level first so that the macro build finds
+# its unchanged objects in the cache
+SIM_BUILDS := build-model build-plant build-comp build-sample build-dpwm build-matrix build-offset \
+  build-standin $(BUILD)/tb/loop_expect.txt
+
+builds:
+	$(MAKE) --no-print-directory build-top
+	$(MAKE) --no-print-directory -j3 build-macro $(SIM_BUILDS)
+
+# The long top-level tests run in shards side by side, and start first. Shard i of n
+# (run-top_NAME@i) takes every n-th case of the test from the i-th and leaves its own log.
+top_loop_SHARDS := 2
+top_fault_SHARDS := 4
+top_fault_spike_SHARDS := 2
+top_fault_long_SHARDS := 4
+top_seq_SHARDS := 5
+top_hiccup_SHARDS := 2
+test_parts = $(if $($1_SHARDS),$(addprefix $1@,$(wordlist 1,$($1_SHARDS),1 2 3 4 5 6 7 8)),$1)
+TEST_PARTS = $(foreach test,$(TESTS),$(call test_parts,$(test)))
+SHARD_PARTS = $(filter-out $(TESTS),$(TEST_PARTS))
 
 test:
 	@rm -rf $(LOGS) && mkdir -p $(LOGS)
-	-@$(MAKE) --no-print-directory -k $(addprefix run-,$(TESTS))
-	@$(TALLY) $(addsuffix .log,$(addprefix $(LOGS)/,$(TESTS)))
+	-@$(MAKE) --no-print-directory -k $(addprefix run-,$(SHARD_PARTS) $(filter $(TESTS),$(TEST_PARTS)))
+	@$(TALLY) $(addsuffix .log,$(addprefix $(LOGS)/,$(TEST_PARTS)))
 
 # C reference model self-test
 build-model:
@@ -128,7 +159,7 @@ build-comp:
 
 run-comp_s%: build-comp
 	@mkdir -p $(LOGS)
-	$(BUILD)/comp_tb/qd_comp_tb +seed=$* +verilator+seed+$* $(RAND) > $(LOGS)/comp_s$*.log 2>&1; \
+	$(BUILD)/comp_tb/qd_comp_tb +seed=$* +verilator+seed+$* $(RAND) $(PLUSARGS) > $(LOGS)/comp_s$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/comp_s$*.log
 
 # Sampling unit bench
@@ -140,7 +171,7 @@ build-sample:
 
 run-sample_s%: build-sample
 	@mkdir -p $(LOGS)
-	$(BUILD)/sample_tb/qd_sample_tb +seed=$* +verilator+seed+$* $(RAND) > $(LOGS)/sample_s$*.log 2>&1; \
+	$(BUILD)/sample_tb/qd_sample_tb +seed=$* +verilator+seed+$* $(RAND) $(PLUSARGS) > $(LOGS)/sample_s$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/sample_s$*.log
 
 # Balancing matrix unit bench
@@ -152,7 +183,7 @@ build-matrix:
 
 run-matrix_s%: build-matrix
 	@mkdir -p $(LOGS)
-	$(BUILD)/matrix_tb/qd_matrix_tb +seed=$* +verilator+seed+$* $(RAND) > $(LOGS)/matrix_s$*.log 2>&1; \
+	$(BUILD)/matrix_tb/qd_matrix_tb +seed=$* +verilator+seed+$* $(RAND) $(PLUSARGS) > $(LOGS)/matrix_s$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/matrix_s$*.log
 
 # Balancing loop with the committed banks on the averaged array
@@ -169,13 +200,13 @@ build-offset:
 
 run-offset_s%: build-offset
 	@mkdir -p $(LOGS)
-	$(BUILD)/offset_tb/qd_offset_tb +seed=$* +verilator+seed+$* $(RAND) > $(LOGS)/offset_s$*.log 2>&1; \
+	$(BUILD)/offset_tb/qd_offset_tb +seed=$* +verilator+seed+$* $(RAND) $(PLUSARGS) > $(LOGS)/offset_s$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/offset_s$*.log
 
 # DPWM unit bench
 build-dpwm:
 	@mkdir -p $(BUILD)/dpwm_tb
-	$(VERILATOR) --binary --timing --assert --timescale 1ps/1ps -j $(VJOBS) -Wno-WIDTH -Wno-ZERODLY \
+	$(VERILATOR) --binary --timing --assert --timescale 1ps/1ps -j $(VJOBS) $(VCACHE) -Wno-WIDTH -Wno-ZERODLY \
 	  --top-module tb_dpwm -Mdir $(BUILD)/dpwm_tb/obj -o tb_dpwm -f rtl/lib/qd_lib.f \
 	  -f rtl/dpwm/qd_dpwm.f -f dv/unit/dpwm/tb_dpwm.f dv/model/model_dpwm.c \
 	  -CFLAGS "-O2 -I$(CURDIR)/dv/model" > $(BUILD)/dpwm_tb/build.log 2>&1 || \
@@ -183,13 +214,16 @@ build-dpwm:
 
 run-dpwm: build-dpwm
 	@mkdir -p $(LOGS)
-	$(BUILD)/dpwm_tb/obj/tb_dpwm $(RAND) > $(LOGS)/dpwm.log 2>&1; $(TALLY) $(LOGS)/dpwm.log
+	$(BUILD)/dpwm_tb/obj/tb_dpwm $(RAND) $(PLUSARGS) > $(LOGS)/dpwm.log 2>&1; $(TALLY) $(LOGS)/dpwm.log
 
 # Top-level testbench: the block with its observers, and the converter
 # models alone against the plant
+# The optimization levels come from these alone, as a -O in the C flags would override them.
+# OPT_FAST also builds the plant, the models and the DPI code.
+VTOP_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 VTOP = $(VERILATOR) --binary --timing --assert -O2 --timescale 1ps/1ps --x-assign unique \
-  --x-initial unique -Wno-fatal -Idv/tb -Idv/model -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/plant -CFLAGS -I$(CURDIR)/sw \
-  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" -j $(VJOBS) --top-module tb_top
+  --x-initial unique -Wno-fatal -Idv/tb -Idv/model -CFLAGS -I$(CURDIR)/dv/plant -CFLAGS -I$(CURDIR)/sw \
+  -MAKEFLAGS "$(VTOP_OPT)" -j $(VJOBS) $(VCACHE) --top-module tb_top
 
 build-top:
 	@mkdir -p $(BUILD)/tb
@@ -215,7 +249,7 @@ $(BUILD)/tb/loop_expect.txt: dv/tb/tb_loop_expect.py dv/scripts/gen/comp_coeffs.
 	@mkdir -p $(BUILD)/tb
 	$(PYTHON) dv/tb/tb_loop_expect.py $@
 
-TOP_ARGS = $(RAND) +verilator+seed+1 +verilator+error+limit+10000 \
+TOP_ARGS = $(RAND) $(PLUSARGS) +verilator+seed+1 +verilator+error+limit+10000 \
   +LOOP_EXPECT=$(BUILD)/tb/loop_expect.txt
 
 run-top_models: build-standin
@@ -248,6 +282,12 @@ run-top_%: build-top
 	@mkdir -p $(LOGS)
 	$(BUILD)/tb/top/tb_top +TEST=$* $(TOP_ARGS) > $(LOGS)/top_$*.log 2>&1; $(TALLY) $(LOGS)/top_$*.log
 
+$(addprefix run-,$(SHARD_PARTS)): run-top_%: build-top $(BUILD)/tb/loop_expect.txt
+	@mkdir -p $(LOGS)
+	$(BUILD)/tb/top/tb_top +TEST=$(firstword $(subst @, ,$*)) \
+	  +SHARD=$(lastword $(subst @, ,$*))/$(top_$(firstword $(subst @, ,$*))_SHARDS) $(TOP_ARGS) \
+	  > $(LOGS)/top_$*.log 2>&1; $(TALLY) $(LOGS)/top_$*.log
+
 # Build steps named after each run, for the mutant runs
 build-comp_s%: build-comp
 	@:
@@ -268,12 +308,14 @@ build-top_%: build-top
 # drawn and wait for their units' failing cases to be fixed.
 MUTANT_UNITS ?= dpwm regs comp sample telem matrix offset
 MUTANT_JOBS ?= 4
+MUTANT_TIMEOUT ?= 900
 
+# The log stays outside $(LOGS), which make test clears, so both can run at once
 mutants:
-	@mkdir -p $(LOGS)
+	@mkdir -p $(BUILD)/mutants
 	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
-	  $(MUTANT_UNITS) 2>&1 | tee $(LOGS)/mutants.log; \
-	  $(TALLY) $(LOGS)/mutants.log
+	  --timeout $(MUTANT_TIMEOUT) $(MUTANT_UNITS) 2>&1 | tee $(BUILD)/mutants/mutants.log; \
+	  $(TALLY) $(BUILD)/mutants/mutants.log
 
 ripple-check:
 	$(PYTHON) dv/scripts/ripple_check.py
