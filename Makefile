@@ -219,8 +219,9 @@ run-dpwm: build-dpwm
 # Top-level testbench: the block with its observers, and the converter
 # models alone against the plant
 # The optimization levels come from these alone, as a -O in the C flags would override them.
-# OPT_FAST also builds the plant, the models and the DPI code.
-VTOP_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+# OPT_FAST also builds the plant, the models and the DPI code. At -O1 the large test processes
+# compile about four times faster than at -O2, and the cases compared ran no slower.
+VTOP_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 VTOP = $(VERILATOR) --binary --timing --assert -O2 --timescale 1ps/1ps --x-assign unique \
   --x-initial unique -Wno-fatal -Idv/tb -Idv/model -CFLAGS -I$(CURDIR)/dv/plant -CFLAGS -I$(CURDIR)/sw \
   -MAKEFLAGS "$(VTOP_OPT)" -j $(VJOBS) $(VCACHE) --top-module tb_top
