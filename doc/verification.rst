@@ -98,15 +98,65 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults drawn with ``shuf`` from
 the lines of the built units by ``scripts/mutants.py``, each with the fault operator from a fixed
-list and the test run that must catch it. The table is committed before it is run. ``make
-mutants`` applies each row to a copy of the tree, builds the row's test and runs it. A row is
-killed when its test fails. A build error or a wall-clock time-out is not a kill. Row 10 was
-drawn on a line where its fault does not build, so it left the table. The table holds 16 rows
-for the five built units (``qd_dpwm`` 4, ``qd_sample`` 4, ``qd_comp`` 3, ``qd_regs`` 3,
-``qd_telem`` 2), and the rest of the 30 are drawn as the other units land. Row 16 survives and is
-waived with the reason given in its row. Row 17 survived the register test until the
-``regs_telemetry`` case was added. A run step that fails before its test writes a log is not
-counted as a kill.
+list, the test run that must catch it and, in the ``args`` column, the plusargs of the case that
+kills it (``+CASE=name``, with ``+ROW=name`` for a row of the fault table). The table is committed
+before it is run. Row 10 was drawn on a line where its fault does not build, so it left the table.
+The table holds 30 rows: ``qd_dpwm`` 4, ``qd_sample`` 4, ``qd_comp`` 3, ``qd_regs`` 3,
+``qd_telem`` 2, ``qd_matrix`` 2, ``qd_offset`` 3, ``qd_fault`` 3, ``qd_phase`` 2,
+``qd_transient`` 2 and ``qd_seq`` 2. ``MUTANT_UNITS`` in the Makefile names the units whose rows
+``make mutants`` runs.
+
+``make mutants`` first builds every test named by the rows in an unchanged copy of the tree. Then
+it applies each row to a copy of its own, builds the row's test and runs the case that the
+``args`` column selects, or the whole test where the column is empty. If the selected case does
+not kill the row, the whole test runs as well, and the row's line says that its ``args`` column
+names the wrong case. The rows of top-level tests start first.
+
+A row is killed only by a test failure: a failing case that is not in ``dv/known_issues.txt``, or
+an assertion that stops a unit bench before its closing line. The cycle limit of the top-level
+testbench (``+CYCLE_LIMIT=n``) fails the running case, so it counts too. None of the following is
+a kill: a build error, a wall-clock time-out (``MUTANT_TIMEOUT``, 900 s), a run step that fails
+before its test writes a log, a selection that ran no case, or a failing run whose log names no
+failure. Rows 16 and 30 survive and are waived with the reasons given in their rows. Row 17
+survived the register test until the ``regs_telemetry`` case was added.
+
+Every Verilator build compiles each generated C++ file on its own (``--output-groups 0``) through
+ccache, whose cache is ``build/ccache``. A fault on one RTL line changes only a few of the 71 C++
+files of the top-level testbench, and the unchanged copy has filled the cache with the rest, so a
+mutant build verilates the tree, compiles those few files and links. The macro build reuses the
+objects of the top-level build in the same way. Without ccache on the path, every build still
+runs, only slower.
+
+Continuous integration
+----------------------
+
+``bash .ci/run`` installs the packages that the checks need, ccache among them, and runs the
+checks in two stages. Each check writes its own log in ``build/ci``, and when it ends the script
+prints the log in full with the check's run time and exit status. Every check runs even after
+another has failed, and the script fails if any check failed.
+
+=====  =========================================================================================
+Stage  Checks run side by side
+=====  =========================================================================================
+1      ``make lint``, ``make elab``, ``make formal`` and ``make builds`` (every simulation build,
+       with ``VJOBS`` set to the number of cores less three)
+2      ``make mutants`` on three eighths of the cores (``MUTANT_JOBS``, each with ``VJOBS=2``)
+       and ``make test`` on the rest
+=====  =========================================================================================
+
+``make builds`` builds the top-level testbench first and then the macro, stand-in and unit
+builds, so the macro build finds the unchanged objects in the cache. In stage two every build of
+``make test`` is up to date, because Verilator skips a verilation whose inputs have not changed,
+and the unchanged copy of ``make mutants`` is compiled from the cache.
+
+``make test`` runs the long top-level tests in shards side by side and starts them first:
+``top_loop`` in 2, ``top_fault`` in 4, ``top_fault_spike`` in 2, ``top_fault_long`` in 4,
+``top_seq`` in 5 and ``top_hiccup`` in 2. Shard i of n (``make run-top_NAME@i``, ``+SHARD=i/n``)
+leaves its own log, and the closing line counts the cases of every shard. ``make run-top_NAME``
+still runs the whole test in one process.
+
+The top-level build is compiled with ``OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O2``. The C flags
+carry no ``-O`` of their own, because one there would override these levels for every file.
 
 Formal proofs
 -------------
@@ -204,12 +254,12 @@ open-loop stand-in and tests the converter models against the plant alone.
    verilator --binary --timing --assert -O2 --timescale 1ps/1ps \
      --x-assign unique --x-initial unique -Wno-fatal -DQD_TB_HOOKS \
      -Idv/tb --top-module tb_top --Mdir build/tb/top -o tb_top \
-     -CFLAGS -O2 -CFLAGS -I$PWD/dv/model -CFLAGS -I$PWD/dv/plant \
+     -CFLAGS -I$PWD/dv/model -CFLAGS -I$PWD/dv/plant --output-groups 0 \
      -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" -f dv/tb/tb_top.f -j 8
    verilator --binary --timing --assert -O2 --timescale 1ps/1ps \
      --x-assign unique --x-initial unique -Wno-fatal -DTB_STANDIN \
      -Idv/tb --top-module tb_top --Mdir build/tb/standin -o tb_standin \
-     -CFLAGS -O2 -CFLAGS -I$PWD/dv/plant \
+     -CFLAGS -I$PWD/dv/plant --output-groups 0 \
      -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" -f dv/tb/tb_standin.f -j 8
    python3 dv/tb/tb_loop_expect.py build/tb/loop_expect.txt
 
@@ -223,10 +273,15 @@ closed-loop cases read. It needs NumPy and SciPy. Run a test with
 
 ``+TEST`` selects ``regs``, ``loop``, ``latency``, ``missed``, ``spike``, ``reset``, ``fault``,
 ``fault_spike``, ``fault_long``, ``seq`` or ``hiccup`` in the top-level build and ``models`` in the stand-in build. ``+CASE=name`` runs one case of the test,
-``+ROW=fault_ovp_latch`` runs one row of the fault table, ``+ERROR_LIMIT=n`` prints more errors per case, ``+PROGRESS`` prints the loop state every 50 us
+``+ROW=fault_ovpfast_latch`` runs one row of the fault table, ``+ERROR_LIMIT=n`` prints more errors per case, ``+PROGRESS`` prints the loop state every 50 us
 instead of every 250 us, and ``+LOOP_EXPECT=file`` reads another expectation file. The error
 limit plusarg of Verilator keeps the simulation running after an assertion, so that the case that
 contains it fails and the others still run.
+
+``+SHARD=i/n`` runs shard i of n: every n-th case of the test in the order the test starts them,
+beginning with the i-th, so the n shards together run every case once. A run whose ``+CASE`` or
+``+ROW`` selects no case fails with the case ``case_selection``, so a misspelt name never passes.
+``+CYCLE_LIMIT=n`` stops the run after n clocks and fails the case that is running.
 
 Converter models
 ----------------

@@ -67,13 +67,15 @@ the known-issues list below names them.
 |---|---|
 | `make test` | Unit and top-level tests, closing with `N passed, N failed` |
 | `make formal` | SymbiYosys proofs of the sequencer, fault manager and phase manager, and the same properties in Verilator |
-| `make mutants` | Runs every row of the mutant table against its test |
+| `make mutants` | Runs the mutant rows of the units in `MUTANT_UNITS`, each against the case that kills it |
+| `make builds` | Every simulation build, the top level first |
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make elab` | Yosys elaboration of `qd_top`, failing on latches, loops and bad nets |
 | `make ripple-check` | Ripple-estimate check against the plant's brute-force minimum |
 | `make synth` | Synthesis in the OpenROAD flow and timing at both corners |
 
-`bash .ci/run` installs what the checks need and runs lint, elab, formal, mutants and test.
+`bash .ci/run` installs what the checks need and runs lint, elab, formal and the simulation builds
+side by side, then the mutants beside `make test`.
 NumPy and SciPy come from PyPI into `build/venv`.
 
 ## Documents
