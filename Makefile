@@ -89,14 +89,13 @@ RAND = +verilator+rand+reset+2
 # Extra plusargs of a run, such as +CASE=name to run one case
 PLUSARGS ?=
 
-# Every build that the tests run, with the top level first so that the macro build finds
-# its unchanged objects in the cache
-SIM_BUILDS := build-model build-plant build-comp build-sample build-dpwm build-matrix build-offset \
-  build-standin $(BUILD)/tb/loop_expect.txt
+# Every build that the tests run. The macro build changes the testbench's class header, which
+# every generated file includes, so it finds little in the cache and runs beside the others.
+SIM_BUILDS := build-top build-macro build-standin build-model build-plant build-comp build-sample \
+  build-dpwm build-matrix build-offset $(BUILD)/tb/loop_expect.txt
 
 builds:
-	$(MAKE) --no-print-directory build-top
-	$(MAKE) --no-print-directory -j3 build-macro $(SIM_BUILDS)
+	$(MAKE) --no-print-directory -j4 $(SIM_BUILDS)
 
 # The long top-level tests run in shards side by side, and start first. Shard i of n
 # (run-top_NAME@i) takes every n-th case of the test from the i-th and leaves its own log.

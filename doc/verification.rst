@@ -123,9 +123,9 @@ survived the register test until the ``regs_telemetry`` case was added.
 Every Verilator build compiles each generated C++ file on its own (``--output-groups 0``) through
 ccache, whose cache is ``build/ccache``. A fault on one RTL line changes only a few of the 71 C++
 files of the top-level testbench, and the unchanged copy has filled the cache with the rest, so a
-mutant build verilates the tree, compiles those few files and links. The macro build reuses the
-objects of the top-level build in the same way. Without ccache on the path, every build still
-runs, only slower.
+mutant build verilates the tree, compiles those few files and links. A fault that changes the
+class header of the testbench, as the macro build's RAM models do, recompiles every file. Without
+ccache on the path, every build still runs, only slower.
 
 Continuous integration
 ----------------------
@@ -144,10 +144,9 @@ Stage  Checks run side by side
        and ``make test`` on the rest
 =====  =========================================================================================
 
-``make builds`` builds the top-level testbench first and then the macro, stand-in and unit
-builds, so the macro build finds the unchanged objects in the cache. In stage two every build of
-``make test`` is up to date, because Verilator skips a verilation whose inputs have not changed,
-and the unchanged copy of ``make mutants`` is compiled from the cache.
+``make builds`` runs the top-level, macro, stand-in and unit builds side by side. In stage two
+every build of ``make test`` is up to date, because Verilator skips a verilation whose inputs have
+not changed, and the unchanged copy of ``make mutants`` is compiled from the cache.
 
 ``make test`` runs the long top-level tests in shards side by side and starts them first:
 ``top_loop`` in 2, ``top_fault`` in 4, ``top_fault_spike`` in 2, ``top_fault_long`` in 4,
