@@ -157,6 +157,33 @@ still runs the whole test in one process.
 The top-level build is compiled with ``OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O2``. The C flags
 carry no ``-O`` of their own, because one there would override these levels for every file.
 
+The figures below were measured on the eight-core build machine while other builds shared it
+(load average 15 to 31), so the wall times are several times those of an idle machine. The CPU
+times are those of the process itself. The whole of ``.ci/run`` was not run with these changes.
+
+==============================================  ==========================  =========================
+Step                                            Before                      After
+==============================================  ==========================  =========================
+Top-level build, ``VJOBS=2``                    2,438 s wall (two grouped   1,079 s wall, 684 s CPU
+                                                files, all at -O2)          (71 files, -O1, no cache)
+Top-level build, empty cache, ``VJOBS=3``                                   1,171 s wall, 662 s CPU
+Top-level build of an unchanged copy                                        29 s wall
+Largest generated file (2.8 MB test process)    165 s CPU at -O2            38 s CPU at -O1
+Run of ``top_trn_step``                         202.9 s CPU                 206.4 s CPU
+Run of ``top_missed``                           18.20 s CPU                 18.16 s CPU
+Mutant rows 8, 9 and 30 (``qd_comp``)           327 s wall, one at a time   52 s wall, two at a time
+Mutant rows 5, 16, 31 and 33 (top level)        a full top-level build      461 s wall, three at a
+                                                and the whole test each     time
+==============================================  ==========================  =========================
+
+In the last run, rows 5, 31 and 33 were killed by ``regs_crc``, ``reset_closed_loop`` and
+``fault_ov_latch``, and row 16 survived the whole register test, as before. Each of these mutant
+builds took 121 to 169 s, and their runs 6 s (rows 5 and 33), 98 s (row 16) and 258 s (row 31).
+The top-level tests took these CPU times on the build before these changes: ``top_latency``
+20.6 s, ``top_missed`` 20.7 s, ``top_dead`` 22.5 s, ``top_regs`` 29.5 s, ``top_spike`` 162.5 s,
+``top_reset`` 184.8 s, ``top_trn_step`` 202.9 s, ``top_fault_long`` 405.3 s and ``top_loop``
+447.9 s. The others were not measured.
+
 Formal proofs
 -------------
 
