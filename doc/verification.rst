@@ -168,6 +168,8 @@ Top-level build, ``VJOBS=2``                    2,438 s wall (two grouped   1,07
                                                 files, all at -O2)          (71 files, -O1, no cache)
 Top-level build, empty cache, ``VJOBS=3``                                   1,171 s wall, 662 s CPU
 Top-level build of an unchanged copy                                        29 s wall
+Macro build after the top level, ``VJOBS=3``                                642 s wall, 611 s CPU
+Stand-in build, ``VJOBS=2``                                                 32 s wall, 36 s CPU
 Largest generated file (2.8 MB test process)    165 s CPU at -O2            38 s CPU at -O1
 Run of ``top_trn_step``                         202.9 s CPU                 206.4 s CPU
 Run of ``top_missed``                           18.20 s CPU                 18.16 s CPU
