@@ -347,17 +347,36 @@ clean:
 # Synthesis and timing of the full design in the OpenROAD flow
 FLOW_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(BUILD)/flow) NUM_CORES=$$(nproc)
+SYNTH_RESULTS := $(BUILD)/flow/results/asap7/qd_top/base
+SYNTH_REPORTS := $(BUILD)/flow/reports/asap7/qd_top/base
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 synth:
-	@echo "synth: yosys through the OpenROAD flow"
+	@echo "synth: yosys through the OpenROAD flow, units kept as modules"
 	$(FLOW_MAKE) synth
 	@for corner in SS FF; do \
 	  echo "synth: OpenSTA at corner $$corner"; \
-	  QD_CORNER=$$corner QD_SDC=syn/constraint.sdc \
-	  QD_NETLIST=$(BUILD)/flow/results/asap7/qd_top/base/1_2_yosys.v \
-	  sta -exit syn/sta.tcl 2>&1 | grep -v "Warning 1212" | tee $(BUILD)/flow/sta_$$corner.log; \
+	  QD_CORNER=$$corner QD_SDC=syn/constraint.sdc QD_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v \
+	    sta -exit syn/sta.tcl > $(BUILD)/flow/sta_$$corner.log 2>&1 \
+	    || { tail -20 $(BUILD)/flow/sta_$$corner.log; echo "FAIL synth timing at $$corner"; exit 1; }; \
 	done
-	@grep -h "Chip area\|cells$$" $(BUILD)/flow/reports/asap7/qd_top/base/synth_stat.txt
+	@$(PYTHON) syn/report.py --stat $(SYNTH_REPORTS)/synth_stat.txt \
+	  --seq-lib $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	  --macro-lib $(ASAP7_LIB)/fakeram7_2048x39.lib --macro-lib $(ASAP7_LIB)/fakeram7_256x32.lib \
+	  --sta-ss $(BUILD)/flow/sta_SS.log --sta-ff $(BUILD)/flow/sta_FF.log \
+	  | tee $(BUILD)/flow/synth_summary.txt; exit $${PIPESTATUS[0]}
+
+# Layout unit by unit from the one configuration and SDC
+PNR_UNITS := sample comp dpwm regs telem fault seq transient phase matrix offset
+PNR_UNIT ?= $(PNR_UNITS)
 
 pnr:
-	$(FLOW_MAKE)
+	@for unit in $(PNR_UNIT); do \
+	  echo "pnr: qd_$$unit in the OpenROAD flow"; \
+	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+	    DESIGN_NAME=qd_$$unit DESIGN_NICKNAME=qd_$$unit \
+	    WORK_HOME=$(abspath $(BUILD)/pnr) NUM_CORES=$$(nproc) \
+	    > $(BUILD)/pnr_qd_$$unit.log 2>&1 \
+	    || { tail -20 $(BUILD)/pnr_qd_$$unit.log; echo "FAIL pnr qd_$$unit"; exit 1; }; \
+	  echo "PASS pnr qd_$$unit"; \
+	done

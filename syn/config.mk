@@ -15,6 +15,11 @@ export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 export ADDER_MAP_FILE      =
 
+# Unit boundaries kept through synthesis, constants and unused ports
+# still pushed across them
+export SYNTH_CANONICALIZE_TCL = $(QD_ROOT)/syn/keep_units.tcl
+export SYNTH_OPT_HIER      = 1
+
 # Bank store macros
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
                              $(PLATFORM_DIR)/lef/fakeram7_256x32.lef

@@ -2,13 +2,21 @@
 
 set libdir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set corner $::env(QD_CORNER)
-foreach lib [glob $libdir/*RVT_${corner}*] {
+set units {sample comp dpwm regs telem fault seq transient phase matrix offset}
+
+# Read the corner's libraries and the netlist
+set libs [glob -nocomplain $libdir/*RVT_${corner}*]
+if {[llength $libs] == 0} {
+  error "no liberty files for corner $corner"
+}
+foreach lib $libs {
   read_liberty $lib
 }
 read_liberty $libdir/fakeram7_2048x39.lib
 read_liberty $libdir/fakeram7_256x32.lib
 read_verilog $::env(QD_NETLIST)
 link_design qd_top
+set ::env(DESIGN_NAME) qd_top
 read_sdc $::env(QD_SDC)
 
 # The reset net is not buffered before placement, so its recovery and
@@ -16,8 +24,70 @@ read_sdc $::env(QD_SDC)
 set_false_path -to [get_pins -hierarchical */SETN]
 set_false_path -to [get_pins -hierarchical */RESETN]
 
-puts "corner $corner"
-report_worst_slack -max
-report_worst_slack -min
-report_tns
-report_checks -path_delay max -format full -digits 0
+# Name the unit that holds a pin, or port for a port of qd_top
+proc owner {object_name} {
+  if {[string first "/" $object_name] < 0} {
+    return port
+  }
+  if {[regexp {^u_([a-z]+)/} $object_name match unit]} {
+    if {[lsearch -exact $::units $unit] >= 0} {
+      return qd_$unit
+    }
+  }
+  return qd_top
+}
+
+# Print one summary line for a path end
+proc summarize {label path_end} {
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  set slack [get_property $path_end slack]
+  set points [llength [get_property $path_end points]]
+  puts [format "qd-path %s slack %.1f from %s %s to %s %s pins %d" $label $slack \
+    [owner $start] $start [owner $end] $end $points]
+}
+
+puts "qd-corner $corner"
+
+# Whole design
+set setup [worst_slack -max]
+set hold [worst_slack -min]
+set tns [total_negative_slack -max]
+set violations [sta::endpoint_violation_count max]
+puts [format "qd-design setup %.1f hold %.1f tns %.1f violations %d" $setup $hold $tns $violations]
+report_checks -path_delay max -format full -digits 1
+report_checks -path_delay min -format full -digits 1
+
+# Worst setup path that ends in each unit
+if {$corner eq "SS"} {
+  set near_limit [expr {0.1 * 2083.0}]
+  foreach unit [concat $units top] {
+    if {$unit eq "top"} {
+      set cells {}
+      foreach cell [get_cells *] {
+        if {![get_property $cell is_hierarchical]} {
+          lappend cells $cell
+        }
+      }
+      set ends [concat $cells [all_outputs]]
+    } else {
+      set ends [get_cells u_$unit/*]
+    }
+    if {[llength $ends] == 0} {
+      error "no cells found in unit $unit"
+    }
+    set paths [find_timing_paths -to $ends -path_delay max -group_path_count 1]
+    if {[llength $paths] == 0} {
+      puts "qd-path qd_$unit none"
+      continue
+    }
+    summarize qd_$unit [lindex $paths 0]
+    report_checks -to $ends -path_delay max -format full -digits 1 -fields {fanout}
+
+    # Count the endpoints near the limit
+    set near [find_timing_paths -to $ends -path_delay max -slack_max $near_limit \
+      -group_path_count 100000 -endpoint_path_count 1]
+    puts [format "qd-near qd_%s endpoints %d" $unit [llength $near]]
+  }
+}
+puts "qd-end $corner"
