@@ -345,8 +345,9 @@ clean:
 	rm -rf $(BUILD)
 
 # Synthesis and timing of the full design in the OpenROAD flow
+FLOW_CORES ?= $(shell nproc)
 FLOW_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(abspath $(BUILD)/flow) NUM_CORES=$$(nproc)
+  WORK_HOME=$(abspath $(BUILD)/flow) NUM_CORES=$(FLOW_CORES)
 SYNTH_RESULTS := $(BUILD)/flow/results/asap7/qd_top/base
 SYNTH_REPORTS := $(BUILD)/flow/reports/asap7/qd_top/base
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -375,7 +376,7 @@ pnr:
 	  echo "pnr: qd_$$unit in the OpenROAD flow"; \
 	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
 	    DESIGN_NAME=qd_$$unit DESIGN_NICKNAME=qd_$$unit \
-	    WORK_HOME=$(abspath $(BUILD)/pnr) NUM_CORES=$$(nproc) \
+	    WORK_HOME=$(abspath $(BUILD)/pnr) NUM_CORES=$(FLOW_CORES) \
 	    > $(BUILD)/pnr_qd_$$unit.log 2>&1 \
 	    || { tail -20 $(BUILD)/pnr_qd_$$unit.log; echo "FAIL pnr qd_$$unit"; exit 1; }; \
 	  echo "PASS pnr qd_$$unit"; \

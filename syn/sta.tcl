@@ -14,15 +14,25 @@ foreach lib $libs {
 }
 read_liberty $libdir/fakeram7_2048x39.lib
 read_liberty $libdir/fakeram7_256x32.lib
+set design qd_top
+if {[info exists ::env(QD_DESIGN)]} {
+  set design $::env(QD_DESIGN)
+}
 read_verilog $::env(QD_NETLIST)
-link_design qd_top
-set ::env(DESIGN_NAME) qd_top
+link_design $design
+set ::env(DESIGN_NAME) $design
 read_sdc $::env(QD_SDC)
 
-# The reset net is not buffered before placement, so its recovery and
-# removal checks are left to the placed and routed flow.
-set_false_path -to [get_pins -hierarchical */SETN]
-set_false_path -to [get_pins -hierarchical */RESETN]
+if {[info exists ::env(QD_SPEF)]} {
+  # Time a routed netlist with its parasitics and clock tree
+  read_spef $::env(QD_SPEF)
+  set_propagated_clock [all_clocks]
+} else {
+  # The reset net is not buffered before placement, so its recovery and
+  # removal checks are left to the placed and routed flow.
+  set_false_path -to [get_pins -hierarchical */SETN]
+  set_false_path -to [get_pins -hierarchical */RESETN]
+}
 
 # Name the unit that holds a pin, or port for a port of qd_top
 proc owner {object_name} {
@@ -59,7 +69,7 @@ report_checks -path_delay max -format full -digits 1
 report_checks -path_delay min -format full -digits 1
 
 # Worst setup path that ends in each unit
-if {$corner eq "SS"} {
+if {$corner eq "SS" && $design eq "qd_top"} {
   set near_limit [expr {0.1 * 2083.0}]
   foreach unit [concat $units top] {
     if {$unit eq "top"} {
