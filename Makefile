@@ -368,16 +368,38 @@ synth:
 	  | tee $(BUILD)/flow/synth_summary.txt; exit $${PIPESTATUS[0]}
 
 # Layout unit by unit from the one configuration and SDC
-PNR_UNITS := sample comp dpwm regs telem fault seq transient phase matrix offset
+PNR_UNITS := sample regs matrix telem transient fault comp seq phase \
+  dpwm_channel dpwm_planner dpwm_duty dpwm_timebase offset_check offset_est offset_store
 PNR_UNIT ?= $(PNR_UNITS)
+PNR_CELL_LIMIT := 40000
 
 pnr:
+	@mkdir -p $(BUILD)/pnr
 	@for unit in $(PNR_UNIT); do \
-	  echo "pnr: qd_$$unit in the OpenROAD flow"; \
-	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
-	    DESIGN_NAME=qd_$$unit DESIGN_NICKNAME=qd_$$unit \
-	    WORK_HOME=$(abspath $(BUILD)/pnr) NUM_CORES=$(FLOW_CORES) \
-	    > $(BUILD)/pnr_qd_$$unit.log 2>&1 \
-	    || { tail -20 $(BUILD)/pnr_qd_$$unit.log; echo "FAIL pnr qd_$$unit"; exit 1; }; \
-	  echo "PASS pnr qd_$$unit"; \
+	  design=qd_$$unit; \
+	  flow="$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$$design \
+	    DESIGN_NICKNAME=$$design WORK_HOME=$(abspath $(BUILD)/pnr) NUM_CORES=$(FLOW_CORES)"; \
+	  results=$(BUILD)/pnr/results/asap7/$$design/base; \
+	  log=$(BUILD)/pnr/$$design.log; \
+	  echo "pnr: $$design synthesis"; \
+	  $$flow synth > $$log 2>&1 || { tail -20 $$log; echo "FAIL pnr $$design (synthesis)"; exit 1; }; \
+	  cells=$$(awk '$$NF == "cells" { n = $$1 } END { print n }' \
+	    $(BUILD)/pnr/reports/asap7/$$design/base/synth_stat.txt); \
+	  echo "pnr: $$design has $$cells cells"; \
+	  if [ -z "$$cells" ] || [ "$$cells" -gt $(PNR_CELL_LIMIT) ]; then \
+	    echo "FAIL pnr $$design (cell count '$$cells', limit $(PNR_CELL_LIMIT))"; exit 1; \
+	  fi; \
+	  echo "pnr: $$design floorplan to final"; \
+	  $$flow finish >> $$log 2>&1 || { tail -20 $$log; echo "FAIL pnr $$design (flow)"; exit 1; }; \
+	  for corner in SS FF; do \
+	    echo "pnr: $$design OpenSTA at corner $$corner"; \
+	    QD_CORNER=$$corner QD_DESIGN=$$design QD_SDC=syn/constraint.sdc \
+	      QD_NETLIST=$$results/6_final.v QD_SPEF=$$results/6_final.spef \
+	      sta -exit syn/sta.tcl > $(BUILD)/pnr/$${design}_sta_$$corner.log 2>&1 \
+	      || { tail -20 $(BUILD)/pnr/$${design}_sta_$$corner.log; echo "FAIL pnr $$design (timing)"; exit 1; }; \
+	  done; \
+	  $(PYTHON) syn/layout_check.py --design $$design \
+	    --logs $(BUILD)/pnr/logs/asap7/$$design/base \
+	    --sta-ss $(BUILD)/pnr/$${design}_sta_SS.log --sta-ff $(BUILD)/pnr/$${design}_sta_FF.log \
+	    || exit 1; \
 	done

@@ -23,7 +23,8 @@ Command                        Result
 ``FLOW_CORES=2``               Threads given to the flow (default: every core)
 =============================  ===================================================================
 
-``make synth`` takes about 17 minutes and 1.2 GB, so it is not part of CI. It prints the
+``make synth`` takes about 20 minutes (17 of them in Yosys) and 1.2 GB, so it is not part of
+CI. It prints the
 per-unit table and the slack of both corners, and it fails when the statistics report or a
 timing log lacks a section that it needs, when the units do not add up to the design total,
 or when the setup slack is negative at either corner. The full timing reports are in
@@ -133,9 +134,6 @@ No endpoint has less than 10% of the period (208.3 ps) of setup slack. At both c
 hold path ends at ``irq_o``, a flop output that needs 100 ps against the -50 ps minimum output
 delay and the uncertainty. The layout adds that delay after the clock tree is built.
 
-Keeping the unit boundaries costs 16,082 cells against a flat synthesis of the same RTL
-(190,309 cells), about 8%, because logic is no longer shared or simplified across a boundary.
-
 Worst path per unit
 ~~~~~~~~~~~~~~~~~~~
 
@@ -171,9 +169,12 @@ The three tightest paths are the ones to watch once wires are added.
   stage, after a six-way select. Registering the selected offset one clock earlier removes the
   select from the stage.
 
-Paths that start at the active configuration of ``qd_regs`` (``qd_phase``, ``qd_matrix``,
-``qd_sample``) reach the unit boundary about 180 ps after the clock. In a layout of one unit the
-SDC gives them 600 ps instead, so they are the first to fail there.
+The worst paths of ``qd_phase`` and ``qd_matrix`` start at the active configuration of
+``qd_regs`` and enter the unit 140 to 185 ps after the clock. The worst path of ``qd_sample``
+starts there too and passes through ``qd_phase``, whose active mask (``ctrl_o.active``) is
+combinational from the configuration and the fault mask, and enters ``qd_sample`` at 512 ps
+with a fanout of 34. Registering the active mask in ``qd_phase`` would end that path at the
+unit boundary, at the cost of one clock of latency on a mask change.
 
 Area
 ----
@@ -239,7 +240,16 @@ Layout unit                 Covers
 
 ``qd_dpwm`` holds no logic of its own, so its submodules cover all of it. The descent logic in
 ``qd_offset`` itself (about 6% of the unit) is not covered by any layout unit until the check
-is made small enough for ``qd_offset`` to be laid out whole. Paths between units are covered
-only by the port delays of the SDC.
+is made small enough for ``qd_offset`` to be laid out whole.
 
-``make pnr`` stops at the first layout unit whose flow run fails.
+For each layout unit, ``make pnr`` synthesizes the unit alone and stops if it has more than
+40,000 cells. It then runs the flow to the final stage and times the routed netlist with its
+extracted parasitics and propagated clock at SS and FF. The unit passes when the detailed
+router reports no violation, no net is left unrouted, and the setup and hold slack are not
+negative at either corner. ``make pnr`` stops at the first unit that fails.
+
+Note that a layout unit sees its neighbours only through the port delays of the SDC, 600 ps on
+every input and output. A path between units is timed whole only in the netlist of
+``make synth``, before placement. The two budgets add up to less than one period, so a path
+that leaves one unit late and enters another late can pass both unit layouts and still fail in
+the assembled block.

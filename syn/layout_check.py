@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+"""Sign-off figures of one layout unit from the flow's metrics and OpenSTA."""
+
+import argparse
+import json
+import os
+import re
+import sys
+
+
+class CheckError(Exception):
+    pass
+
+
+def metric(logs, stage, key):
+    """Read one metric that the flow wrote for a stage."""
+    path = os.path.join(logs, f"{stage}.json")
+    with open(path) as handle:
+        metrics = json.load(handle)
+    if key not in metrics:
+        raise CheckError(f"{path}: metric {key} missing")
+    return metrics[key]
+
+
+def corner_slack(path, corner):
+    """Read the whole-design line that syn/sta.tcl prints."""
+    design = None
+    ended = False
+    with open(path) as handle:
+        for line in handle:
+            match = re.match(r"qd-design setup (\S+) hold (\S+) tns (\S+) violations (\d+)", line)
+            if match:
+                design = (float(match.group(1)), float(match.group(2)))
+            if line.strip() == f"qd-end {corner}":
+                ended = True
+    if design is None or not ended:
+        raise CheckError(f"{path}: timing run of corner {corner} missing or unfinished")
+    return design
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--design", required=True)
+    parser.add_argument("--logs", required=True, help="flow log folder of the design")
+    parser.add_argument("--sta-ss", required=True)
+    parser.add_argument("--sta-ff", required=True)
+    args = parser.parse_args()
+
+    # Collect the figures
+    drc = int(metric(args.logs, "5_2_route", "detailedroute__route__drc_errors"))
+    cells = int(metric(args.logs, "6_report", "finish__design__instance__count__stdcell"))
+    area = float(metric(args.logs, "6_report", "finish__design__instance__area"))
+    unrouted = int(metric(args.logs, "6_report", "finish__route__net__unrouted"))
+    corners = {"SS": corner_slack(args.sta_ss, "SS"), "FF": corner_slack(args.sta_ff, "FF")}
+
+    # Judge them
+    failures = []
+    print(f"pnr: {args.design} {cells} standard cells, {area:.1f} um2, {drc} DRC violations, "
+          f"{unrouted} unrouted nets")
+    if drc != 0:
+        failures.append("DRC violations")
+    if unrouted != 0:
+        failures.append("unrouted nets")
+    for corner, (setup, hold) in corners.items():
+        print(f"pnr: {args.design} corner {corner} setup slack {setup:.1f} ps, "
+              f"hold slack {hold:.1f} ps")
+        if setup < 0:
+            failures.append(f"setup at {corner}")
+        if hold < 0:
+            failures.append(f"hold at {corner}")
+    if failures:
+        print(f"FAIL pnr {args.design} ({', '.join(failures)})")
+        return 1
+    print(f"PASS pnr {args.design}")
+    return 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except (CheckError, OSError, ValueError) as error:
+        print(f"FAIL pnr check: {error}")
+        sys.exit(1)
