@@ -24,10 +24,9 @@ Command                        Result
 =============================  ===================================================================
 
 ``make synth`` takes about 20 minutes (17 of them in Yosys) and 1.2 GB, so it is not part of
-CI. It prints the
-per-unit table and the slack of both corners, and it fails when the statistics report or a
-timing log lacks a section that it needs, when the units do not add up to the design total,
-or when the setup slack is negative at either corner. The full timing reports are in
+CI. It prints the per-unit table and the slack of both corners. It fails when the statistics
+report or a timing log lacks a section that it needs, when the units do not add up to the
+design total, or when the setup slack is negative at either corner. The full timing reports are in
 ``build/flow/sta_SS.log`` and ``build/flow/sta_FF.log``.
 
 Flow settings
@@ -39,8 +38,8 @@ The settings are in ``syn/config.mk`` and are shared by synthesis and every layo
 Setting                                      Reason
 ===========================================  ==========================================================
 ``SYNTH_HDL_FRONTEND = slang``               Reads the SystemVerilog as written
-``SYNTH_ARGS = -noabc``, ``ADDER_MAP_FILE``  Settings of the ASAP7 platform that are known to work
-empty
+``SYNTH_ARGS``, ``ADDER_MAP_FILE``           ``-noabc`` and empty, the platform settings known to
+                                             work
 ``SYNTH_CANONICALIZE_TCL``                   ``syn/keep_units.tcl`` marks the eleven units of
                                              ``qd_top`` with ``keep_hierarchy`` and fails if one is
                                              missing
@@ -61,21 +60,19 @@ the module names before elaboration. The slang front end names each module after
 Constraints
 -----------
 
-``syn/constraint.sdc`` serves ``qd_top`` and every unit. All values are in picoseconds.
+``syn/constraint.sdc`` serves ``qd_top`` and every unit. It sets one 480 MHz clock on
+``clk_i`` (2,083 ps) with 50 ps of uncertainty. The synchronous inputs are the APB, ADC,
+tracking and reset pins of ``qd_top`` and every input of a unit. The asynchronous inputs are
+``en_i``, ``ocp_cmp_i``, ``zcd_cmp_i``, ``ovp_cmp_i`` and ``inv_strobe_i``, which exist only
+on ``qd_top`` and, for ``inv_strobe_i``, on ``qd_sample``.
 
-=====================================================  =========  =========
-Ports                                                  Max delay  Min delay
-=====================================================  =========  =========
-``clk_i``, 480 MHz (2,083 ps), 50 ps uncertainty       |nbsp|     |nbsp|
-Synchronous inputs (APB, ADC words and valids,         600        50
-tracking, and every unit input)
-Asynchronous inputs (``en_i``, ``ocp_cmp_i``,          0          0
-``zcd_cmp_i``, ``ovp_cmp_i``, ``inv_strobe_i``)
-``rst_ni``                                             600        50
-All outputs                                            600        -50
-=====================================================  =========  =========
-
-.. |nbsp| unicode:: 0xA0
+=====================  ============  ============
+Ports                  Max delay ps  Min delay ps
+=====================  ============  ============
+Synchronous inputs     600           50
+Asynchronous inputs    0             0
+All outputs            600           -50
+=====================  ============  ============
 
 The timing exceptions and their reasons are as follows.
 
@@ -114,12 +111,12 @@ Total              206,388  27,486   28,979.7   10,409.3
 The table counts standard cells only. The worst setup path of a unit is the worst path that
 ends in it. No latch is inferred.
 
-=====================  =====  ======  ========
-Macro                  Count  Unit    Area um2
-=====================  =====  ======  ========
-``fakeram7_2048x39``   1      qd_regs  3,353.9
-``fakeram7_256x32``    2      qd_regs    688.0
-=====================  =====  ======  ========
+=====================  =====  ===========  ========
+Macro                  Count  Unit         Area um2
+=====================  =====  ===========  ========
+``fakeram7_2048x39``   1      ``qd_regs``   3,353.9
+``fakeram7_256x32``    2      ``qd_regs``     688.0
+=====================  =====  ===========  ========
 
 With the macros, the design has 206,391 cells and 33,021.5 um2.
 
@@ -187,8 +184,9 @@ kept, so they give shares, not ASAP7 cells.
   compares every edge of the stepped phase with every edge and sample instant of the five
   others in parallel, with 72 subtractors of 17 bits and their window compares, and holds 2,376
   flops for the distances (``dist_raw_q``, ``dist_q``, ``apart_raw_q``, ``apart_q``). The check
-  runs once per trial, and a trial lasts several periods, so one other phase per clock would
-  cost six clocks and about a sixth of that logic.
+  runs once per candidate, ahead of a trial that lasts several periods, so checking one other
+  phase per clock would add five clocks per candidate and keep about a sixth of the distance
+  logic.
 * The six channels are 39,546 of the 47,473 generic cells of ``qd_dpwm`` (83%), 6,591 each.
   The two edge queues of a channel are 2,060 of them, with 122 flops per queue.
 * The clean Vout code is kept three times in a window of the last twelve samples with its own
