@@ -242,9 +242,29 @@ is made small enough for ``qd_offset`` to be laid out whole.
 
 For each layout unit, ``make pnr`` synthesizes the unit alone and stops if it has more than
 40,000 cells. It then runs the flow to the final stage and times the routed netlist with its
-extracted parasitics and propagated clock at SS and FF. The unit passes when the detailed
-router reports no violation, no net is left unrouted, and the setup and hold slack are not
-negative at either corner. ``make pnr`` stops at the first unit that fails.
+extracted parasitics and propagated clock at SS and FF. The unit passes when detailed routing
+completes with no violation, the detailed router has routed as many nets as the global router,
+and the setup and hold slack are not negative at either corner. ``make pnr`` stops at the first
+unit that fails.
+
+Only ``qd_phase`` has been laid out (``make pnr PNR_UNIT=phase``). The other fifteen layout
+units have not been run.
+
+=================================  ===========
+Figure                             ``qd_phase``
+=================================  ===========
+Cells after synthesis              2,502
+Standard cells after layout        3,535
+Standard cell area                 369.4 um2
+Nets routed (detailed, global)     3,593, 3,593
+Detailed route violations          0
+Setup slack SS, FF                 74.8 ps, 651.2 ps
+Hold slack SS, FF                  16.8 ps, 3.1 ps
+=================================  ===========
+
+The unit passes, but its setup slack at SS is below 10% of the period. The worst path runs
+from ``phase_en_i`` to ``target_q``, the path of the ranking logic above, now starting from an
+input that the SDC lets arrive at 600 ps.
 
 Note that a layout unit sees its neighbours only through the port delays of the SDC, 600 ps on
 every input and output. A path between units is timed whole only in the netlist of

@@ -48,19 +48,25 @@ def main():
 
     # Collect the figures
     drc = int(metric(args.logs, "5_2_route", "detailedroute__route__drc_errors"))
+    global_nets = int(metric(args.logs, "5_1_grt", "globalroute__route__net"))
+    detail_nets = int(metric(args.logs, "5_2_route", "detailedroute__route__net"))
     cells = int(metric(args.logs, "6_report", "finish__design__instance__count__stdcell"))
-    area = float(metric(args.logs, "6_report", "finish__design__instance__area"))
-    unrouted = int(metric(args.logs, "6_report", "finish__route__net__unrouted"))
+    area = float(metric(args.logs, "6_report", "finish__design__instance__area__stdcell"))
+    route_log = os.path.join(args.logs, "5_2_route.log")
+    with open(route_log) as handle:
+        completed = "Complete detail routing" in handle.read()
+    if not completed:
+        raise CheckError(f"{route_log}: detailed routing did not complete")
     corners = {"SS": corner_slack(args.sta_ss, "SS"), "FF": corner_slack(args.sta_ff, "FF")}
 
     # Judge them
     failures = []
     print(f"pnr: {args.design} {cells} standard cells, {area:.1f} um2, {drc} DRC violations, "
-          f"{unrouted} unrouted nets")
+          f"{detail_nets} of {global_nets} nets routed in detail")
     if drc != 0:
         failures.append("DRC violations")
-    if unrouted != 0:
-        failures.append("unrouted nets")
+    if detail_nets != global_nets:
+        failures.append("nets left unrouted")
     for corner, (setup, hold) in corners.items():
         print(f"pnr: {args.design} corner {corner} setup slack {setup:.1f} ps, "
               f"hold slack {hold:.1f} ps")
