@@ -180,7 +180,8 @@ The per-unit table and the register names of the netlist show where the area goe
 of submodules below are Yosys generic gates from a separate run of the unit with its hierarchy
 kept, so they give shares, not ASAP7 cells.
 
-* ``qd_offset_check`` is 35,570 of the 46,773 generic cells of ``qd_offset`` (76%). It
+* ``qd_offset_check`` is 35,570 of the 46,773 generic cells of ``qd_offset`` (76%), and
+  27,773 ASAP7 cells when synthesized alone. It
   compares every edge of the stepped phase with every edge and sample instant of the five
   others in parallel, with 72 subtractors of 17 bits and their window compares, and holds 2,376
   flops for the distances (``dist_raw_q``, ``dist_q``, ``apart_raw_q``, ``apart_q``). The check
@@ -215,26 +216,30 @@ on each layout unit in turn with ``syn/config.mk`` and ``syn/constraint.sdc``, s
 Nine units are below the limit and are laid out whole. ``qd_dpwm`` (48,955 cells) and
 ``qd_offset`` (41,094 cells) are above it and are laid out by their submodules.
 
-==========================  ==========================================================
-Layout unit                 Covers
-==========================  ==========================================================
-``qd_sample``               The whole unit (25,822 cells)
-``qd_regs``                 The whole unit with its three macros (20,202 cells)
-``qd_matrix``               The whole unit
-``qd_telem``                The whole unit
-``qd_transient``            The whole unit
-``qd_fault``                The whole unit
-``qd_comp``                 The whole unit
-``qd_seq``                  The whole unit
-``qd_phase``                The whole unit
-``qd_dpwm_channel``         One of the six identical channels
-``qd_dpwm_planner``         Edge planner of ``qd_dpwm``
-``qd_dpwm_duty``            Duty path of ``qd_dpwm``
-``qd_dpwm_timebase``        Master timebase and dither
-``qd_offset_check``         Candidate check of ``qd_offset``
-``qd_offset_est``           Ripple estimate of ``qd_offset``
-``qd_offset_store``         Bank interface of ``qd_offset``
-==========================  ==========================================================
+======================  ======================================  ========  ================
+Layout unit             Covers                                  Cells     Synthesized
+======================  ======================================  ========  ================
+``qd_sample``           The whole unit                          25,822    in ``qd_top``
+``qd_regs``             The whole unit with its three macros    20,202    in ``qd_top``
+``qd_matrix``           The whole unit                          15,404    in ``qd_top``
+``qd_telem``            The whole unit                          14,972    in ``qd_top``
+``qd_transient``        The whole unit                          12,244    in ``qd_top``
+``qd_fault``            The whole unit                          10,835    in ``qd_top``
+``qd_comp``             The whole unit                          8,956     in ``qd_top``
+``qd_seq``              The whole unit                          5,267     in ``qd_top``
+``qd_phase``            The whole unit                          2,502     alone
+``qd_dpwm_channel``     One of the six identical channels       6,904     alone
+``qd_dpwm_planner``     Edge planner of ``qd_dpwm``             5,881     alone
+``qd_dpwm_duty``        Duty path of ``qd_dpwm``                3,771     alone
+``qd_dpwm_timebase``    Master timebase and dither              962       alone
+``qd_offset_check``     Candidate check of ``qd_offset``        27,773    alone
+``qd_offset_est``       Ripple estimate of ``qd_offset``        8,347     alone
+``qd_offset_store``     Bank interface of ``qd_offset``         2,146     alone
+======================  ======================================  ========  ================
+
+A unit synthesized alone was counted by the flow's synthesis of that unit, the first step of
+``make pnr``, which was run for ``qd_phase`` and the seven submodules. The others are counted
+inside ``qd_top`` by ``make synth``, because their own synthesis has not been run.
 
 ``qd_dpwm`` holds no logic of its own, so its submodules cover all of it. The descent logic in
 ``qd_offset`` itself (about 6% of the unit) is not covered by any layout unit until the check
