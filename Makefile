@@ -387,19 +387,61 @@ clean:
 	rm -rf $(BUILD)
 
 # Synthesis and timing of the full design in the OpenROAD flow
+FLOW_CORES ?= $(shell nproc)
 FLOW_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(abspath $(BUILD)/flow) NUM_CORES=$$(nproc)
+  WORK_HOME=$(abspath $(BUILD)/flow) NUM_CORES=$(FLOW_CORES)
+SYNTH_RESULTS := $(BUILD)/flow/results/asap7/qd_top/base
+SYNTH_REPORTS := $(BUILD)/flow/reports/asap7/qd_top/base
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 synth:
-	@echo "synth: yosys through the OpenROAD flow"
+	@echo "synth: yosys through the OpenROAD flow, units kept as modules"
 	$(FLOW_MAKE) synth
 	@for corner in SS FF; do \
 	  echo "synth: OpenSTA at corner $$corner"; \
-	  QD_CORNER=$$corner QD_SDC=syn/constraint.sdc \
-	  QD_NETLIST=$(BUILD)/flow/results/asap7/qd_top/base/1_2_yosys.v \
-	  sta -exit syn/sta.tcl 2>&1 | grep -v "Warning 1212" | tee $(BUILD)/flow/sta_$$corner.log; \
+	  QD_CORNER=$$corner QD_SDC=syn/constraint.sdc QD_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v \
+	    sta -exit syn/sta.tcl > $(BUILD)/flow/sta_$$corner.log 2>&1 \
+	    || { tail -20 $(BUILD)/flow/sta_$$corner.log; echo "FAIL synth timing at $$corner"; exit 1; }; \
 	done
-	@grep -h "Chip area\|cells$$" $(BUILD)/flow/reports/asap7/qd_top/base/synth_stat.txt
+	@$(PYTHON) syn/report.py --stat $(SYNTH_REPORTS)/synth_stat.txt \
+	  --seq-lib $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	  --macro-lib $(ASAP7_LIB)/fakeram7_2048x39.lib --macro-lib $(ASAP7_LIB)/fakeram7_256x32.lib \
+	  --sta-ss $(BUILD)/flow/sta_SS.log --sta-ff $(BUILD)/flow/sta_FF.log \
+	  | tee $(BUILD)/flow/synth_summary.txt; exit $${PIPESTATUS[0]}
+
+# Layout unit by unit from the one configuration and SDC
+PNR_UNITS := sample regs matrix telem transient fault comp seq phase \
+  dpwm_channel dpwm_planner dpwm_duty dpwm_timebase offset_check offset_est offset_store
+PNR_UNIT ?= $(PNR_UNITS)
+PNR_CELL_LIMIT := 40000
 
 pnr:
-	$(FLOW_MAKE)
+	@mkdir -p $(BUILD)/pnr
+	@for unit in $(PNR_UNIT); do \
+	  design=qd_$$unit; \
+	  flow="$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$$design \
+	    DESIGN_NICKNAME=$$design WORK_HOME=$(abspath $(BUILD)/pnr) NUM_CORES=$(FLOW_CORES)"; \
+	  results=$(BUILD)/pnr/results/asap7/$$design/base; \
+	  log=$(BUILD)/pnr/$$design.log; \
+	  echo "pnr: $$design synthesis"; \
+	  $$flow synth > $$log 2>&1 || { tail -20 $$log; echo "FAIL pnr $$design (synthesis)"; exit 1; }; \
+	  cells=$$(awk '$$NF == "cells" { n = $$1 } END { print n }' \
+	    $(BUILD)/pnr/reports/asap7/$$design/base/synth_stat.txt); \
+	  echo "pnr: $$design has $$cells cells"; \
+	  if [ -z "$$cells" ] || [ "$$cells" -gt $(PNR_CELL_LIMIT) ]; then \
+	    echo "FAIL pnr $$design (cell count '$$cells', limit $(PNR_CELL_LIMIT))"; exit 1; \
+	  fi; \
+	  echo "pnr: $$design floorplan to final"; \
+	  $$flow finish >> $$log 2>&1 || { tail -20 $$log; echo "FAIL pnr $$design (flow)"; exit 1; }; \
+	  for corner in SS FF; do \
+	    echo "pnr: $$design OpenSTA at corner $$corner"; \
+	    QD_CORNER=$$corner QD_DESIGN=$$design QD_SDC=syn/constraint.sdc \
+	      QD_NETLIST=$$results/6_final.v QD_SPEF=$$results/6_final.spef \
+	      sta -exit syn/sta.tcl > $(BUILD)/pnr/$${design}_sta_$$corner.log 2>&1 \
+	      || { tail -20 $(BUILD)/pnr/$${design}_sta_$$corner.log; echo "FAIL pnr $$design (timing)"; exit 1; }; \
+	  done; \
+	  $(PYTHON) syn/layout_check.py --design $$design \
+	    --logs $(BUILD)/pnr/logs/asap7/$$design/base \
+	    --sta-ss $(BUILD)/pnr/$${design}_sta_SS.log --sta-ff $(BUILD)/pnr/$${design}_sta_FF.log \
+	    || exit 1; \
+	done
