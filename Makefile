@@ -8,6 +8,8 @@ PYTHON ?= $(if $(wildcard build/venv/bin/python),build/venv/bin/python,python3)
 VERILATOR ?= verilator
 # Verilator build jobs (0: one per core)
 VJOBS ?= 0
+# Line, branch and cover-point counting in every simulation build
+VCOVER ?= --coverage-line --coverage-user
 CFLAGS_MODEL ?= -O2 -std=c11 -Wall -Wextra
 export TMPDIR := /tmp
 
@@ -52,7 +54,7 @@ matrix_F := rtl/matrix/qd_matrix.f
 phase_TOP := qd_phase
 phase_F := rtl/phase/qd_phase.f
 
-.PHONY: lint lint-verilator lint-slang elab test builds ripple-check mutants synth pnr clean \
+.PHONY: lint lint-verilator lint-slang elab test coverage builds ripple-check mutants synth pnr clean \
   $(addprefix build-,model plant comp sample dpwm top standin macro matrix offset) $(addprefix run-,$(TESTS))
 
 lint: lint-verilator lint-slang
@@ -83,9 +85,9 @@ TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dp
   $(addprefix top_float_,light nominal full vin_low vin_high)
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
-VBIN = $(VERILATOR) --binary -j $(VJOBS) $(VCACHE) --timing --assert --x-assign unique --x-initial unique -Idv/model \
+VBIN = $(VERILATOR) --binary -j $(VJOBS) $(VCACHE) $(VCOVER) --timing --assert --x-assign unique --x-initial unique -Idv/model \
   -CFLAGS -O2
-RAND = +verilator+rand+reset+2
+RAND = +verilator+rand+reset+2 +verilator+coverage+file+$(LOGS)/cov_$@.dat
 # Extra plusargs of a run, such as +CASE=name to run one case
 PLUSARGS ?=
 
@@ -113,6 +115,13 @@ test:
 	@rm -rf $(LOGS) && mkdir -p $(LOGS)
 	-@$(MAKE) --no-print-directory -k $(addprefix run-,$(SHARD_PARTS) $(filter $(TESTS),$(TEST_PARTS)))
 	@$(TALLY) $(addsuffix .log,$(addprefix $(LOGS)/,$(TEST_PARTS)))
+
+# Lines, branches and cover points of the RTL over every run of the last make test
+coverage:
+	@rm -rf $(BUILD)/coverage && mkdir -p $(BUILD)/coverage
+	-$(PYTHON) scripts/coverage.py $(LOGS) $(BUILD)/coverage > $(BUILD)/coverage/coverage.log 2>&1
+	@cat $(BUILD)/coverage/coverage.log
+	@$(TALLY) $(BUILD)/coverage/coverage.log
 
 # C reference model self-test
 build-model:
@@ -205,7 +214,7 @@ run-offset_s%: build-offset
 # DPWM unit bench
 build-dpwm:
 	@mkdir -p $(BUILD)/dpwm_tb
-	$(VERILATOR) --binary --timing --assert --timescale 1ps/1ps -j $(VJOBS) $(VCACHE) -Wno-WIDTH -Wno-ZERODLY \
+	$(VERILATOR) --binary --timing --assert --timescale 1ps/1ps -j $(VJOBS) $(VCACHE) $(VCOVER) -Wno-WIDTH -Wno-ZERODLY \
 	  --top-module tb_dpwm -Mdir $(BUILD)/dpwm_tb/obj -o tb_dpwm -f rtl/lib/qd_lib.f \
 	  -f rtl/dpwm/qd_dpwm.f -f dv/unit/dpwm/tb_dpwm.f dv/model/model_dpwm.c \
 	  -CFLAGS "-O2 -I$(CURDIR)/dv/model" > $(BUILD)/dpwm_tb/build.log 2>&1 || \
@@ -221,7 +230,7 @@ run-dpwm: build-dpwm
 # OPT_FAST also builds the plant, the models and the DPI code. At -O1 the large test processes
 # compile about four times faster than at -O2, and the cases compared ran no slower.
 VTOP_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O2
-VTOP = $(VERILATOR) --binary --timing --assert -O2 --timescale 1ps/1ps --x-assign unique \
+VTOP = $(VERILATOR) --binary $(VCOVER) --timing --assert -O2 --timescale 1ps/1ps --x-assign unique \
   --x-initial unique -Wno-fatal -Idv/tb -Idv/model -CFLAGS -I$(CURDIR)/dv/plant -CFLAGS -I$(CURDIR)/sw \
   -MAKEFLAGS "$(VTOP_OPT)" -j $(VJOBS) $(VCACHE) --top-module tb_top
 
