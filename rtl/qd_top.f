@@ -57,6 +57,7 @@ rtl/phase/qd_phase.sv
 rtl/seq/qd_seq_window.sv
 rtl/seq/qd_seq_ramp.sv
 rtl/seq/qd_seq_pgood.sv
+rtl/seq/qd_seq_release.sv
 rtl/seq/qd_seq.sv
 rtl/fault/qd_fault_pkg.sv
 rtl/fault/qd_fault_fast.sv

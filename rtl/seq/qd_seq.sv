@@ -9,25 +9,28 @@ module qd_seq
     parameter int unsigned PreloadWords = 2,
     parameter int unsigned PgoodCountW  = 16
 ) (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  cfg_seq_t     cfg_i,
-    input  ref_t         target_i,
-    input  logic         enable_i,
-    input  fault_ctrl_t  fault_i,
-    input  vout_sample_t vout_i,
-    input  aux_sample_t  aux_i,
-    input  vout_code_t   track_code_i,
-    input  logic         track_valid_i,
-    input  timebase_t    timebase_i,
-    input  phase_mask_t  armed_i,
-    input  duty_word_t   duty_i,
-    input  logic         transient_i,
-    output seq_ctrl_t    ctrl_o,
-    output preload_t     preload_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  cfg_seq_t                      cfg_i,
+    input  ref_t                          target_i,
+    input  logic                          enable_i,
+    input  fault_ctrl_t                   fault_i,
+    input  vout_sample_t                  vout_i,
+    input  aux_sample_t                   aux_i,
+    input  vout_code_t                    track_code_i,
+    input  logic                          track_valid_i,
+    input  timebase_t                     timebase_i,
+    input  phase_timing_t [NumPhases-1:0] timing_i,
+    input  phase_mask_t                   hs_i,
+    input  phase_mask_t                   armed_i,
+    input  duty_word_t                    duty_i,
+    input  logic                          transient_i,
+    output seq_ctrl_t                     ctrl_o,
+    output phase_mask_t                   diode_emulation_o,
+    output preload_t                      preload_o
 );
 
-  // Prebias steps, one clock each up to the preload
+  // Measurement steps, one clock each up to the preload
   typedef enum logic [2:0] {
     StepCapture  = 3'd0,
     StepMultiply = 3'd1,
@@ -35,7 +38,8 @@ module qd_seq
     StepScale    = 3'd3,
     StepError    = 3'd4,
     StepPreload  = 3'd5,
-    StepWords    = 3'd6
+    StepWords    = 3'd6,
+    StepRelease  = 3'd7
   } prebias_step_e;
 
   localparam int unsigned RecipEntries = 256;
@@ -72,6 +76,7 @@ module qd_seq
   logic                                      run_q;
   logic                                      soft_start_q;
   logic                                      regulate_q;
+  logic                                      handover_q;
   seq_sum_t                                  start_sum_q;
   logic          [               RecipW-1:0] recip_q;
   logic          [             ProductW-1:0] product_q;
@@ -99,6 +104,11 @@ module qd_seq
   logic                                      captured;
   logic                                      words_done;
   logic                                      ramp_done;
+  logic                                      measure;
+  logic                                      release_start;
+  logic                                      release_clear;
+  logic                                      release_done;
+  phase_mask_t                               released;
   logic                                      clear;
   logic                                      slew_run;
   logic                                      slew_stop;
@@ -169,6 +179,19 @@ module qd_seq
       .pgood_o        (pgood)
   );
 
+  // Release diode emulation channel by channel after the handover preload
+  qd_seq_release u_release (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (release_clear),
+      .start_i   (release_start),
+      .timing_i  (timing_i),
+      .hs_i      (hs_i),
+      .armed_i   (armed_i),
+      .released_o(released),
+      .done_o    (release_done)
+  );
+
   // Conditions of the transitions
   assign hiccup_request = fault_i.hiccup && !fault_i.restart;
   assign wait_over = fault_i.restart || !fault_i.hiccup;
@@ -176,6 +199,10 @@ module qd_seq
   assign captured = filled && vin_valid;
   assign words_done = step_q == StepWords && duty_i.valid && words_q == WordsW'(PreloadWords - 1);
   assign ramp_done = at_goal && ramp_go_q && below;
+  assign measure = (state_q == SeqPrebias && state_d == SeqPrebias) ||
+      (state_q == SeqSoftStart && state_d == SeqSoftStart && handover_q);
+  assign release_start = state_q == SeqSoftStart && handover_q && words_done;
+  assign release_clear = state_d != SeqSoftStart;
 
   always_comb begin
     state_d = state_q;
@@ -194,7 +221,7 @@ module qd_seq
         SeqSoftStart: begin
           if (hiccup_request) state_d = SeqHiccupWait;
           else if (!enable_i) state_d = SeqSoftStop;
-          else if (ramp_done) state_d = SeqRegulate;
+          else if (step_q == StepRelease && release_done) state_d = SeqRegulate;
         end
         SeqRegulate: begin
           if (hiccup_request) state_d = SeqHiccupWait;
@@ -254,6 +281,7 @@ module qd_seq
       run_q           <= 1'b0;
       soft_start_q    <= 1'b0;
       regulate_q      <= 1'b0;
+      handover_q      <= 1'b0;
       start_sum_q     <= '0;
       recip_q         <= '0;
       product_q       <= '0;
@@ -276,8 +304,15 @@ module qd_seq
         ramp_go_q <= 1'b1;
       end
 
-      // Step through the prebias measurement and preload
-      if (state_d != SeqPrebias || state_q != SeqPrebias) begin
+      // Hand soft start over to regulation once the ramp is done
+      if (state_d != SeqSoftStart) begin
+        handover_q <= 1'b0;
+      end else if (state_q == SeqSoftStart && ramp_done) begin
+        handover_q <= 1'b1;
+      end
+
+      // Step through the measurement and preload
+      if (!measure) begin
         step_q  <= StepCapture;
         words_q <= '0;
       end else begin
@@ -296,7 +331,7 @@ module qd_seq
           StepRef: begin
             // Send no duty over a prebias above the goal. In diode emulation at light load any
             // pulse lifts the output further, and the load alone must bring it down.
-            if (start_above) product_q <= '0;
+            if (state_q == SeqPrebias && start_above) product_q <= '0;
             step_q <= StepScale;
           end
           StepScale: begin
@@ -310,12 +345,14 @@ module qd_seq
           StepPreload: step_q <= StepWords;
           StepWords: begin
             if (duty_i.valid) words_q <= words_q + 1'b1;
+            if (release_start) step_q <= StepRelease;
           end
+          StepRelease: step_q <= StepRelease;
           default:     step_q <= StepCapture;
         endcase
       end
 
-      preload_valid_q <= state_q == SeqPrebias && state_d == SeqPrebias && step_q == StepError;
+      preload_valid_q <= measure && step_q == StepError;
     end
   end
 
@@ -332,6 +369,7 @@ module qd_seq
   assign ctrl_o.soft_start = soft_start_q;
   assign ctrl_o.regulate = regulate_q;
   assign ctrl_o.pgood = pgood;
+  assign diode_emulation_o = soft_start_q ? ~released : '0;
 
   assign preload_o.valid = preload_valid_q;
   assign preload_o.duty = product_q[ProductW-1:ProductW-DutyW];
@@ -348,11 +386,18 @@ module qd_seq
   `QD_ASSERT_IMPL(SeqPgoodRegulate_A, ctrl_o.pgood, state_q == SeqRegulate)
   `QD_ASSERT_IMPL(SeqRearmOnce_A, ctrl_o.rearm, state_q == SeqSoftStart && $past(state_q)
                   == SeqPrebias)
-  `QD_ASSERT_IMPL(SeqPreloadPrebias_A, preload_o.valid, state_q == SeqPrebias)
+  `QD_ASSERT_IMPL(SeqPreloadPrebias_A, preload_o.valid,
+                  state_q == SeqPrebias || (state_q == SeqSoftStart && handover_q))
   `QD_ASSERT_NEXT(SeqLatchedFollows_A, fault_i.latched, state_q == SeqLatched)
   `QD_ASSERT_NEXT(SeqHiccupFollows_A, fault_i.hiccup && !fault_i.restart && state_q != SeqOff,
                   state_q inside {SeqHiccupWait, SeqLatched})
-  `QD_ASSERT_NEXT(SeqRestartEndsHiccup_A, fault_i.restart, !fault_i.hiccup)
+  `QD_ASSERT_NEXT(
+      SeqRestartRetrip_A, $past(fault_i.restart)
+      && fault_i.hiccup && !fault_i.restart && !fault_i.latched && state_q == SeqPrebias,
+      state_q == SeqHiccupWait)
+  `QD_ASSERT_IMPL(SeqEmulationSoftStart_A, diode_emulation_o != '0, state_q == SeqSoftStart)
+  `QD_ASSERT_IMPL(SeqRegulateReleased_A, state_q == SeqSoftStart && state_d == SeqRegulate,
+                  step_q == StepRelease && released == '1)
   `QD_ASSERT(SeqWordsBound_A, words_q <= WordsW'(PreloadWords))
   `QD_ASSERT_KNOWN(SeqKnown_A, {ctrl_o, preload_o})
 

@@ -114,6 +114,7 @@ module qd_top
   logic                           inv_sync;
   seq_ctrl_t                      seq_ctrl;
   preload_t                       seq_preload;
+  phase_mask_t                    seq_diode_emulation;
   fault_ctrl_t                    fault_ctrl;
   fault_event_t                   fault_event;
   transient_ctrl_t                transient;
@@ -180,22 +181,25 @@ module qd_top
 
   // Sequencer
   qd_seq u_seq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_sync_n),
-      .cfg_i        (cfg.seq),
-      .target_i     (cfg.comp.vref),
-      .enable_i     (en_sync | sw_enable),
-      .fault_i      (fault_ctrl),
-      .vout_i       (vout_clean),
-      .aux_i        (aux_sample),
-      .track_code_i (track_code_i),
-      .track_valid_i(track_valid_i),
-      .timebase_i   (timebase),
-      .armed_i      (armed),
-      .duty_i       (common_duty),
-      .transient_i  (transient.active),
-      .ctrl_o       (seq_ctrl),
-      .preload_o    (seq_preload)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .cfg_i            (cfg.seq),
+      .target_i         (cfg.comp.vref),
+      .enable_i         (en_sync | sw_enable),
+      .fault_i          (fault_ctrl),
+      .vout_i           (vout_clean),
+      .aux_i            (aux_sample),
+      .track_code_i     (track_code_i),
+      .track_valid_i    (track_valid_i),
+      .timebase_i       (timebase),
+      .timing_i         (timing),
+      .hs_i             (hs_o),
+      .armed_i          (armed),
+      .duty_i           (common_duty),
+      .transient_i      (transient.active),
+      .ctrl_o           (seq_ctrl),
+      .diode_emulation_o(seq_diode_emulation),
+      .preload_o        (seq_preload)
   );
 
   // Fault manager
@@ -239,8 +243,7 @@ module qd_top
   assign gate_ctrl.cbc_limit       = ocp_sync;
   assign gate_ctrl.force_on        = transient.force_on;
   assign gate_ctrl.force_off       = transient.force_off;
-  assign gate_ctrl.diode_emulation = phase_ctrl.diode_emulation |
-                                     {NumPhases{seq_ctrl.soft_start}};
+  assign gate_ctrl.diode_emulation = phase_ctrl.diode_emulation | seq_diode_emulation;
   assign gate_ctrl.zero_cross      = zcd_sync;
   assign gate_ctrl.rearm           = seq_ctrl.rearm | fault_release;
 
