@@ -169,7 +169,8 @@ module qd_seq_ramp
       SeqLevelNoUndershoot_A,
       master_start_i && slew_run_i && !slew_stop_i && !clear_i && !start_load_i && level_q >= goal_q,
       level_q >= $past(goal_q))
-  `QD_ASSERT_NEXT(SeqLevelStepUp_A, !clear_i && !start_load_i, UpW'(level_q) <= UpW'($past(level_q)
-                  ) + UpW'($past(ss_step_i)))
+  // The step is precomputed, so it is the one of the clock before the master start
+  `QD_ASSERT_NEXT(SeqLevelStepUp_A, !clear_i && !start_load_i && !$past(clear_i) && !$past
+                  (start_load_i), UpW'(level_q) <= UpW'($past(level_q)) + UpW'($past(ss_step_i, 2)))
 
 endmodule
