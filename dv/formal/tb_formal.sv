@@ -27,18 +27,20 @@ module tb_formal
   end
 
 `ifdef TB_SEQ
-  cfg_seq_t     seq_cfg;
-  ref_t         target;
-  logic         enable;
-  fault_ctrl_t  fault;
-  vout_sample_t vout;
-  aux_sample_t  aux;
-  vout_code_t   track_code;
-  logic         track_valid;
-  timebase_t    timebase;
-  phase_mask_t  armed;
-  duty_word_t   duty;
-  logic         transient;
+  cfg_seq_t                      seq_cfg;
+  ref_t                          target;
+  logic                          enable;
+  fault_ctrl_t                   fault;
+  vout_sample_t                  vout;
+  aux_sample_t                   aux;
+  vout_code_t                    track_code;
+  logic                          track_valid;
+  timebase_t                     timebase;
+  phase_timing_t [NumPhases-1:0] timing;
+  phase_mask_t                   hs;
+  phase_mask_t                   armed;
+  duty_word_t                    duty;
+  logic                          transient;
 
   qd_seq_formal u_formal (
       .clk_i        (clk),
@@ -52,14 +54,17 @@ module tb_formal
       .track_code_i (track_code),
       .track_valid_i(track_valid),
       .timebase_i   (timebase),
+      .timing_i     (timing),
+      .hs_i         (hs),
       .armed_i      (armed),
       .duty_i       (duty),
       .transient_i  (transient)
   );
 
-  // Drive the sequencer, keeping the restart rule of the fault manager
+  // Drive the sequencer, with a present fault tripping again after some restarts
   task automatic drive();
     logic restart_before;
+    logic [1023:0] wide;
     restart_before = fault.restart;
     if (chance(4000)) begin
       seq_cfg = cfg_seq_t'(random_bits());
@@ -69,7 +74,8 @@ module tb_formal
     if (chance(2000)) target = ref_t'(random_bits());
     if (chance(700)) enable = !enable;
     fault.restart = fault.hiccup && chance(300);
-    if (fault.restart || restart_before) fault.hiccup = 1'b0;
+    if (fault.restart) fault.hiccup = 1'b0;
+    else if (restart_before) fault.hiccup = chance(3);
     else if (chance(3000)) fault.hiccup = 1'b1;
     if (chance(5000)) fault.latched = !fault.latched;
     fault.fault = fault.hiccup || fault.latched;
@@ -82,7 +88,10 @@ module tb_formal
     track_code = vout_code_t'(random_bits());
     track_valid = chance(2);
     timebase = timebase_t'(random_bits());
-    armed = phase_mask_t'($urandom());
+    wide = {random_bits(), random_bits()};
+    timing = wide[$bits(timing)-1:0];
+    hs = phase_mask_t'($urandom());
+    armed = chance(20) ? phase_mask_t'($urandom()) : '1;
     duty = duty_word_t'(random_bits());
     duty.valid = chance(6);
     transient = chance(50);
