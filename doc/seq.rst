@@ -12,7 +12,10 @@ The sequencer is the only source of ``run``. While ``run`` is low, ``qd_top`` ki
 of ``qd_dpwm`` and freezes ``qd_comp``. Before ``run`` rises, the sequencer measures the output,
 preloads the compensator with a duty that matches it, and waits until that duty has reached the
 compensator output. It then raises ``run`` and pulses ``rearm`` in the same clock, so every
-channel is re-armed at its own update point with a duty computed from the preload.
+channel is re-armed at its own update point with a duty computed from the preload. Soft start runs
+in diode emulation. At its end the sequencer preloads the compensator a second time, with the duty
+of continuous conduction, and takes each channel out of diode emulation during the first high-side
+pulse on that duty.
 
 This document gives every rule that a clock-exact model of the unit needs. Clock t is the cycle
 that ends with a rising edge of ``clk_i``. An input "sampled in clock t" is captured by that
@@ -22,31 +25,36 @@ clock with ``timebase_i.master_start`` high.
 Ports
 -----
 
-===================  ===  ====================  ======================================================
-Port                 Dir  Type or width         Description
-===================  ===  ====================  ======================================================
-``clk_i``            in   1                     Clock, 480 MHz
-``rst_ni``           in   1                     Asynchronous active-low reset
-``cfg_i``            in   ``cfg_seq_t``         Active sequencer configuration (``SEQ_RAMP``,
-                                                ``SEQ_PGOOD``, ``SEQ_MARGIN``)
-``target_i``         in   ``ref_t``             Target reference, ``CMP_VREF`` (``cfg.comp.vref``)
-``enable_i``         in   1                     Enable, synchronized ``en_i`` or ``CTRL.EN``
-``fault_i``          in   ``fault_ctrl_t``      Kill, hiccup, restart, latched and fault from
-                                                ``qd_fault``
-``vout_i``           in   ``vout_sample_t``     Clean Vout stream from ``qd_sample``
-``aux_i``            in   ``aux_sample_t``      Auxiliary stream from ``qd_sample`` (Vin is used)
-``track_code_i``     in   ``vout_code_t``       Tracking code, Vout codes
-``track_valid_i``    in   1                     ``track_code_i`` is valid
-``timebase_i``       in   ``timebase_t``        Master timebase from ``qd_dpwm`` (``master_start``)
-``armed_i``          in   ``phase_mask_t``      Armed channels from ``qd_dpwm``
-``duty_i``           in   ``duty_word_t``       Common duty from ``qd_comp`` (``valid`` is used)
-``transient_i``      in   1                     ``qd_transient`` owns the gates
-``ctrl_o``           out  ``seq_ctrl_t``        State, run, reference, rearm, soft start, regulate
-                                                and power good
-``preload_o``        out  ``preload_t``         Compensator preload, one clock per request
-===================  ===  ====================  ======================================================
+=====================  ===  ====================  ======================================================
+Port                   Dir  Type or width         Description
+=====================  ===  ====================  ======================================================
+``clk_i``              in   1                     Clock, 480 MHz
+``rst_ni``             in   1                     Asynchronous active-low reset
+``cfg_i``              in   ``cfg_seq_t``         Active sequencer configuration (``SEQ_RAMP``,
+                                                  ``SEQ_PGOOD``, ``SEQ_MARGIN``)
+``target_i``           in   ``ref_t``             Target reference, ``CMP_VREF`` (``cfg.comp.vref``)
+``enable_i``           in   1                     Enable, synchronized ``en_i`` or ``CTRL.EN``
+``fault_i``            in   ``fault_ctrl_t``      Kill, hiccup, restart, latched and fault from
+                                                  ``qd_fault``
+``vout_i``             in   ``vout_sample_t``     Clean Vout stream from ``qd_sample``
+``aux_i``              in   ``aux_sample_t``      Auxiliary stream from ``qd_sample`` (Vin is used)
+``track_code_i``       in   ``vout_code_t``       Tracking code, Vout codes
+``track_valid_i``      in   1                     ``track_code_i`` is valid
+``timebase_i``         in   ``timebase_t``        Master timebase from ``qd_dpwm`` (``master_start``)
+``timing_i``           in   ``phase_timing_t``    Timing bus of every channel from ``qd_dpwm`` (``run``,
+                            x 6                   ``update`` and ``period_start`` are used)
+``hs_i``               in   ``phase_mask_t``      High-side gates, ``hs_o``
+``armed_i``            in   ``phase_mask_t``      Armed channels from ``qd_dpwm``
+``duty_i``             in   ``duty_word_t``       Common duty from ``qd_comp`` (``valid`` is used)
+``transient_i``        in   1                     ``qd_transient`` owns the gates
+``ctrl_o``             out  ``seq_ctrl_t``        State, run, reference, rearm, soft start, regulate
+                                                  and power good
+``diode_emulation_o``  out  ``phase_mask_t``      Channels held in diode emulation by the sequencer
+``preload_o``          out  ``preload_t``         Compensator preload, one clock per request
+=====================  ===  ====================  ======================================================
 
-Every output is a register or a decode of the state register, and every output is 0 in reset.
+Every output is a register, a decode of the state register or the AND of two registers, and every
+output is 0 in reset.
 ``qd_top`` connects the outputs as follows.
 
 ======================  ===========================================================================
@@ -56,7 +64,7 @@ Output                  Use in ``qd_top``
                         ``qd_comp`` ``freeze_i`` is ``~run``
 ``ctrl_o.vref``         ``qd_comp`` ``vref_i`` and ``qd_transient``
 ``ctrl_o.rearm``        ``gate_ctrl.rearm``
-``ctrl_o.soft_start``   ORed into ``gate_ctrl.diode_emulation`` of every phase
+``diode_emulation_o``   ORed into ``gate_ctrl.diode_emulation``
 ``ctrl_o.regulate``     Enables ``qd_transient``, phase add and shed, ``qd_matrix`` and ``qd_offset``
 ``ctrl_o.pgood``        ``pgood_o`` and ``STATUS.PGOOD``
 ``ctrl_o.state``        ``STATUS.SEQ_STATE``
@@ -88,7 +96,7 @@ State              Code   run   soft_start  regulate    Meaning
 =================  =====  ====  ==========  ==========  ===========================================
 ``SeqOff``         0      0     0           0           Disabled, gates off
 ``SeqPrebias``     1      0     0           0           Measuring the output and preloading
-``SeqSoftStart``   2      1     1           0           Reference ramps up, diode emulation
+``SeqSoftStart``   2      1     1           0           Ramp in diode emulation, then handover
 ``SeqRegulate``    3      1     0           1           Normal regulation
 ``SeqSoftStop``    4      1     0           0           Reference ramps down to 0
 ``SeqHiccupWait``  5      0     0           0           ``qd_fault`` runs its hiccup wait
@@ -117,7 +125,7 @@ any state          latched                                             ``SeqLatc
 ``SeqPrebias``     the last preload word arrives (see `Prebias`_)      ``SeqSoftStart``
 ``SeqSoftStart``   hiccup                                              ``SeqHiccupWait``
 ``SeqSoftStart``   not enable                                          ``SeqSoftStop``
-``SeqSoftStart``   ramp done (see `Soft start`_)                       ``SeqRegulate``
+``SeqSoftStart``   handover done (see `Handover to regulation`_)       ``SeqRegulate``
 ``SeqRegulate``    hiccup                                              ``SeqHiccupWait``
 ``SeqRegulate``    not enable                                          ``SeqSoftStop``
 ``SeqSoftStop``    hiccup                                              ``SeqHiccupWait``
@@ -137,8 +145,13 @@ enable toggle.
 ``ctrl_o.rearm`` is high for exactly one clock, the first clock of ``SeqSoftStart`` entered from
 ``SeqPrebias``. Soft start entered from soft stop does not rearm, because ``run`` never fell.
 
-The sequencer relies on one rule of ``qd_fault``: in the clock after ``fault_i.restart`` is high,
-``fault_i.hiccup`` is low. An assertion checks it.
+The sequencer makes no assumption about ``fault_i.hiccup`` in the clock after ``fault_i.restart``.
+A hiccup fault that is still present trips again in the restart clock (see the fault manager
+document, section Responses), so ``fault_i.hiccup`` is high again from the next clock, or
+``fault_i.latched`` if the retries are used up. The sequencer has entered ``SeqPrebias`` by then,
+and the hiccup takes it back to ``SeqHiccupWait`` one clock later. The preload words cannot arrive
+that early, so ``run`` stays low and no channel is re-armed into a fault that is still present.
+``SeqRestartRetrip_A`` checks this transition.
 
 Reference
 ---------
@@ -297,22 +310,58 @@ frozen words follow the preloaded state.
 Soft start
 ----------
 
-Soft start runs with ``ctrl_o.soft_start`` high, so every channel runs in diode emulation and a
-prebiased output is never discharged through the low side. Soft start is done in clock t when,
-all in clock t:
+Soft start runs with every bit of ``diode_emulation_o`` high, so every channel runs in diode
+emulation and a prebiased output is never discharged through the low side. The ramp is done in
+clock t when, all in clock t:
 
 * level equals goal,
 * ``armed_i`` has been nonzero in an earlier clock of the run states, and
 * the newest clean sample was at or below the reference, that is ``256 * code <= vref`` for the
   sample with ``vout_i.valid`` in an earlier clock, compared with the vref of its valid clock.
 
-The state is then ``SeqRegulate`` from clock t + 1. The last condition keeps diode emulation on
+The handover to regulation then starts in clock t + 1. The last condition keeps diode emulation on
 while a prebias above the target falls to it.
 
 With a ramp start B below goal (both in vref units), level reaches goal at the
-``ceil((goal - B) / S)``-th master period start after a channel is armed, and the state is
-``SeqRegulate`` two clocks later if the newest sample is then at or below the reference. A cold
-start from 0 V to 12 V with the reset step takes 800 periods (2.0 ms at the nominal period).
+``ceil((goal - B) / S)``-th master period start after a channel is armed, and the ramp is done two
+clocks later if the newest sample is then at or below the reference. A cold start from 0 V to 12 V
+with the reset step takes 800 periods (2.0 ms at the nominal period), and the handover adds one to
+two periods.
+
+Handover to regulation
+----------------------
+
+At light load the converter runs discontinuous in diode emulation, and the duty that the
+compensator holds at the end of soft start is far below Vout over Vin (for example 8841 at 11.76 V,
+5 A and 48 V in, where continuous conduction needs about 16056). If diode emulation ended at that
+duty, the low sides would sink current, the output would fall and overcurrent would trip. The
+sequencer therefore stays in ``SeqSoftStart`` for a handover:
+
+1. In the clock after the ramp is done, the measurement of `Prebias`_ runs again, from step a. The
+   preload duty is ``D = floor(W16 * R(V) / 2^16)`` from the same reciprocal table, never 0, and
+   level and vref are not loaded. The preload error is formed as in prebias, with vref of clock
+   a + 3 and W12 of clock a + 4, and ``preload_o.valid`` is high in clock a + 5.
+2. The duty words after clock a + 5 are counted as in prebias. In the clock w in which the count
+   reaches ``PreloadWords``, the release of the channels starts. The compensator runs through the
+   handover, so these words already switch the channels, still in diode emulation.
+3. From clock w + 4, each channel k waits for an update point (``timing_i[k].update``), then for
+   its next period start (``timing_i[k].period_start``), then for the first clock of that period
+   with ``hs_i[k]`` high. It is released in that clock. If a second period start comes first, the
+   channel is released at the first clock with ``hs_i[k]`` high or at the period start after it,
+   whichever comes first.
+4. A channel that is not armed (``armed_i[k]`` low) or not running (``timing_i[k].run`` low) while
+   it waits for its update point is released at once, and a channel that is not armed while it
+   waits for its period start or pulse is released too. Such a channel starts at a later boundary
+   with a duty computed from the preload.
+5. ``diode_emulation_o[k]`` is low from the clock after channel k is released. When every channel
+   is released in clock t, the state is ``SeqRegulate`` from clock t + 1.
+
+The words written from clock w + 2 on carry the preloaded duty, so every channel's first update
+point after clock w + 3 loads it. A channel released during its high-side pulse has its low side
+off until the scheduled end of that pulse, so the release never starts or cuts a low-side pulse,
+in every modulation mode. The handover takes one to two periods and moves no reference. With
+phase management on, ``qd_phase`` can turn diode emulation on again in regulation at light load,
+from its own thresholds.
 
 Soft stop
 ---------
@@ -407,7 +456,9 @@ Enable falls in ``SeqPrebias``, at any step                ``SeqOff``. A preload
                                                            in the frozen compensator
 Enable falls and the last preload word arrives             ``SeqOff``, no rearm
 Enable falls in ``SeqSoftStart``                           ``SeqSoftStop`` from the present level
-Enable falls and soft start is done                        ``SeqSoftStop``
+Enable falls or a hiccup comes during the handover         The handover is abandoned, and a later
+                                                           soft start runs it from the start
+Enable falls and the handover is done                      ``SeqSoftStop``
 Enable returns in ``SeqSoftStop``                          ``SeqSoftStart`` from the present level,
                                                            no rearm
 Enable returns and level reaches 0 in ``SeqSoftStop``      ``SeqSoftStart``
@@ -422,7 +473,8 @@ Master period start in the first clock of soft start       level holds until a c
 Master period start with ``transient_i`` in regulation     level holds, vref still takes tracking
 ``duty_i.valid`` in the preload clock                      Not counted
 Commit of ``CMP_VREF`` or ``MARGIN`` in soft start         The ramp heads for the new goal, and
-                                                           soft start ends when level reaches it
+                                                           the ramp is done when level reaches it.
+                                                           A handover under way goes on
 ``track_valid_i`` falls                                    vref rises to level at S per period
 Sample outside the window and a master period start        The count is 0
 =========================================================  ========================================
@@ -439,11 +491,19 @@ Assertion                      Property
 ``SeqPgoodRegulate_A``         ``pgood`` is high only in ``SeqRegulate``
 ``SeqRearmOnce_A``             ``rearm`` is high only in the first clock of soft start after
                                prebias
-``SeqPreloadPrebias_A``        ``preload_o.valid`` is high only in ``SeqPrebias``
+``SeqPreloadPrebias_A``        ``preload_o.valid`` is high only in ``SeqPrebias`` or in the
+                               handover
 ``SeqLatchedFollows_A``        ``fault_i.latched`` gives ``SeqLatched`` in the next clock
 ``SeqHiccupFollows_A``         A hiccup request outside ``SeqOff`` gives ``SeqHiccupWait`` or
                                ``SeqLatched`` in the next clock
-``SeqRestartEndsHiccup_A``     ``fault_i.hiccup`` is low in the clock after ``fault_i.restart``
+``SeqRestartRetrip_A``         A hiccup in the clock after ``fault_i.restart``, found in
+                               ``SeqPrebias``, gives ``SeqHiccupWait`` in the next clock
+``SeqEmulationSoftStart_A``    ``diode_emulation_o`` is 0 outside ``SeqSoftStart``
+``SeqRegulateReleased_A``      ``SeqRegulate`` follows ``SeqSoftStart`` only with every channel
+                               released
+``SeqReleaseLegal_A``          Every channel's release step is legal
+``SeqReleaseCleared_A``        Every channel is held again outside ``SeqSoftStart``
+``SeqReleaseAfterStart_A``     No channel leaves its hold before the release starts
 ``SeqLevelStep_A``             level changes only at a master period start, in prebias, or when
                                it is cleared
 ``SeqVrefStep_A``              vref changes only in the clock after a master period start, in
