@@ -163,8 +163,7 @@ module tb_top_seq_expect
           regulate_at = c;
           if (done_at < 0 || c - done_at > handover_limit)
             fail($sformatf("regulate entered, soft start done expected in clock %0d", done_at));
-          else
-            $display("  handover to regulation %0d clocks after the ramp was done", c - done_at);
+          else $display("  handover to regulation %0d clocks after the ramp was done", c - done_at);
         end
         if (state == SeqSoftStop) softstop_at = c;
         if (state == SeqOff && state_q == SeqSoftStop) begin

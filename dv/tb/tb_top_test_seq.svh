@@ -1,24 +1,34 @@
 // Sequencer tests
 
-// Plant figures over a window of the sequence
+// Plant figures over a window of the sequence. Phase currents are taken up to the end of the
+// ramp, because the handover then moves the channels into continuous conduction, where the
+// ripple of a lightly loaded phase crosses zero.
 bit  seq_watch = 1'b0;
+bit  seq_ramp_over = 1'b0;
 real seq_vout_min;
 real seq_vout_max;
 real seq_iph_min;
+real seq_handover_iph_min;
 
 always @(posedge clk) begin
   if (seq_watch) begin
     if (vout_volts < seq_vout_min) seq_vout_min = vout_volts;
     if (vout_volts > seq_vout_max) seq_vout_max = vout_volts;
-    foreach (iph_amps[k]) if (iph_amps[k] < seq_iph_min) seq_iph_min = iph_amps[k];
+    if (u_seq_expect.done_at >= 0) seq_ramp_over = 1'b1;
+    foreach (iph_amps[k]) begin
+      if (!seq_ramp_over && iph_amps[k] < seq_iph_min) seq_iph_min = iph_amps[k];
+      if (seq_ramp_over && iph_amps[k] < seq_handover_iph_min) seq_handover_iph_min = iph_amps[k];
+    end
   end
 end
 
 function automatic void seq_window();
   seq_vout_min = 1.0e9;
   seq_vout_max = -1.0e9;
-  seq_iph_min  = 1.0e9;
-  seq_watch    = 1'b1;
+  seq_iph_min = 1.0e9;
+  seq_handover_iph_min = 1.0e9;
+  seq_ramp_over = 1'b0;
+  seq_watch = 1'b1;
 endfunction
 
 // Start the loop from a prebiased output with the sequencer settings of a case, the
@@ -108,8 +118,14 @@ function automatic void seq_expect_report();
   check(u_seq_expect.transitions > 0, "expectation FSM saw no transition");
   check(u_seq_expect.vref_checks > 0, "expectation FSM checked no reference step");
   foreach (fault_events[i])
-    $display("  event %0d: %s phase %0d %s in clock %0d", i, fault_events[i].code.name(),
-             fault_events[i].phase, fault_events[i].response.name(), fault_events[i].at);
+  $display(
+      "  event %0d: %s phase %0d %s in clock %0d",
+      i,
+      fault_events[i].code.name(),
+      fault_events[i].phase,
+      fault_events[i].response.name(),
+      fault_events[i].at
+  );
   $display("  %0d update points, %0d missed", dpwm_updates, dpwm_missed);
   check_eq(dpwm_missed, 0, "missed updates");
 endfunction
@@ -152,6 +168,7 @@ task automatic seq_cold_start();
       vout_volts);
   check(vout_volts > 0.98 * VoutTarget && vout_volts < 1.02 * VoutTarget, $sformatf(
         "Vout %.3f V at power good", vout_volts));
+  check_eq(fault_events.size(), 0, "fault events in the start");
   check(
       u_seq_expect.pgood_rise_at >= 0 && u_seq_expect.pgood_expect_at >= 0 &&
         u_seq_expect.pgood_rise_at - u_seq_expect.pgood_expect_at <= 2 &&
@@ -194,10 +211,11 @@ task automatic seq_prebias_below();
   wait_state(SeqRegulate, 600 * ClocksPerUs, ok);
   seq_watch = 1'b0;
   $display(
-      "  prebias %.3f V: soft start from reference code %.2f, Vout %.4f to %.4f V, lowest phase current %.3f A",
-      prebias, real'(u_seq_expect.start_level) / 256.0, seq_vout_min, seq_vout_max, seq_iph_min);
+      "  prebias %.3f V: soft start from reference code %.2f, Vout %.4f to %.4f V, lowest phase current %.3f A in the ramp, %.3f A in the handover",
+      prebias, real'(u_seq_expect.start_level) / 256.0, seq_vout_min, seq_vout_max, seq_iph_min,
+      seq_handover_iph_min);
   check(seq_vout_min >= prebias - 0.05, "output discharged below the prebias by more than 50 mV");
-  check(seq_iph_min >= -0.5, "negative phase current below -0.5 A in soft start");
+  check(seq_iph_min >= -0.5, "negative phase current below -0.5 A in the soft-start ramp");
   wait_pgood(3000, ok);
   check(vout_volts > 0.99 * VoutTarget && vout_volts < 1.01 * VoutTarget, $sformatf(
         "Vout %.3f V at power good", vout_volts));
@@ -222,8 +240,9 @@ task automatic seq_prebias_above();
            "soft start reference above the target");
   wait_state(SeqRegulate, 600 * ClocksPerUs, ok);
   seq_watch = 1'b0;
-  $display("  prebias %.3f V: Vout %.4f to %.4f V in soft start, lowest phase current %.3f A",
-           prebias, seq_vout_min, seq_vout_max, seq_iph_min);
+  $display(
+      "  prebias %.3f V: Vout %.4f to %.4f V in soft start, lowest phase current %.3f A in the ramp, %.3f A in the handover",
+      prebias, seq_vout_min, seq_vout_max, seq_iph_min, seq_handover_iph_min);
   check(seq_vout_max <= prebias + 0.02, "output rose above the prebias");
   check(seq_iph_min >= -0.5, "output discharged through the low side (phase current below -0.5 A)");
   check(seq_vout_min >= 0.98 * VoutTarget, "output fell more than 2% below the target");
