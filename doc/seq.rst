@@ -340,7 +340,10 @@ sequencer therefore stays in ``SeqSoftStart`` for a handover:
 1. In the clock after the ramp is done, the measurement of `Prebias`_ runs again, from step a. The
    preload duty is ``D = floor(W16 * R(V) / 2^16)`` from the same reciprocal table, never 0, and
    level and vref are not loaded. The preload error is formed as in prebias, with vref of clock
-   a + 3 and W12 of clock a + 4, and ``preload_o.valid`` is high in clock a + 5.
+   a + 3 and W12 of clock a + 4, and ``preload_o.valid`` is high in clock a + 5. When the newest
+   duty word (the last ``duty_i`` with ``valid`` up to clock a + 1) is at or above D, no preload
+   is sent. The converter then already conducts continuously, as at heavy load, and the
+   compensator keeps its state.
 2. The duty words after clock a + 5 are counted as in prebias. In the clock w in which the count
    reaches ``PreloadWords``, the release of the channels starts. The compensator runs through the
    handover, so these words already switch the channels, still in diode emulation.

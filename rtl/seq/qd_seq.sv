@@ -83,6 +83,8 @@ module qd_seq
   logic          [           ScaledRefW-1:0] scaled_ref_q;
   error_t                                    error_q;
   logic                                      preload_valid_q;
+  duty_t                                     duty_last_q;
+  logic                                      preload_skip_q;
 
   seq_sum_t                                  sum16;
   seq_sum_t                                  sum12;
@@ -288,6 +290,8 @@ module qd_seq
       scaled_ref_q    <= '0;
       error_q         <= '0;
       preload_valid_q <= 1'b0;
+      duty_last_q     <= '0;
+      preload_skip_q  <= 1'b0;
     end else begin
       state_q <= state_d;
       rearm_q <= state_q == SeqPrebias && state_d == SeqSoftStart;
@@ -332,6 +336,10 @@ module qd_seq
             // Send no duty over a prebias above the goal. In diode emulation at light load any
             // pulse lifts the output further, and the load alone must bring it down.
             if (state_q == SeqPrebias && start_above) product_q <= '0;
+
+            // Leave a compensator that already holds the continuous duty alone in the handover
+            preload_skip_q <= state_q == SeqSoftStart &&
+                duty_last_q >= product_q[ProductW-1:ProductW-DutyW];
             step_q <= StepScale;
           end
           StepScale: begin
@@ -352,12 +360,15 @@ module qd_seq
         endcase
       end
 
-      preload_valid_q <= measure && step_q == StepError;
+      preload_valid_q <= measure && step_q == StepError && !preload_skip_q;
+
+      // Keep the newest common duty
+      if (duty_i.valid) duty_last_q <= duty_i.duty;
     end
   end
 
   assign unused_inputs = ^{fault_i.allowed, timebase_i.now, timebase_i.period,
-                           timebase_i.master_index, duty_i.duty, duty_i.tag,
+                           timebase_i.master_index, duty_i.tag,
                            product_q[ProductW-DutyW-1:0], vin[RecipIndexLsb-1:0],
                            error_diff[ErrorShift-1:0]};
 
