@@ -105,6 +105,91 @@ module tb_formal
     fault = '0;
     drive();
   end
+
+  // Preload words against the measurement rule: duty from the 16 newest codes and the Vin
+  // reciprocal of the capture clock a, error from vref of a + 3 and the 12 newest codes of a + 4
+  localparam int History = 6;
+
+  int unsigned codes        [      $];
+  longint      sum16_at     [History];
+  longint      sum12_at     [History];
+  longint      vref_at      [History];
+  longint      goal_at      [History];
+  int unsigned vin_at       [History];
+  int unsigned vin_newest;
+  longint      preloads = 0;
+
+  function automatic longint reciprocal(int unsigned vin_code);
+    longint entry;
+    entry = ((64'd1 << 27) / (longint'(vin_code / 16) * 16 + 8) + 1) / 2;
+    return entry > 65535 ? 65535 : entry;
+  endfunction
+
+  always @(posedge clk) begin
+    longint sum16;
+    longint sum12;
+    longint error;
+    longint duty_expect;
+    longint goal;
+    if (!rst_n) begin
+      codes = {};
+      for (int i = 0; i < 16; i++) codes.push_back(0);
+      vin_newest = 0;
+    end else begin
+      sum16 = 0;
+      sum12 = 0;
+      for (int i = 0; i < 16; i++) begin
+        sum16 += codes[i];
+        if (i < 12) sum12 += codes[i];
+      end
+      goal = longint'(target) + 256 * longint'(seq_cfg.margin);
+      if (goal < 0) goal = 0;
+      if (goal > (1 << RefW) - 1) goal = (1 << RefW) - 1;
+      for (int i = History - 1; i > 0; i--) begin
+        sum16_at[i] = sum16_at[i-1];
+        sum12_at[i] = sum12_at[i-1];
+        vref_at[i]  = vref_at[i-1];
+        goal_at[i]  = goal_at[i-1];
+        vin_at[i]   = vin_at[i-1];
+      end
+      sum16_at[0] = sum16;
+      sum12_at[0] = sum12;
+      vref_at[0]  = longint'(u_formal.ctrl.vref);
+      goal_at[0]  = goal;
+      vin_at[0]   = vin_newest;
+
+      if (u_formal.preload.valid) begin
+        preloads++;
+        error = (12 * vref_at[2] - 256 * sum12_at[1]) >>> 3;
+        if (error > 131071) error = 131071;
+        if (error < -131072) error = -131072;
+        duty_expect = (sum16_at[5] * reciprocal(vin_at[5])) >> 16;
+        if (longint'($signed(u_formal.preload.error)) != error)
+          $error(
+              "tb_formal: assertion SeqPreloadError_A failed, error %0d, expected %0d",
+              $signed(
+                  u_formal.preload.error
+              ),
+              error
+          );
+        if (!(longint'(u_formal.preload.duty) == duty_expect ||
+              (u_formal.preload.duty == '0 && u_formal.ctrl.state == SeqPrebias &&
+               16 * sum16_at[5] > goal_at[5])))
+          $error(
+              "tb_formal: assertion SeqPreloadDuty_A failed, duty %0d, expected %0d",
+              u_formal.preload.duty,
+              duty_expect
+          );
+      end
+
+      // Take the new codes, seen from the next clock
+      if (vout.valid) begin
+        codes.push_front(int'(vout.code));
+        void'(codes.pop_back());
+      end
+      if (aux.valid && aux.chan == AuxVin && !aux.tainted) vin_newest = aux.code;
+    end
+  end
 `endif
 
 `ifdef TB_FAULT
@@ -252,6 +337,9 @@ module tb_formal
     end
     $display("tb_formal: %0d clocks done, activity %0d %0d %0d %0d", Clocks, activity[0],
              activity[1], activity[2], activity[3]);
+`ifdef TB_SEQ
+    $display("tb_formal: %0d preloads checked", preloads);
+`endif
     $finish;
   end
 
