@@ -315,16 +315,23 @@ emulation and a prebiased output is never discharged through the low side. The r
 clock t when, all in clock t:
 
 * level equals goal,
-* ``armed_i`` has been nonzero in an earlier clock of the run states, and
+* ``armed_i`` has been nonzero in an earlier clock of the run states,
 * the newest clean sample was at or below the reference, that is ``256 * code <= vref`` for the
-  sample with ``vout_i.valid`` in an earlier clock, compared with the vref of its valid clock.
+  sample with ``vout_i.valid`` in an earlier clock, compared with the vref of its valid clock, and
+* the same sample was no more than 1/128 of the reference below it, that is
+  ``256 * code >= vref_p - floor(vref_p / 128)`` with vref_p the vref of the clock before its
+  valid.
 
-The handover to regulation then starts in clock t + 1. The last condition keeps diode emulation on
-while a prebias above the target falls to it.
+The handover to regulation then starts in clock t + 1. The third condition keeps diode emulation
+on while a prebias above the target falls to it. The fourth keeps it on while the output still
+lags a fast ramp, which happens at light load, where the discontinuous converter follows the
+reference slowly (about 1.1 V behind a ramp of 24 V/ms at 1 A). A handover from such a lagging
+output leaves the gap to the integral action of the compensator in continuous conduction, which
+is slow for a gap of this size (0.34 V were still left 182 us later at power good).
 
 With a ramp start B below goal (both in vref units), level reaches goal at the
 ``ceil((goal - B) / S)``-th master period start after a channel is armed, and the ramp is done two
-clocks later if the newest sample is then at or below the reference. A cold start from 0 V to 12 V
+clocks later if the newest sample is then within 1/128 below the reference. A cold start from 0 V to 12 V
 with the reset step takes 800 periods (2.0 ms at the nominal period), and the handover adds one to
 two periods.
 

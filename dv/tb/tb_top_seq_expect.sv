@@ -38,6 +38,7 @@ module tb_top_seq_expect
   int         last_code = -1;
   longint     last_code_vref = 0;
   bit         in_window = 1'b0;
+  bit         near_ref = 1'b0;
   longint     count = 0;
   bit         pgood_expect = 1'b0;
   longint     pgood_mismatch = 0;
@@ -95,6 +96,7 @@ module tb_top_seq_expect
     armed_seen = 1'b0;
     clean_codes.delete();
     last_code = -1;
+    near_ref = 1'b0;
     count = 0;
     pgood_expect = 1'b0;
     pgood_mismatch = 0;
@@ -125,6 +127,7 @@ module tb_top_seq_expect
     longint     goal;
     longint     window;
     longint     cap;
+    longint     level_before;
     #3;
     c = cycle - 1;
     if (!rst_ni || !enabled) begin
@@ -180,6 +183,7 @@ module tb_top_seq_expect
       end
 
       // Reference once per master period, checked two clocks later
+      level_before = level;
       if (vref_due == c) begin
         vref_checks++;
         if (vref != vref_expect)
@@ -199,7 +203,7 @@ module tb_top_seq_expect
 
       // Soft start done and soft stop empty, predicted for the next clock
       if (state == SeqSoftStart && done_at < 0 && level == goal && armed_seen && last_code >= 0 &&
-          256 * longint'(last_code) <= last_code_vref)
+          256 * longint'(last_code) <= last_code_vref && near_ref)
         done_at = c;
       if (state == SeqSoftStop && empty_at < 0 && level == 0) empty_at = c;
       if (done_at >= 0 && state == SeqSoftStart && c - done_at == handover_limit + 1)
@@ -232,9 +236,10 @@ module tb_top_seq_expect
         last_code_vref = vref;
         in_window = 256 * longint'(last_code) >= vref_prev - window &&
             256 * longint'(last_code) <= vref_prev + window;
+        near_ref = 256 * longint'(last_code) >= vref_prev - vref_prev / 128;
       end
 
-      if (state == SeqSoftStart && master && done_at < 0) softstart_periods++;
+      if (state == SeqSoftStart && master && level_before != goal) softstart_periods++;
       if (state == SeqSoftStop && master) softstop_periods++;
       state_q   = state;
       vref_prev = vref;

@@ -96,6 +96,7 @@ module qd_seq
   logic                                      at_zero;
   logic                                      start_above;
   logic                                      below;
+  logic                                      near;
   logic                                      pgood;
 
   logic                                      run_now;
@@ -178,6 +179,7 @@ module qd_seq
       .regulate_next_i(state_d == SeqRegulate),
       .fault_i        (fault_any),
       .below_o        (below),
+      .near_o         (near),
       .pgood_o        (pgood)
   );
 
@@ -200,7 +202,7 @@ module qd_seq
   assign fault_any = fault_i.fault || fault_i.hiccup || fault_i.latched || (fault_i.kill != '0);
   assign captured = filled && vin_valid;
   assign words_done = step_q == StepWords && duty_i.valid && words_q == WordsW'(PreloadWords - 1);
-  assign ramp_done = at_goal && ramp_go_q && below;
+  assign ramp_done = at_goal && ramp_go_q && below && near;
   assign measure = (state_q == SeqPrebias && state_d == SeqPrebias) ||
       (state_q == SeqSoftStart && state_d == SeqSoftStart && handover_q);
   assign release_start = state_q == SeqSoftStart && handover_q && words_done;

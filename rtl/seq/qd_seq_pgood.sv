@@ -19,17 +19,21 @@ module qd_seq_pgood
     input  logic              regulate_next_i,
     input  logic              fault_i,
     output logic              below_o,
+    output logic              near_o,
     output logic              pgood_o
 );
 
   localparam int unsigned WindowW = 12;
   localparam int unsigned DelayW = 16;
   localparam int unsigned BoundW = RefW + 2;
+  localparam int unsigned NearShift = 7;
 
   logic signed [     BoundW-1:0] low_q;
   logic signed [     BoundW-1:0] high_q;
   logic                          inside_q;
   logic                          below_q;
+  ref_t                          close_bound_q;
+  logic                          close_q;
   logic        [PgoodCountW-1:0] count_q;
   logic                          pgood_q;
 
@@ -55,17 +59,21 @@ module qd_seq_pgood
       high_q   <= '0;
       inside_q <= 1'b0;
       below_q  <= 1'b0;
+      close_bound_q   <= '0;
+      close_q  <= 1'b0;
       count_q  <= '0;
       pgood_q  <= 1'b0;
     end else begin
       // Window bounds around the reference
-      low_q  <= $signed({2'b00, vref_i}) - window_scaled;
+      low_q <= $signed({2'b00, vref_i}) - window_scaled;
       high_q <= $signed({2'b00, vref_i}) + window_scaled;
+      close_bound_q <= vref_i - (vref_i >> NearShift);
 
       // Check every clean sample
       if (sample_valid_i) begin
         inside_q <= code_scaled >= low_q && code_scaled <= high_q;
         below_q  <= code_scaled <= $signed({2'b00, vref_i});
+        close_q  <= code_scaled >= $signed({2'b00, close_bound_q});
       end
 
       // Count master periods inside the window while regulating
@@ -80,6 +88,7 @@ module qd_seq_pgood
   end
 
   assign below_o = below_q;
+  assign near_o  = close_q;
   assign pgood_o = pgood_q;
 
   `QD_ASSERT_NEXT(SeqPgoodNeedsRegulate_A, !regulate_next_i, !pgood_q)
