@@ -162,6 +162,9 @@ task automatic seq_cold_start();
       "soft start length");
   regulate_at = cycle;
   wait_pgood(3000, ok);
+
+  // Let the expectation FSM see the clock in which power good rose
+  clocks(3);
   $display(
       "  power good %0.1f us after regulate (DELAY 400 periods), FSM predicted clock %0d, rose in %0d, Vout %.3f V",
       real'(cycle - regulate_at) / 480.0, u_seq_expect.pgood_expect_at, u_seq_expect.pgood_rise_at,
