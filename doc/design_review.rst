@@ -256,9 +256,13 @@ proofs and the review of the code.
        ends at a duty far below Vout over Vin, so leaving diode emulation sinks current and trips
        an overcurrent.
      - high
-     - The preload duty is 0 for a prebias above the target (done). The end of soft start still
-       needs a second preload or diode emulation held until the duty catches up (open).
-     - ``seq_prebias_above``, ``seq_cold_start`` and the other sequencing cases (known issues).
+     - The preload duty is 0 for a prebias above the target (done). At the end of the ramp the
+       sequencer preloads the continuous-conduction duty and releases each channel from diode
+       emulation during its first high-side pulse on that duty (done). The prebias preload of
+       Vout over Vin below the target still lifts the output in diode emulation at light load
+       (open).
+     - ``seq_prebias_above``, ``seq_cold_start``, ``reset_closed_loop``, and the other sequencing
+       cases (known issues).
    * - 25
      - With the reset values of ``SMP_LEAD.IPH_LEAD``, ``SMP_BLANK.OWN_BEFORE`` and
        ``PWM_DEAD.RISE`` every valley sample falls in the low-side turn-off window, so balancing,

@@ -129,6 +129,10 @@ Proof             Unit    Engine     Kind        Result   Property
 ``seq:state``     seq     abc pdr    unbounded   PASS     ``rearm`` is high exactly in the first clock of soft start
                                                           entered from prebias
 ``seq:state``     seq     abc pdr    unbounded   PASS     ``pgood`` is high only in ``SeqRegulate``
+``seq:state``     seq     abc pdr    unbounded   PASS     A hiccup in the clock after a restart, found in
+                                                          ``SeqPrebias``, gives ``SeqHiccupWait`` next
+``seq:state``     seq     abc pdr    unbounded   PASS     The sequencer holds no channel in diode emulation
+                                                          outside ``SeqSoftStart``
 ``seq:stop``      seq     abc pdr    unbounded   PASS     ``SeqOff`` is reached within 40 clocks of enable low with
                                                           no fault and a stop step of at least 0xF000
 ``fault:kill``    fault   abc pdr    unbounded   FAIL     Every latch or hiccup trip has the kill mask all ones in
@@ -153,9 +157,9 @@ Proof             Unit    Engine     Kind        Result   Property
                                                           transient add
 ================  ======  =========  ==========  =======  ==========================================================
 
-Every other input is free. The wrappers assume reset in the first clock only, and the sequencer
-wrapper assumes ``fault_i.hiccup`` low in the clock after ``fault_i.restart``, the input rule of
-the sequencer document. The sequencer's master start comes from a counter in its wrapper, and
+Every other input is free. The wrappers assume reset in the first clock only. The sequencer
+wrapper makes no assumption about the fault inputs, so its proofs also cover a hiccup that trips
+again in the clock after a restart. The sequencer's master start comes from a counter in its wrapper, and
 the phase manager wrapper limits ``dwell_periods`` to 3, both to keep the proofs short. The progress bound of the sequencer is counted over clocks in which enable is low, no
 hiccup or latch is present and the stop step is at least 0xF000, so the ramp from full scale
 takes at most 18 master periods. The proof also holds with a bound of 39 clocks and fails with 36.
@@ -167,6 +171,9 @@ and 3, with the unit's own assertions on. A failing assertion is reported as its
 the run prints four activity counts per seed so that you can see what it reached (sequencer:
 rearms, clocks of power good, ends of soft stop, entries into regulation; fault manager: events,
 waits, latches, restarts; phase manager: joins, drops, bank requests, clocks of diode emulation).
+The sequencer run lets a hiccup trip again in the clock after one restart in three, and it checks
+every preload word against the measurement rule of the sequencer document (duty from the 16
+newest codes and the Vin reciprocal, error from the 12 newest codes and the reference).
 
 ==========  ================================================  ==================================
 Wrapper     Activity, seed 1                                  Result
@@ -290,8 +297,9 @@ timers, as the parallel verification FSM of the paper Comprehensive & Configurab
 Verification Strategy (section V) does. It follows the state at the register port and checks
 every transition against the transition table, predicts the soft-start level and the reference
 at every master period start from the active configuration and checks the compensator's
-``vref_i`` exactly two clocks later, predicts the clock in which soft start is done and soft stop
-is empty, and predicts power good clock by clock from its own count of master periods inside the
+``vref_i`` exactly two clocks later, predicts the clock in which the soft-start ramp is done and
+soft stop is empty, checks that the handover to regulation ends within 4,000 clocks of the ramp,
+and predicts power good clock by clock from its own count of master periods inside the
 window. A transition or power-good edge more than two clocks away from its prediction fails the
 case.
 
