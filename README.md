@@ -57,8 +57,8 @@ the known-issues list below names them.
 - Fault manager with cycle-by-cycle overcurrent runs, fast and sampled overvoltage, undervoltage,
   input undervoltage, over-temperature, inductor saturation, ADC and CRC faults, a response table
   (ignore, warn, phase-off, hiccup, latch) and the safe state within 8 clocks.
-- Sequencer with prebias start, soft start in diode emulation, soft stop, tracking, margining,
-  power good and restart after a hiccup.
+- Sequencer with prebias start, soft start in diode emulation with a handover to continuous
+  conduction, soft stop, tracking, margining, power good and restart after a hiccup.
 - Telemetry counters and filtered values.
 
 ## Use
@@ -122,10 +122,12 @@ Missed targets:
 
 Open cases, all kept in `dv/known_issues.txt`:
 
-- Sequencing at light load: the soft start in diode emulation ends at a duty far below Vout over
-  Vin, so leaving diode emulation sinks current and trips an overcurrent, and some starts latch
-  before regulation (`seq_cold_start`, `seq_prebias_above`, `seq_prebias_below`,
-  `seq_stop_restart`, `seq_track_margin`, `hiccup_retry_latch`, `hiccup_clamp_restart`).
+- Sequencing at light load: the prebias preload of Vout over Vin lifts the output in diode
+  emulation (13.1 V at 16.5 V input and 5 A), a start from 12 V at 10 A latches on overvoltage,
+  a fast soft start from 3 V trips overcurrent, and a fast soft stop at 5 A trips overcurrent
+  (`seq_cold_start`, `seq_stop_restart`, `seq_track_margin`, `hiccup_retry_latch`,
+  `hiccup_clamp_restart`). The handover from soft start to regulation works in every case that
+  reaches it.
 - The Vout stuck rule trips on a regulated output whose duty moves for a lost phase or a Vin dip
   (`fault_faulted_phase`, `fault_vin_dip`), so a faulted phase in the coupled array ends latched
   instead of regulating on five phases. Behind it, the Vin dip case also shows a current ADC stuck
