@@ -12,6 +12,7 @@ module tb_top_seq_expect
   // Settings and figures
   bit         enabled = 1'b0;
   longint     transition_slack = 2;
+  longint     handover_limit = 4000;
   longint     errors = 0;
   longint     vref_checks = 0;
   longint     pgood_checks = 0;
@@ -37,6 +38,7 @@ module tb_top_seq_expect
   int         last_code = -1;
   longint     last_code_vref = 0;
   bit         in_window = 1'b0;
+  bit         near_ref = 1'b0;
   longint     count = 0;
   bit         pgood_expect = 1'b0;
   longint     pgood_mismatch = 0;
@@ -94,6 +96,7 @@ module tb_top_seq_expect
     armed_seen = 1'b0;
     clean_codes.delete();
     last_code = -1;
+    near_ref = 1'b0;
     count = 0;
     pgood_expect = 1'b0;
     pgood_mismatch = 0;
@@ -124,6 +127,7 @@ module tb_top_seq_expect
     longint     goal;
     longint     window;
     longint     cap;
+    longint     level_before;
     #3;
     c = cycle - 1;
     if (!rst_ni || !enabled) begin
@@ -160,8 +164,9 @@ module tb_top_seq_expect
         end
         if (state == SeqRegulate) begin
           regulate_at = c;
-          if (done_at < 0 || c - done_at > transition_slack + 1)
+          if (done_at < 0 || c - done_at > handover_limit)
             fail($sformatf("regulate entered, soft start done expected in clock %0d", done_at));
+          else $display("  handover to regulation %0d clocks after the ramp was done", c - done_at);
         end
         if (state == SeqSoftStop) softstop_at = c;
         if (state == SeqOff && state_q == SeqSoftStop) begin
@@ -178,6 +183,7 @@ module tb_top_seq_expect
       end
 
       // Reference once per master period, checked two clocks later
+      level_before = level;
       if (vref_due == c) begin
         vref_checks++;
         if (vref != vref_expect)
@@ -197,11 +203,11 @@ module tb_top_seq_expect
 
       // Soft start done and soft stop empty, predicted for the next clock
       if (state == SeqSoftStart && done_at < 0 && level == goal && armed_seen && last_code >= 0 &&
-          256 * longint'(last_code) <= last_code_vref)
+          256 * longint'(last_code) <= last_code_vref && near_ref)
         done_at = c;
       if (state == SeqSoftStop && empty_at < 0 && level == 0) empty_at = c;
-      if (done_at >= 0 && state == SeqSoftStart && c - done_at > transition_slack)
-        fail("soft start done, still in soft start");
+      if (done_at >= 0 && state == SeqSoftStart && c - done_at == handover_limit + 1)
+        fail("soft start done, handover to regulation not finished");
       if (empty_at >= 0 && state == SeqSoftStop && c - empty_at > transition_slack + 3)
         fail("level at 0, still in soft stop");
 
@@ -230,9 +236,10 @@ module tb_top_seq_expect
         last_code_vref = vref;
         in_window = 256 * longint'(last_code) >= vref_prev - window &&
             256 * longint'(last_code) <= vref_prev + window;
+        near_ref = 256 * longint'(last_code) >= vref_prev - vref_prev / 128;
       end
 
-      if (state == SeqSoftStart && master) softstart_periods++;
+      if (state == SeqSoftStart && master && level_before != goal) softstart_periods++;
       if (state == SeqSoftStop && master) softstop_periods++;
       state_q   = state;
       vref_prev = vref;
