@@ -131,7 +131,7 @@ Continuous integration
 ----------------------
 
 ``bash .ci/run`` installs the packages that the checks need, ccache among them, and runs the
-checks in two stages. Each check writes its own log in ``build/ci``, and when it ends the script
+checks in three stages. Each check writes its own log in ``build/ci``, and when it ends the script
 prints the log in full with the check's run time and exit status. Every check runs even after
 another has failed, and the script fails if any check failed.
 
@@ -142,6 +142,7 @@ Stage  Checks run side by side
        with ``VJOBS`` set to the number of cores less three)
 2      ``make mutants`` on three eighths of the cores (``MUTANT_JOBS``, each with ``VJOBS=2``)
        and ``make test`` on the rest
+3      ``make coverage`` over the runs of ``make test``
 =====  =========================================================================================
 
 ``make builds`` runs the top-level, macro, stand-in and unit builds side by side. In stage two
@@ -185,6 +186,18 @@ The top-level tests took these CPU times on the build before these changes: ``to
 20.6 s, ``top_missed`` 20.7 s, ``top_dead`` 22.5 s, ``top_regs`` 29.5 s, ``top_spike`` 162.5 s,
 ``top_reset`` 184.8 s, ``top_trn_step`` 202.9 s, ``top_fault_long`` 405.3 s and ``top_loop``
 447.9 s. The others were not measured.
+
+Coverage
+--------
+
+Every simulation build counts lines, branches and the cover points of the RTL
+(``--coverage-line --coverage-user``), and every run writes its counts to
+``build/logs/cov_<run>.dat``. ``make coverage`` merges the runs of the last ``make test`` with
+``verilator_coverage``, keeps the files under ``rtl/`` with ``lcov``, prints the figures per file
+and judges the whole RTL against the limits of the requirements: 90% of the lines, 90% of the
+branches and every cover point (``QD_COVER``) hit at least once. A figure below its limit, a
+missing run file or a missing figure in the ``lcov`` summary is a failing case. No line or branch
+is excluded.
 
 Formal proofs
 -------------
