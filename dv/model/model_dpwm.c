@@ -107,6 +107,7 @@ typedef struct {
   long long hf;
   long long lf;
   int trunc_hold;
+  int force_cut;
   int de_hold;
   int drv_en;
   int rise_cause;
@@ -449,15 +450,15 @@ static void phase_step(int k, const phase_t *p, phase_t *n) {
   } else if (p->hs && cbc && (!p->hr_valid || x >= p->hr + e.blank)) {
     hs_req = 0;
     row2 = 1;
-  } else if (p->trunc_hold && !turn_on_left) {
-    hs_req = 0;
-    hs_off_ok = !p->hr_valid || x >= p->hr + e.on_min;
   } else if (force_off) {
     hs_req = 0;
     hs_off_ok = !p->hr_valid || x >= p->hr + e.on_min;
-  } else if (force_on && armed && act) {
+  } else if (force_on && armed && act && !p->force_cut) {
     hs_req = 1;
     force_row = 1;
+  } else if (p->trunc_hold && !turn_on_left) {
+    hs_req = 0;
+    hs_off_ok = !p->hr_valid || x >= p->hr + e.on_min;
   } else if (running) {
     hs_req = n->sh;
     hs_off_ok = !p->hr_valid || x >= p->hr + e.on_min;
@@ -471,7 +472,7 @@ static void phase_step(int k, const phase_t *p, phase_t *n) {
     hs_next = (hs_req == 0 && hs_off_ok) ? 0 : 1;
   } else {
     hs_next = hs_req && !p->ls && (!p->lf_valid || x >= p->lf + e.dr) &&
-              (!p->hf_valid || x >= p->hf + e.off_min);
+              (!p->hf_valid || x >= p->hf + e.off_min) && !(force_row && cbc);
   }
   if (!p->hs && hs_next) n->rise_cause = force_row ? 2 : 1;
 
@@ -500,6 +501,7 @@ static void phase_step(int k, const phase_t *p, phase_t *n) {
 
   /* Update the holds */
   n->de_hold = !kill && de_on && !(!p->hs && hs_next);
+  n->force_cut = !kill && force_on && (row2 || p->force_cut);
   if (kill) {
     n->trunc_hold = 0;
   } else if (row2) {
@@ -541,6 +543,7 @@ static void phase_step(int k, const phase_t *p, phase_t *n) {
     n->sh = 0;
     n->sl = 0;
     n->trunc_hold = 0;
+    n->force_cut = 0;
     n->de_hold = 0;
     n->flast_valid = 0;
     n->duty_use = 0;

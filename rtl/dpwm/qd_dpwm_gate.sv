@@ -102,6 +102,8 @@ module qd_dpwm_gate
   logic          truncate;
   logic          trunc_hold_q;
   logic          trunc_hold;
+  logic          force_cut_q;
+  logic          force_fresh;
   logic          de_on;
   logic          de_hold_q;
 
@@ -163,13 +165,18 @@ module qd_dpwm_gate
   assign truncate = hs_q && cbc_i && blank_ok;
   assign trunc_hold = trunc_hold_q && !sched_rise;
 
+  // A force-on held across a cut is not fresh, so the limit ends it for good
+  assign force_fresh = force_on_i && !force_cut_q;
+
   always_comb begin
     if (truncate) begin
       hs_next = 1'b0;
-    end else if (trunc_hold || force_off_i) begin
+    end else if (force_off_i) begin
       hs_next = hs_q && !on_min_ok;
-    end else if (force_on_i) begin
-      hs_next = hs_q || rise_ok;
+    end else if (force_fresh) begin
+      hs_next = hs_q || (rise_ok && !cbc_i);
+    end else if (trunc_hold) begin
+      hs_next = hs_q && !on_min_ok;
     end else if (running_i && hs_sched) begin
       hs_next = hs_q || rise_ok;
     end else if (!running_i && hs_sched) begin
@@ -255,9 +262,11 @@ module qd_dpwm_gate
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trunc_hold_q <= 1'b0;
+      force_cut_q  <= 1'b0;
       de_hold_q    <= 1'b0;
     end else begin
       trunc_hold_q <= !kill_i && (truncate || trunc_hold);
+      force_cut_q  <= !kill_i && force_on_i && (truncate || force_cut_q);
       de_hold_q    <= !kill_i && de_on && !(hs_d && !hs_q);
     end
   end
@@ -282,6 +291,8 @@ module qd_dpwm_gate
   logic          obs_hs_fall_seen_q;
   logic          obs_ls_fall_seen_q;
   logic          obs_rise_cause_q;
+  logic          obs_rise_sched_q;
+  logic          obs_cbc_q;
   dead_t         obs_dead_rise_q;
   dead_t         obs_dead_fall_q;
   min_time_t     obs_on_min_q;
@@ -314,6 +325,8 @@ module qd_dpwm_gate
       obs_hs_fall_seen_q <= 1'b0;
       obs_ls_fall_seen_q <= 1'b0;
       obs_rise_cause_q   <= 1'b0;
+      obs_rise_sched_q   <= 1'b0;
+      obs_cbc_q          <= 1'b0;
       obs_dead_rise_q    <= '0;
       obs_dead_fall_q    <= '0;
       obs_on_min_q       <= '0;
@@ -325,6 +338,8 @@ module qd_dpwm_gate
       obs_hs_fine_prev_q <= hs_fine_q;
       obs_ls_fine_prev_q <= ls_fine_q;
       obs_rise_cause_q   <= hs_sched || force_on_i;
+      obs_rise_sched_q   <= hs_sched && running_i;
+      obs_cbc_q          <= cbc_i;
       obs_dead_rise_q    <= dead_rise_i;
       obs_dead_fall_q    <= dead_fall_i;
       obs_on_min_q       <= on_min_i;
@@ -361,6 +376,7 @@ module qd_dpwm_gate
   `QD_ASSERT_IMPL(GateHsFineHeld_A, hs_q != obs_hs_prev_q, hs_fine_q == obs_hs_fine_prev_q)
   `QD_ASSERT_IMPL(GateLsFineHeld_A, ls_q != obs_ls_prev_q, ls_fine_q == obs_ls_fine_prev_q)
   `QD_ASSERT_NEXT(GateKillOff_A, kill_i, !hs_q && !ls_q)
+  `QD_ASSERT_IMPL(GateForcedRiseNoLimit_A, obs_hs_rise && !obs_rise_sched_q, !obs_cbc_q)
   `QD_ASSERT_IMPL(
       GateMinimumsSane_A, 1'b1,
       (on_min_i >= min_time_t'(32)) && (off_min_i >= min_time_t'(32)) && (dead_rise_i >= DeadTimeMin) && (dead_fall_i >= DeadTimeMin))

@@ -1356,6 +1356,46 @@ module tb_dpwm;
       step($urandom_range(400, 20));
     end
     step_masters(2);
+
+    // A forced pulse cut by the limit stays off while the same force is held
+    while (!hs[5]) step(1);
+    while (hs[5]) step(1);
+    step(40);
+    force_on_from[5]  = clock_q + 1;
+    force_on_until[5] = clock_q + 60;
+    wait_hs_rise(5);
+    step(25);
+    cbc_from[5]  = clock_q + 1;
+    cbc_until[5] = clock_q + 2;
+    step(3);
+    check(!hs[5], "phase 5 forced pulse not cut by the limit");
+    while (clock_q < force_on_until[5] + 2) begin
+      check(!hs[5], "phase 5 HS back on under the force held across its cut");
+      step(1);
+    end
+
+    // A new force starts the next pulse after the minimum off-time, ahead of the schedule
+    force_on_from[5]  = clock_q + 1;
+    force_on_until[5] = clock_q + 30;
+    step(28);
+    check(hs[5], "phase 5 HS not on under a new force after its cut");
+    step(4);
+
+    // A force raised while the limit is high waits for the limit to fall
+    while (!hs[4]) step(1);
+    while (hs[4]) step(1);
+    step(40);
+    cbc_from[4]       = clock_q + 1;
+    cbc_until[4]      = clock_q + 40;
+    force_on_from[4]  = clock_q + 1;
+    force_on_until[4] = clock_q + 60;
+    repeat (38) begin
+      step(1);
+      check(!hs[4], "phase 4 HS forced on while its limit is high");
+    end
+    step(22);
+    check(hs[4], "phase 4 HS not forced on after its limit fell");
+    step_masters(2);
   endtask
 
   // Diode emulation at the zero-cross flag
