@@ -43,6 +43,7 @@ rtl/comp/qd_comp_run.sv
 rtl/comp/qd_comp_out.sv
 rtl/comp/qd_comp.sv
 rtl/transient/qd_transient_error.sv
+rtl/transient/qd_transient_load.sv
 rtl/transient/qd_transient_duty.sv
 rtl/transient/qd_transient_balance.sv
 rtl/transient/qd_transient_pulse.sv

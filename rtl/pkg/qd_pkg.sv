@@ -461,6 +461,8 @@ package qd_pkg;
     phase_mask_t force_off;
     logic        add_all;
     logic        hold_swap;
+    logic        pin;
+    duty_t       pin_duty;
   } transient_ctrl_t;
 
   // Transient states

@@ -397,12 +397,19 @@ module qd_top
       .late_o      (matrix_late)
   );
 
+  // Put the transient unit's duty on the modulator's words while it owns the gates
+  duty_word_t modulator_duty;
+
+  assign modulator_duty.valid = common_duty.valid;
+  assign modulator_duty.duty  = transient.pin ? transient.pin_duty : common_duty.duty;
+  assign modulator_duty.tag   = common_duty.tag;
+
   // Modulator
   qd_dpwm u_dpwm (
       .clk_i       (clk_i),
       .rst_ni      (rst_sync_n),
       .cfg_i       (cfg.dpwm),
-      .duty_i      (common_duty),
+      .duty_i      (modulator_duty),
       .trim_i      (trim),
       .offset_i    (offset),
       .active_i    (active_mask),

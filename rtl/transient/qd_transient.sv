@@ -26,7 +26,7 @@ module qd_transient
 
   // Bound the time in drive and hold together, and in handback
   localparam int unsigned TransientClocksMax = 4096;
-  localparam int unsigned HandbackClocksMax = 512;
+  localparam int unsigned HandbackClocksMax = 4096;
   localparam int unsigned HandbackWords = 1;
   localparam int unsigned WordCountW = 2;
   localparam int unsigned ClockCountW = 13;
@@ -40,15 +40,12 @@ module qd_transient
   // Collect the inputs that the present rules do not use
   logic unused_inputs;
   assign unused_inputs = ^{
-    current_i,
-    aux_i,
     timing_i,
     timebase_i,
     duty_i.tag,
     sample_i.tag,
     sample_i.substituted,
     sample_i.missing,
-    cfg_dpwm_i.period,
     cfg_dpwm_i.dither_amp,
     cfg_dpwm_i.dither_step,
     cfg_dpwm_i.dither_en,
@@ -71,6 +68,9 @@ module qd_transient
   logic             [ClockCountW-1:0] clocks_q;
   logic             [ WordCountW-1:0] handback_words_q;
   logic                               handback_pinned;
+  logic                               fresh_q;
+  logic                               pin_final_q;
+  duty_t                              pin_duty_q;
   phase_mask_t                        force_on_q;
   phase_mask_t                        force_off_q;
   preload_t                           preload_q;
@@ -103,8 +103,28 @@ module qd_transient
       .handback_error_o(handback_error)
   );
 
+  // Follow the load through the phase currents
+  logic                    handback_start;
+  logic                    fresh;
+  logic signed [DutyW-1:0] load_term;
+
+  qd_transient_load u_load (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .current_i  (current_i),
+      .aux_i      (aux_i),
+      .active_i   (active_i),
+      .dead_rise_i(cfg_dpwm_i.dead_rise),
+      .period_i   (cfg_dpwm_i.period),
+      .restart_i  (handback_start),
+      .fresh_o    (fresh),
+      .term_o     (load_term)
+  );
+
   // Average the duty words
-  duty_t duty_ref;
+  duty_t                   duty_ref;
+  logic                    duty_ready;
+  logic signed [DutyW-1:0] term_ref;
 
   qd_transient_duty u_duty (
       .clk_i       (clk_i),
@@ -113,9 +133,32 @@ module qd_transient
       .clear_i     (!run),
       .duty_valid_i(duty_i.valid),
       .duty_i      (duty_i.duty),
+      .term_i      (load_term),
       .fallback_i  (cfg_i.handback_duty),
-      .duty_o      (duty_ref)
+      .duty_o      (duty_ref),
+      .ready_o     (duty_ready),
+      .term_o      (term_ref)
   );
+
+  // Move the duty reference by the change of the load term since its block
+  localparam int unsigned PinW = DutyW + 2;
+
+  logic signed [PinW-1:0] pin_sum;
+  duty_t                  pin_duty;
+
+  assign pin_sum = $signed({2'b00, duty_ref}) + PinW'(load_term) - PinW'(term_ref);
+
+  always_comb begin
+    if (!duty_ready) begin
+      pin_duty = duty_ref;
+    end else if (pin_sum < 0) begin
+      pin_duty = '0;
+    end else if (pin_sum > $signed(PinW'(2 ** DutyW - 1))) begin
+      pin_duty = '1;
+    end else begin
+      pin_duty = duty_t'(pin_sum);
+    end
+  end
 
   // Decide the entry
   logic entry;
@@ -290,6 +333,7 @@ module qd_transient
       duty_ref_q       <= '0;
       clocks_q         <= '0;
       handback_words_q <= '0;
+      fresh_q          <= 1'b0;
     end else begin
       state_q <= state_d;
       if (entry) begin
@@ -310,16 +354,22 @@ module qd_transient
       end
       if (state_q != TrnHandback) begin
         handback_words_q <= '0;
-      end else if (duty_i.valid && handback_pinned) begin
+      end else if (duty_i.valid && fresh_q && handback_pinned) begin
         handback_words_q <= handback_words_q + WordCountW'(1);
+      end
+      if (state_q != TrnHandback) begin
+        fresh_q <= 1'b0;
+      end else if (fresh) begin
+        fresh_q <= 1'b1;
       end
     end
   end
 
-  // Preload the compensator after every duty word until handback
+  // Preload the compensator after every duty word until the phase currents of the new load are in
   logic pin;
 
-  assign handback_pinned = handback_words_q < WordCountW'(HandbackWords);
+  assign handback_start = (state_q == TrnHold) && (state_d == TrnHandback);
+  assign handback_pinned = !fresh_q || (handback_words_q < WordCountW'(HandbackWords));
   assign pin = run && ((state_q == TrnDrive) || (state_q == TrnHold) ||
                        ((state_q == TrnHandback) && handback_pinned));
 
@@ -329,9 +379,26 @@ module qd_transient
     end else begin
       preload_q.valid <= pin && duty_i.valid;
       if (pin && duty_i.valid) begin
-        preload_q.duty  <= duty_ref_q;
+        preload_q.duty  <= pin_duty_q;
         preload_q.error <= handback_error;
       end
+    end
+  end
+
+  // Hold the duty that stands in for the compensator words, frozen by the final preload
+  logic pin_last;
+
+  assign pin_last = (state_q == TrnHandback) && pin && duty_i.valid && fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_duty_q  <= '0;
+      pin_final_q <= 1'b0;
+    end else begin
+      if (!pin_final_q && !pin_last) begin
+        pin_duty_q <= pin_duty;
+      end
+      pin_final_q <= (state_d == TrnHandback) && (pin_final_q || pin_last);
     end
   end
 
@@ -341,6 +408,8 @@ module qd_transient
   assign ctrl_o.force_off = force_off_q;
   assign ctrl_o.add_all   = in_drive || in_hold;
   assign ctrl_o.hold_swap = state_q != TrnIdle;
+  assign ctrl_o.pin       = state_q != TrnIdle;
+  assign ctrl_o.pin_duty  = pin_duty_q;
   assign preload_o        = preload_q;
 
   // Count the active clocks for the bound below
@@ -367,6 +436,8 @@ module qd_transient
              active_clocks_q < (ClockCountW + 1)'(TransientClocksMax + HandbackClocksMax + 2))
   `QD_ASSERT_IMPL(TrnPreloadActive_A, preload_o.valid, ctrl_o.active || $past(ctrl_o.active))
   `QD_ASSERT_IMPL(TrnOnlyPulseOn_A, ctrl_o.force_on != '0, pulse_mode_q)
+  `QD_ASSERT_IMPL(TrnPinFinal_A, pin_final_q, state_q == TrnHandback && fresh_q)
+  `QD_ASSERT_IMPL(TrnPreloadPin_A, preload_o.valid, preload_o.duty == $past(pin_duty_q))
   `QD_ASSERT_IMPL(TrnIdleQuiet_A, !ctrl_o.active,
                   ctrl_o.force_on == '0 && ctrl_o.force_off == '0 && !ctrl_o.add_all)
   `QD_ASSERT_KNOWN(TrnCtrlKnown_A, {ctrl_o, preload_o.valid})
