@@ -49,7 +49,8 @@ endtask
 `TB_CASE_PROCESS(trn_step_40v_slow_adc)
 
 // Load at which the converter starts. Every phase current stays positive there, so the
-// soft start in diode emulation hands over to regulation without a change of conduction mode.
+// soft start in diode emulation ends in continuous conduction and hands over to regulation
+// without a change of conduction mode.
 localparam real TrnStartLoad = LoadNominal;
 localparam real TrnLowLoad = 10.0;
 localparam real TrnHighLoad = 50.0;
@@ -57,10 +58,13 @@ localparam real TrnStepSlew = 100.0;
 localparam real TrnRampSlew = 0.1;
 
 // Start the converter as a user does, through enable, soft start and power good, then ramp
-// the load down slowly to the low load of the steps
+// the load down slowly to the low load of the steps. The plant's load is a current sink, which
+// would pull the output below ground before the converter runs, so until regulation it follows
+// Vout as a resistor that draws the start load at 12 V.
 task automatic trn_start(real vin, int vout_latency, real vin_after = 0.0);
   bit ok;
-  seq_start(vin, TrnStartLoad, 0.0, 32'h03C0_03C0, 32'h0190_0096, 1'b0);
+  longint limit;
+  seq_start(vin, 0.0, 0.0, 32'h03C0_03C0, 32'h0190_0096, 1'b0);
   u_vout_adc.latency = vout_latency;
 
   // The valley samples must lead the blanking of the low-side turn-off, or no phase current
@@ -71,7 +75,15 @@ task automatic trn_start(real vin, int vout_latency, real vin_after = 0.0);
   apb.write(AddrCtrl, CtrlEn);
   ctrl_keep = CtrlEn;
   path_enable();
-  wait_state(SeqRegulate, 2300 * ClocksPerUs, ok);
+
+  // Draw the start load in proportion to Vout through the soft start
+  limit = cycle + 2300 * ClocksPerUs;
+  while (regs_seq_state != SeqRegulate && cycle < limit) begin
+    tb_plant_load(TrnStartLoad * ((vout_volts > 0.0) ? vout_volts : 0.0) / VoutTarget, 1000.0);
+    clocks(2 * ClocksPerUs);
+  end
+  tb_plant_load(TrnStartLoad, 10.0);
+  wait_state(SeqRegulate, 10, ok);
   if (!ok) return;
   wait_pgood(3000, ok);
   if (!ok) return;
