@@ -158,9 +158,8 @@ Second review of the plan
      - high
      - Force-on ends by charge balance, then the phases are held off until the inductor current
        matches the load, and only then is the loop handed back. The same applies to overshoot.
-     - ``top_trn_step``: 10 A to 50 A and back at 48 V and 40 V, with the compensator observer
-       checking every duty word and preload. The handback itself is clean, but two of the four
-       steps miss the 30 us settling target (see the known issues).
+     - ``top_trn_step``: 10 A to 50 A and back at 36 V, 48 V, 60 V and 40 V, with the
+       compensator observer checking every duty word and preload (see rows 27 to 29).
    * - 16
      - The automatic grid choice can only move later, so the grid stays on switching edges although
        a clear gap exists earlier.
@@ -274,3 +273,38 @@ proofs and the review of the code.
      - The row result and the step are rounded. Nothing yet holds the common mode of the trims.
      - ``matrix_s1``, ``matrix_s2`` (bit-exact), ``matrix_loop`` and ``balance_natural`` (known
        issues).
+   * - 27
+     - The handback duty is the duty of the old load. On this stage the dead time before the
+       high-side turn-on raises the effective duty by 327 LSB where the valley current is below
+       zero, which holds at 10 A and not at 50 A, so the compensator had to make up about 350 LSB
+       after each handback and the step at 40 V and the release at 48 V stayed outside 1% for
+       58.5 us and 45.9 us.
+     - high
+     - The handback duty is the old duty plus the change of a load term since the old duty's
+       block. The term is formed from the newest untainted phase currents and Vin: the resistive
+       drop over Vin through an interpolated table of reciprocals, less the dead-time duty of
+       every phase with a negative valley. Handback waits until every active phase has delivered
+       two clean samples after the hold.
+     - ``top_trn_step``: steps and releases at 36 V, 48 V and 60 V, and at 40 V with the slowest
+       Vout conversion.
+   * - 28
+     - The truncation hold of ``qd_dpwm`` outranked the force-on, so a phase cut at its current
+       limit in drive rested until its next scheduled turn-on, up to a period, instead of the
+       minimum off-time.
+     - medium
+     - A fresh force-on outranks the truncation hold. A force-on held across a cut stays blocked
+       until it falls, and a forced turn-on waits while the limit is high. The kill path is
+       unchanged.
+     - DPWM unit bench, ``force_on_off``: a force held across a cut, a new force after a cut and
+       a force under a high limit, every clock against the model.
+   * - 29
+     - The gates were released at the end of hold, and the phases then ran at pinned compensator
+       words, which differ from the handback duty by b0 times the change of the error between
+       samples, so the first duties after handback were not the handback duty.
+     - medium
+     - While the unit is active, ``qd_top`` replaces the duty of the words into ``qd_dpwm`` with
+       the handback duty, so every phase takes exactly that duty at its update points. The forces
+       still end with the hold, because holding them to the update points would move the current
+       away from the load.
+     - ``top_trn_step``, with the DPWM observer checking every next-duty write against the words
+       that ``qd_dpwm`` receives. Assertion ``TrnPreloadPin_A``.

@@ -346,9 +346,9 @@ No.  Condition in clock t                                             Request  T
 ===  ===============================================================  =======  ==================
 1    Kill for phase k                                                 0        always
 2    HS high and ``cbc_limit[k]``                                     0        ``X >= HR + blank``
-3    Truncation hold set and no scheduled turn-on leaves the queue    0        ``X >= HR + on_min``
-4    ``force_off[k]``                                                 0        ``X >= HR + on_min``
-5    ``force_on[k]``, armed, ``active_i[k] & phase_en[k]``            1
+3    ``force_off[k]``                                                 0        ``X >= HR + on_min``
+4    Fresh ``force_on[k]``, armed, ``active_i[k] & phase_en[k]``      1
+5    Truncation hold set and no scheduled turn-on leaves the queue    0        ``X >= HR + on_min``
 6    Running                                                          SH       ``X >= HR + on_min``
 7    Idle                                                             HS & SH  ``X >= HR + on_min``
 ===  ===============================================================  =======  ==================
@@ -359,6 +359,14 @@ queue, and clears in that clock. A hold set in the clock in which a scheduled tu
 queue waits for the next scheduled turn-on. A turn-on request is granted when the LS is low in
 clock t, ``X >= LF + dr`` and ``X >= HF + off_min``. A request that is not granted keeps the gate
 and is tried again in the next clock.
+
+``force_on[k]`` is fresh unless it was seen in the clock of a row 2 turn-off and has been seen in
+every clock since. A force-on that is held across a cut therefore ends the forced drive, and the
+next forced pulse needs ``force_on[k]`` to fall for at least one clock. A fresh force-on outranks
+the truncation hold, so a forced phase can start its next pulse after the minimum off-time rather
+than at its next scheduled turn-on. The turn-on of row 4 is also granted only while
+``cbc_limit[k]`` is not seen, so the current limit keeps a forced pulse from starting. A forced
+pulse that is already on stays on through the blanking, as a scheduled one does.
 
 LS request
 ~~~~~~~~~~
@@ -461,6 +469,7 @@ resolution:
   the HS turn-off and every HS turn-on at least ``dr`` after the LS turn-off;
 * no HS pulse is shorter than ``on_min`` and no HS off interval shorter than ``off_min``, except a
   pulse cut by kill;
-* the HS rises only where its scheduled level is high or force-on applies;
+* the HS rises only where its scheduled level is high or force-on applies, and a turn-on that is
+  not scheduled is never decided in a clock in which ``cbc_limit`` is seen;
 * every fine code is unchanged across its gate's coarse transition;
 * a queue never overflows and never takes an edge whose coarse clock has passed.

@@ -6,14 +6,15 @@ deviation window. On an undershoot it forces every active phase on together, eac
 pulses that end at its current limit or at a programmable maximum, and it tells ``qd_phase`` to
 add every allowed phase, which joins the pulses at once. It ends the forced-on interval by charge
 balance, once about Vout/Vin of the dip has been recovered, and then holds the phases off until
-the inductor current is back at the load. Only then does it release the gates, and the
-compensator continues from the handback duty without a bump. An overshoot is handled the same way
-with on and off exchanged.
+the inductor current is back at the load. Only then does it release the gates. The phases run on
+at a handback duty that follows the new load, and the compensator continues from that duty
+without a bump. An overshoot is handled the same way with on and off exchanged.
 
 While the unit owns the gates, the compensator is preloaded after every duty word with the
-handback duty, so the pulses that ``qd_dpwm`` schedules in the meantime already carry that duty
-and there is no wound-up state to undo at handback. A pending compensator bank swap is held, and
-current balancing and the offset optimizer pause.
+handback duty, and the unit puts the same duty on the words that reach ``qd_dpwm``, so the pulses
+that are scheduled in the meantime carry exactly that duty and there is no wound-up state to undo
+at handback. A pending compensator bank swap is held, and current balancing and the offset
+optimizer pause.
 
 This document gives every rule that a bit-exact, clock-exact model of the unit needs. Clock c is
 the cycle that ends with a rising edge of ``clk_i``. An input "seen in clock c" is captured by
@@ -28,12 +29,12 @@ Port                Dir  Type or width              Description
 ``clk_i``           in   1                          Clock, 480 MHz
 ``rst_ni``          in   1                          Asynchronous active-low reset
 ``cfg_i``           in   ``cfg_transient_t``        Transient configuration (``TRN_*`` registers)
-``cfg_dpwm_i``      in   ``cfg_dpwm_t``             DPWM configuration, for the dead times and the
-                                                    minimum off-time
+``cfg_dpwm_i``      in   ``cfg_dpwm_t``             DPWM configuration, for the dead times, the
+                                                    minimum off-time and the period
 ``vref_i``          in   ``ref_t``                  Reference, Vout codes with 8 fraction bits
 ``sample_i``        in   ``vout_sample_t``          Clean Vout stream of ``qd_sample``
-``current_i``       in   ``phase_current_t`` x6     Valley and peak per phase, not used by these rules
-``aux_i``           in   ``aux_sample_t``           Auxiliary samples, not used by these rules
+``current_i``       in   ``phase_current_t`` x6     Valley and peak per phase, for the load term
+``aux_i``           in   ``aux_sample_t``           Auxiliary samples, Vin for the load term
 ``duty_i``          in   ``duty_word_t``            Common duty words of ``qd_comp``
 ``timing_i``        in   ``phase_timing_t`` x6      Timing bus of ``qd_dpwm``, not used by these rules
 ``active_i``        in   ``phase_mask_t``           Active phases
@@ -41,7 +42,8 @@ Port                Dir  Type or width              Description
 ``cbc_i``           in   ``phase_mask_t``           Synchronized cycle-by-cycle current limit flags
 ``enable_i``        in   1                          Regulation is running
 ``timebase_i``      in   ``timebase_t``             Master timebase, not used by these rules
-``ctrl_o``          out  ``transient_ctrl_t``       Active flag, force masks, add-all and swap hold
+``ctrl_o``          out  ``transient_ctrl_t``       Active flag, force masks, add-all, swap hold and
+                                                    the pinned duty
 ``preload_o``       out  ``preload_t``              Compensator preload, one clock per request
 ==================  ===  =========================  ===================================================
 
@@ -55,14 +57,21 @@ Field of ``ctrl_o``    Meaning
 ``force_off``          Per phase, end the high-side pulse and hold it off (``gate_ctrl.force_off``)
 ``add_all``            High in drive and hold, asks ``qd_phase`` to add every allowed phase
 ``hold_swap``          Equal to ``active``, holds a compensator bank swap
+``pin``                Equal to ``active``, replaces the duty of the words into ``qd_dpwm``
+``pin_duty``           The pinned duty H (see Handback duty)
 =====================  ==============================================================================
 
 In ``qd_top``, ``force_on`` and ``force_off`` drive ``gate_ctrl``, ``hold_swap`` drives
-``hold_swap_i`` of ``qd_comp``, ``preload_o`` drives ``preload_i`` of ``qd_comp`` (merged after
-the sequencer's preload once the sequencer exists), and ``active`` drives ``transient_i`` of
-``qd_regs`` (``STATUS.TRANSIENT``, ``IRQ_STATUS.TRANSIENT``) and of ``qd_telem``
-(``CNT_TRANSIENT``). Until the sequencer exists, ``vref_i`` is ``CMP_VREF``, ``enable_i`` is the
-run flag of ``qd_top``, and ``allowed_i`` is ``PWM_MODE.PHASE_EN``.
+``hold_swap_i`` of ``qd_comp``, ``preload_o`` drives ``preload_i`` of ``qd_comp`` after the
+sequencer's preload, and ``active`` drives ``transient_i`` of ``qd_regs`` (``STATUS.TRANSIENT``,
+``IRQ_STATUS.TRANSIENT``) and of ``qd_telem`` (``CNT_TRANSIENT``). ``vref_i`` is the sequencer's
+reference, ``enable_i`` is its regulate flag, and ``allowed_i`` is ``PWM_MODE.PHASE_EN`` and the
+allowed mask of ``qd_fault``.
+
+The words of ``qd_comp`` reach ``qd_dpwm`` through a multiplexer in ``qd_top``. In a clock with
+``pin`` set, the duty of the word is replaced by ``pin_duty``, and its valid and tag pass
+unchanged, so the path latency and the missed-update rule are not affected. The other users of
+the compensator words (``qd_seq``, ``qd_sample``, ``qd_telem`` and this unit) see them unchanged.
 
 Configuration
 -------------
@@ -74,7 +83,7 @@ Field                           Reset        Use
 ``TRN_CTRL.MAX_ON``             2400         Longest forced pulse, fine steps
 ``TRN_ENTER.ENTER_THR``         6400         Entry threshold, 1/256 Vout code (25 codes, 100 mV)
 ``TRN_EXIT.EXIT_THR``           3200         Re-arm threshold, 1/256 Vout code (12.5 codes, 50 mV)
-``TRN_HANDBACK.DUTY``           16384        Duty reference until two duty blocks have been averaged
+``TRN_HANDBACK.DUTY``           16384        Handback duty until two duty blocks have been averaged
 ==============================  ===========  ========================================================
 
 The thresholds are signed 18-bit fields, and you should program positive values. The unit runs
@@ -90,7 +99,7 @@ State             Undershoot                              Overshoot
 ``TrnIdle``       Watching, no force                      Watching, no force
 ``TrnDrive``      Pulses on every forceable phase         Every forceable phase forced off
 ``TrnHold``       Every forceable phase forced off        Pulses on every forceable phase
-``TrnHandback``   No force, final preload                 No force, final preload
+``TrnHandback``   No force, duty pinned, final preload    No force, duty pinned, final preload
 ================  ======================================  ======================================
 
 A forceable phase is one that is set in ``active_i | allowed_i``. ``qd_dpwm`` acts on
@@ -104,11 +113,12 @@ any               ``TrnIdle``       run is 0 (abort, no final preload)
 ``TrnIdle``       ``TrnDrive``      run, armed, and a sample's flags valid with ``under`` or ``over``
 ``TrnDrive``      ``TrnHold``       charge balance reached, or 4,096 clocks in drive and hold together
 ``TrnHold``       ``TrnHandback``   excess current removed, or 4,096 clocks in drive and hold together
-``TrnHandback``   ``TrnIdle``       the second duty word in handback, or 512 clocks in handback
+``TrnHandback``   ``TrnIdle``       the second duty word after the currents of the new load are in (see
+                                    Handback), or 4,096 clocks in handback
 ================  ================  ======================================================================
 
-With run at 1 the unit therefore stays active for at most 4,096 + 512 clocks (9.6 us) per entry,
-and it forces the gates for at most the first 4,096 of them. The direction is the one of the
+With run at 1 the unit therefore stays active for at most 4,096 + 4,096 clocks (17.1 us) per
+entry, and it forces the gates for at most the first 4,096 of them. The direction is the one of the
 entry sample, with undershoot taken when both flags are set (only possible with a threshold of 0
 or below).
 
@@ -231,43 +241,120 @@ V is no longer above Vd.
 Handback
 --------
 
-The compensator is pinned to the handback duty while the unit owns the gates. In drive, in hold,
-and in handback until its first duty word, every ``duty_i.valid`` in clock v is followed by
-``preload_o.valid`` in clock v + 1, with
+The compensator is pinned to the handback duty H (see Handback duty) while the unit owns the
+gates. In drive, in hold, and in handback until the final preload, every ``duty_i.valid`` in clock
+v is followed by ``preload_o.valid`` in clock v + 1, with
 
-    preload_o.duty  = D
+    preload_o.duty  = H as held in clock v (``pin_duty``)
     preload_o.error = e_h
 
 where ``e_h`` is the window error that the compensator will form for its next sample if that
 sample repeats the newest code (see Handback error). The preload is sampled by ``qd_comp`` 8
 clocks after its sample and is always visible to the next sample (see the compensator document,
 Preload). Every duty word that the compensator computes after the first preload is therefore
-``D + b0 * (e - e_h)``, rounded, with e the window error of its sample, as long as neither the
-history nor the accumulator saturates.
+``H + b0 * (e - e_h)``, rounded, with e the window error of its sample, as long as neither the
+history nor the accumulator saturates. Because ``pin`` replaces the duty of every word into
+``qd_dpwm`` while the unit is active, the phases load exactly H at their update points, whatever
+the error of the sample.
 
-At the end of hold the forces fall to 0 in the clock in which handback is entered, and
-``qd_dpwm`` continues at once from the pulses that it has scheduled from the pinned duty words.
-The gates are not held until each phase's next update point, because the inductor current
-already matches the load at that moment and every further forced clock would move it away. The
-first duty word in handback is followed by the final preload, and the second duty word, which
-equals D when its sample repeats the newest code, ends the transient. ``active`` and
-``hold_swap`` fall in the clock after that word, so a held bank swap is applied at the commit of
-the next sample.
+At the end of hold the forces fall to 0 in the clock in which handback is entered, and every
+phase continues at once on its own schedule at the pinned duty. The gates are not held until each
+phase's next update point, because the inductor current already matches the load at that moment,
+and every further forced clock would move it away by up to 85 A/us on this stage (all phases off
+at 12 V across 140.9 nH). The phases take the handback duty at their update points instead.
+
+Handback then waits for the phase currents of the new load. From the first clock of handback, the
+unit counts for each phase the ``current_i`` samples with ``valid`` set
+and both taint flags clear, up to two. The currents are in (``fresh``) in a clock in which every
+phase of ``active_i`` has two. The second sample of a phase was taken wholly after the hold, so H
+then reflects the new load. Meanwhile H follows every new sample, and the preloads and the pinned
+words carry it.
+
+The first duty word seen in a clock after ``fresh`` is followed by the final preload. H is frozen
+from that word on, so the final preload and every later pinned word carry the same value. The next
+duty word ends the transient. ``active``, ``pin`` and ``hold_swap`` fall in the clock after that
+word, and the first word that reaches ``qd_dpwm`` unchanged is the second one after the final
+preload, which ``qd_comp`` has always computed from the preloaded state. A held bank swap is
+applied at the commit of the next sample. If the currents are not in after 4,096 clocks in
+handback, for example because every valley sample is tainted, the transient ends at that bound,
+and the preload of the newest word stands as the handback.
+
+Handback duty
+-------------
 
 Duty reference
---------------
+~~~~~~~~~~~~~~
 
-D is the duty at which the phases carried the load before the step. It also serves as the
-estimate of Vout/Vin, since the duty of a buck stage is Vout/Vin plus its losses. The unit averages
-the duty words in blocks of 16 while it is idle and running: the words of a block are summed, and
-at the sixteenth word the block value ``floor(sum / 16)`` becomes the newest block and the
-previous newest block becomes the older one. A block restarts when the unit leaves idle, and both
-blocks are forgotten while run is 0. At the entry, D is taken from the older block, which ended at
-least 16 words (1.3 master periods) before it, so the reaction of the loop to the step does not
-enter D. Before two blocks have been averaged, D is ``TRN_HANDBACK.DUTY``.
+D is the duty at which the phases carried the load before the step. The charge-balance rule and
+the volt-second step use it as the estimate of Vout/Vin, since the duty of a buck stage is
+Vout/Vin plus its losses. The unit averages the duty words in blocks of 16 while it is idle and
+running: the words of a block are summed, and at the sixteenth word the block value
+``floor(sum / 16)`` becomes the newest block and the previous newest block becomes the older one.
+The load term L (below) of the clock of the sixteenth word is kept with each block. A block
+restarts when the unit leaves idle, and both blocks are forgotten while run is 0. At the entry, D
+and its load term ``L_ref`` are taken from the older block, which ended at least 16 words (1.3
+master periods) before it, so the reaction of the loop to the step does not enter D. Before two
+blocks have been averaged, D is ``TRN_HANDBACK.DUTY``.
 
-The difference between the duty at the old and at the new load is left to the compensator. On the
-plant it is below 100 duty LSB for a 40 A step at 48 V.
+Handback duty
+~~~~~~~~~~~~~
+
+The duty at the new load differs from D by the losses that depend on the load. On this stage the
+largest part is the dead time before the high-side turn-on: where a phase's valley current is
+below zero, the high-side body diode carries it through that dead time, and the switch node sits
+at Vin instead of ground, which adds ``dead_rise / (16 P)`` to the effective duty (327 duty LSB at
+the reset dead time of 96 fine steps). At 10 A and six phases every valley is negative, and at
+50 A none is, so the duty at 10 A is about 350 LSB lower. The resistance of the phases adds about
+40 LSB between 10 A and 50 A at 48 V.
+
+The unit therefore keeps a load term L, in duty LSB, formed from the newest phase currents, and
+the handback duty is
+
+    H = clamp(D + L - L_ref, 0, 65535)
+
+with D and ``L_ref`` of the entry (both follow the older block while the unit is idle). Before
+two blocks have been averaged, H is ``TRN_HANDBACK.DUTY``. H is registered every clock, so H in
+clock t follows L of clock t - 1, and it is frozen by the final preload (see Handback).
+
+Load term
+~~~~~~~~~
+
+For every phase the unit keeps the newest valley code and the newest peak code whose taint flag
+is clear (512 after reset), and the newest untainted Vin code V (none after reset). With N the
+number of phases in ``active_i``, and for the active phases,
+
+    S   = sum of (peak + valley - 1024)
+    M   = floor(S * F(N) / 2^15)                 mean phase current, 31.25 mA per unit
+    Z   = number of phases with valley < 512
+    R   = interpolated 2^26 / V
+    Lr  = floor(floor(M * 435 / 16) * R / 2^22)  resistive term, 0 before the first Vin sample
+    Ld  = floor(floor(dr * Q(P) * Z / 256) * F(N) / 2^15)   dead-time term
+    L   = sat_16(Lr - Ld)
+
+with the constant tables
+
+    F(N) = round(2^15 / N) for N = 1 to 6, and F(0) = 0
+    Q(P) = round(2^20 / (32 j + 16)) with j = max(16, floor(P / 32))
+    T(i) = min(65535, round(2^26 / (16 i))) for i = 64 to 256, and 65535 for i below 64
+
+where P is ``cfg_dpwm_i.period`` and ``dr = max(dead_rise, 16)`` the effective rise dead time of
+``qd_dpwm``. R interpolates T between the entries on either side of V, with ``i = floor(V / 16)``
+and ``f = V mod 16``:
+
+    R = T(i) - floor((T(i) - T(i + 1)) * f / 16)
+
+The relative error of R is about 10^-5 over the input range of 36 V to 60 V. ``dr * Q(P) / 256``
+is the duty of one dead time, ``dr * 4096 / P``, to within 1.4% for periods of 1,152 to 1,248
+clocks. The factor 435 stands for the phase resistance of the stage, 3.4 mOhm (winding 1.0 mOhm,
+high-side switch 4.0 mOhm at a duty of 0.25, low-side switch 1.8 mOhm at 0.75): 3.4 mOhm times
+31.25 mA (one unit of M) over 16 mV (one Vin code), times 65536, is 435.2. A stage with other
+switches needs another factor.
+
+A sample seen in clock c enters the kept codes in clock c + 1, and Vin likewise. L in clock t
+follows the kept codes and ``active_i`` of clock t - 6, and the kept Vin code, ``dead_rise`` and
+``period`` of clock t - 5. A high side that turns off into a negative current (``peak < 512``)
+also raises the effective duty by up to one fall dead time. This term is not formed, so at such
+light loads H is too high by that amount.
 
 Handback error
 ~~~~~~~~~~~~~~
@@ -290,7 +377,7 @@ Fault kill during a transient                   Kill outranks every force in ``q
                                                 lowers ``enable_i`` (the run flag in ``qd_top``), and the
                                                 unit aborts to idle in the next clock with no final preload
 Bank commit mid-transient                       ``hold_swap`` is high from the entry to the clock after the
-                                                second duty word of handback, so the swap is applied at the
+                                                word that ends handback, so the swap is applied at the
                                                 commit of the first sample after the transient
 Phase shed during a load step                   ``add_all`` asks ``qd_phase`` to abort the shed and add every
                                                 allowed phase. A phase that leaves ``active_i | allowed_i``
@@ -301,7 +388,10 @@ Duty word and entry in one clock                No preload for that word. The fi
 Entry flags and run dropping in one clock       No entry
 ``cbc_i`` in the first clock of a pulse         ``force_on`` stays set for two clocks, which is shorter than
                                                 the rise dead time that ``qd_dpwm`` waits while the low side
-                                                turns off
+                                                turns off, and ``qd_dpwm`` does not start a forced pulse
+                                                while the limit is high
+Duty word and ``fresh`` in one clock            The word is not the final one. The final preload follows
+                                                the first word in a later clock
 Configuration commit during a transient         ON follows one clock later and REST three. D and the
                                                 direction keep the values of the entry
 ==============================================  =============================================================
@@ -317,51 +407,58 @@ Assertion                   Property
 ``TrnForceMask_A``          A force bit is set only for a phase of ``active_i | allowed_i`` of the
                             clock before
 ``TrnHoldSwap_A``           ``hold_swap`` equals ``active``
-``TrnBounded_A``            ``active`` never stays high for 4,610 clocks
+``TrnBounded_A``            ``active`` never stays high for 8,194 clocks
 ``TrnPreloadActive_A``      A preload is issued only while the unit is active or in the clock after
 ``TrnOnlyPulseOn_A``        ``force_on`` is set only in a pulse state
 ``TrnIdleQuiet_A``          In idle every force bit and ``add_all`` are 0
 ``TrnPulseLimitEnds_A``     A pulse ends in the clock after its ``cbc_i`` flag
 ``TrnBalanceSpacing_A``     The balance pipeline is idle when a new sample's flags arrive
+``TrnPreloadPin_A``         Every preload carries ``pin_duty`` of the clock before
+``TrnPinFinal_A``           H is frozen only in handback, after the currents are in
+``TrnLoadRecipOrder_A``     The two reciprocal entries of the interpolation never increase with V
+``TrnLoadPhaseCount_A``     The negative valleys never outnumber the active phases
 ==========================  ========================================================================
 
 Measured response
 -----------------
 
-The step case ``trn_step_10_50`` of the top-level testbench (``make run-top_trn_step``) brings the
-loop up at 10 A on the C plant with bank 0, the reset dead times and minimum times and the
-reset ``TRN_*`` values with ``TRN_CTRL.EN`` set, then steps the load to 50 A and back to 10 A at
-100 A/us. It measures the plant's Vout over 60 us from each step. With ``+TRN_OFF`` the same case
-runs with the unit disabled.
+The step cases of the top-level testbench (``make run-top_trn_step``) start the converter as you
+would: the sequencer configuration, ``SMP_LEAD.IPH_LEAD`` of 12 and ``TRN_CTRL.EN``, then enable,
+soft start and power good at 45 A, where every phase current stays positive, so that the soft
+start in diode emulation ends in continuous conduction. The load then ramps to 10 A at 0.1 A/us
+and settles for 400 us. Each case steps the load to 50 A at 100 A/us, measures the plant's Vout
+for 60 us, waits 100 us, releases to 10 A at 100 A/us and measures again. A case fails when a
+deviation exceeds 360 mV, when Vout is outside 1% of 12 V later than 30 us after the step
+starts, when the unit never entered, or on any fault event. The cases use bank 0 with the reset
+dead times and minimum times and the reset ``TRN_*`` thresholds. With ``+TRN_OFF`` the unit
+stays disabled.
 
-==================  ====================  ====================  ===========  ===========
-Step                Deviation, unit off   Deviation, unit on    1%, off      1%, on
-==================  ====================  ====================  ===========  ===========
-10 A to 50 A        204.8 mV              104.7 mV              40.8 us      never left
-50 A to 10 A        151.6 mV              166.6 mV              17.3 us      45.9 us
-==================  ====================  ====================  ===========  ===========
+==========================  ===========================================================
+Case                        Input
+==========================  ===========================================================
+``trn_step_10_50``          48 V
+``trn_step_36v``            36 V, the bottom of the input range
+``trn_step_60v``            60 V, the top of the input range
+``trn_step_40v_slow_adc``   48 V, moved to 40 V before the ramp, with every Vout
+                            conversion returned after the longest latency of 40 clocks
+==========================  ===========================================================
 
-The second case, ``trn_step_40v_slow_adc``, moves the source to 40 V after the loop has settled
-and returns every Vout conversion after the longest latency of 40 clocks. With the unit on it
-measured 178.0 mV and 58.5 us for the step up and 141.4 mV and 11.4 us for the step down. It was
-not run with the unit off.
-
-The deviation target of 360 mV is met in all four steps, and the 30 us settling target is missed
-in two of them, so both cases are listed as known issues. The first entry handles the step in
-about 1.5 us. The handback duty is the duty of the old load, which on this plant differs by about
-350 duty LSB between 10 A and 50 A because of the dead times, and the compensator corrects such
-an offset only slowly. Vout therefore drifts after the handback, in some runs back to the entry
-threshold, where the unit handles a second, smaller event, and in others out of the 1% band for
-longer than 30 us. The forced drive overshoots the load by up to 60 A, because a sample reaches
-the unit about 0.4 us after its conversion, and hold removes that excess before the handback.
-The outcome is sensitive to small changes of timing: a revision whose volt-second step had one
-register stage less measured 108.8 mV with no exit from the 1% band for the step down of the
-first case.
+The four cases were run once on this revision of the unit with the start load applied from the
+enable. The current-sink load of the plant then pulled Vout to -0.7 V before the soft start,
+overcurrent latched in all four, and no step was measured. The cases now draw the start load in
+proportion to Vout through the soft start, and that version has not been run yet, so the step
+target is not measured on this revision. The DPWM unit bench (``make run-dpwm``) passes with the
+force-on rule below, 26 tests.
 
 Interaction with qd_dpwm
 ------------------------
 
-After ``qd_dpwm`` cuts a pulse at its current limit, it keeps the high side off until its next
-scheduled turn-on (the truncation hold), and this hold outranks ``force_on``. A phase that reached
-its limit during a transient therefore rests until its next scheduled turn-on rather than for the
-minimum off-time.
+When ``qd_dpwm`` cuts a pulse at its current limit, it keeps the high side off until its next
+scheduled turn-on (the truncation hold). A fresh ``force_on`` outranks that hold, so a phase that
+reached its limit in drive starts its next forced pulse once its rest is over, after the minimum
+off-time. A ``force_on`` that was already high in the clock of the cut is not fresh until it
+falls, and the pulse timer of this unit always lowers ``force_on`` in the clock after the limit
+is seen. The limit and the kill still win at every moment: ``qd_dpwm`` cuts a forced pulse at the
+limit once the blanking has passed and does not start a forced pulse while the limit is high.
+The kill turns both gates off in the next clock with no register in between, whatever the
+forces (see the DPWM document, Gate sequencer).

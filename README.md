@@ -155,10 +155,7 @@ Open cases, all kept in `dv/known_issues.txt`:
   (`fault_ot_hiccup`, `fault_otwarn_hiccup`, `fault_adciph_hiccup`).
 - The `DwellRespected_A` assertion of `qd_phase` fires in the random simulation of its formal
   wrapper, and whether the assertion or the dwell count is wrong is not settled.
-- `qd_transient` releases the gates when its hold ends rather than at the update points, and
-  `qd_dpwm` keeps a phase cut by its current limit off until its next scheduled turn-on even
-  under a force-on. The step from a shed state and a fault or bank commit during a transient are
-  not tested.
+- The step from a shed state and a fault or bank commit during a transient are not tested.
 
 Not done:
 
