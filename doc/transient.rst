@@ -443,12 +443,14 @@ Case                        Input
                             conversion returned after the longest latency of 40 clocks
 ==========================  ===========================================================
 
-The four cases were run once on this revision of the unit with the start load applied from the
-enable. The current-sink load of the plant then pulled Vout to -0.7 V before the soft start,
-overcurrent latched in all four, and no step was measured. The cases now draw the start load in
-proportion to Vout through the soft start, and that version has not been run yet, so the step
-target is not measured on this revision. The DPWM unit bench (``make run-dpwm``) passes with the
-force-on rule below, 26 tests.
+The four cases were run on this revision of the unit, and none reached a step. With the start
+load applied from the enable, the current-sink load of the plant pulled Vout to -0.7 V and
+overcurrent latched before the soft start. With the start load drawn in proportion to Vout,
+phase 1 trips overcurrent in the soft start at 20 A to 22 A and 5.2 V to 5.6 V in all four cases,
+the three hiccup restarts trip the same way, and the fourth trip latches. The unit is not active
+in soft start, so the step target is not measured on this revision and the cases stay in the
+known issues. The DPWM unit bench (``make run-dpwm``) passes with the force-on rule below, 26
+tests.
 
 Interaction with qd_dpwm
 ------------------------

@@ -100,7 +100,7 @@ requirements.
 | 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | Vout 11.986 to 12.011 V (largest deviation 0.11%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
 | Real 15% overvoltage during spikes trips within 2 us | safe state 0.014 us after the onset, also with an inverter strobe at the same time | `make test` (top_fault_spike) |
 | Steady-state duty within 2 LSB of the floating-point model | not measured on the integrated design (see the known issues). Before the sequencer joined the top level, every duty latched over 300 us was within 0.022 (10 A), 0.602 (45 A), 0.397 (60 A) LSB at 48 V and 0.622 (36 V), 0.314 (60 V) LSB at 45 A of the floating-point compensator fed with the same samples | `make test` (top_float_*) |
-| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | not measured on the integrated design. The step cases now start the converter through enable, soft start and power good, and their last run latched an overcurrent in the start (known issue). Before the sequencer joined the top level, 104.7 mV and never outside 1% at 48 V, 178.0 mV and 58.5 us at 40 V | `make test` (top_trn_step) |
+| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | not measured on the integrated design. The step cases now start the converter through enable, soft start and power good, and in their last run phase 1 latched an overcurrent in the soft start (known issue). Before the sequencer joined the top level, 104.7 mV and never outside 1% at 48 V, 178.0 mV and 58.5 us at 40 V | `make test` (top_trn_step) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 3.496 A, 1.467 times the minimum. Five phases 1.525 times (missed), three phases within the limit, four phases at 30% duty 1.123 times (missed) | `make test` (top_ripple) |
 | 480 MHz at the slow ASAP7 corner | 190,309 cells, 31,016 um2; setup slack +376 ps at the slow corner and +1,106 ps at the fast corner, before placement with an ideal clock (hold -69 ps, not yet meaningful) | `make synth` |
@@ -111,10 +111,10 @@ Missed targets:
 
 - The load-step target is not measured on the integrated design. The step cases
   (`trn_step_10_50`, `trn_step_36v`, `trn_step_60v`, `trn_step_40v_slow_adc`) now start the
-  converter through the sequencer. Their last run applied the 45 A start load from the enable,
-  and the plant's current-sink load pulled the output below ground, so overcurrent latched before
-  the soft start. The cases now draw the start load in proportion to Vout, which has not been run
-  yet. The handback duty now follows the new load (see the transient document).
+  converter through the sequencer, drawing the start load in proportion to Vout. In all four,
+  phase 1 trips overcurrent in the soft start at about 21 A and 5.5 V, three hiccup restarts trip
+  the same way and the fourth latches, so no step is measured. The handback duty now follows the
+  new load (see the transient document), which is not measured either.
 - The shed-to-four ripple target is missed in closed loop on the RTL (1.467 times), and so are the
   five-phase case and the four-phase case at 30% duty. The descent steps at most 1/64 period and
   each trial takes about 11 periods, so 300 periods are too few to reach the minimum. The
