@@ -71,7 +71,7 @@ elab:
 TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dpwm top_models top_regs \
   top_latency top_missed top_spike top_reset top_loop top_trn_step top_dead macro_regs \
   top_fault top_fault_spike top_fault_long top_seq top_hiccup \
-  matrix_s1 matrix_s2 matrix_loop offset_s1 offset_s2 top_ripple top_balance top_phase \
+  matrix_s1 matrix_s2 matrix_loop offset_s1 offset_s2 top_ripple top_balance top_phase top_xient \
   $(addprefix top_float_,light nominal full vin_low vin_high)
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
@@ -235,7 +235,7 @@ run-top_float_%: build-top $(BUILD)/tb/loop_expect.txt
 	  $(PYTHON) dv/scripts/comp_response.py --compare $(LOGS)/top_float_$*.rec \
 	  --sv-log $(LOGS)/top_float_$*.sv.log > $(LOGS)/top_float_$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/top_float_$*.log
-run-top_balance run-top_phase: $(BUILD)/tb/loop_expect.txt
+run-top_balance run-top_phase run-top_xient: $(BUILD)/tb/loop_expect.txt
 
 # Shed cases of the offset optimizer, then the brute-force sweep at each measured duty
 run-top_ripple: build-top $(BUILD)/tb/loop_expect.txt

@@ -430,6 +430,7 @@ module tb_top;
   `include "tb_top_test_fault.svh"
   `include "tb_top_test_seq.svh"
   `include "tb_top_test_phase.svh"
+  `include "tb_top_test_xient.svh"
 `endif
 
   // Run the selected test
@@ -464,6 +465,7 @@ module tb_top;
       "ripple": test_ripple();
       "balance": test_balance();
       "phase": test_phase();
+      "xient": test_xient();
 `endif
       default: begin
         case_begin(test);
