@@ -1,18 +1,18 @@
 // Load transients on a converter started through the sequencer
 
-localparam logic [31:0] XientRamp = 32'h0F00_0780;
-localparam logic [31:0] XientPgood = 32'h0064_0096;
+localparam logic [31:0] XientRamp = 32'h0F00_0F00;
+localparam logic [31:0] XientPgood = 32'h0028_0096;
 localparam logic [31:0] XientTrnCtrl = 32'h0960_0001;
-localparam int XientPgoodDelay = 100;
+localparam int XientPgoodDelay = 40;
 localparam real XientLoadStart = 25.0;
 localparam real XientLoadLow = 10.0;
 localparam real XientLoadHigh = 50.0;
 localparam real XientStepSlew = 100.0;
-localparam real XientRampSlew = 0.1;
+localparam real XientRampSlew = 0.5;
 localparam real XientDeviationLimit = 0.360;
 localparam real XientSettleLimitUs = 30.0;
 localparam longint XientWindowUs = 60;
-localparam longint XientSettleUs = 300;
+localparam longint XientSettleUs = 150;
 
 // Input range of the compensator and plant documents
 localparam real XientVinLow = 36.0;
@@ -468,7 +468,7 @@ task automatic xient_start();
   bit ok;
   case_begin("xient_start");
   xient_start_up(48.0, ok);
-  clocks(100 * ClocksPerUs);
+  clocks(50 * ClocksPerUs);
   check(vout_volts > 0.99 * VoutTarget && vout_volts < 1.01 * VoutTarget, $sformatf(
         "Vout %.4f V at %.0f A", vout_volts, XientLoadLow));
   xient_finish();
@@ -486,7 +486,7 @@ task automatic xient_vin_end(string name, real vin);
   if (ok) begin
     xient_step(XientLoadHigh, $sformatf("10 A to 50 A at %.0f V", vin), 1'b1, deviation, settle,
                entries);
-    clocks(100 * ClocksPerUs);
+    clocks(40 * ClocksPerUs);
     xient_step(XientLoadLow, $sformatf("50 A to 10 A at %.0f V", vin), 1'b0, deviation, settle,
                entries);
     xient_comp_report();
@@ -517,10 +517,10 @@ task automatic xient_handback();
       first = xient_words.size();
       xient_step(XientLoadHigh, $sformatf("step %0d up", n), 1'b0, deviation, settle, entries);
       check_eq(entries, 1, $sformatf("transient entries of step %0d up", n));
-      clocks(100 * ClocksPerUs);
+      clocks(40 * ClocksPerUs);
       xient_step(XientLoadLow, $sformatf("step %0d down", n), 1'b0, deviation, settle, entries);
       check_eq(entries, 1, $sformatf("transient entries of step %0d down", n));
-      clocks(100 * ClocksPerUs);
+      clocks(40 * ClocksPerUs);
     end
     foreach (xient_exits[i]) begin
       int last;
@@ -600,7 +600,7 @@ task automatic xient_soft_start();
   xient_enable(48.0, XientLoadStart);
   wait_state(SeqSoftStart, 200 * ClocksPerUs, reached);
   soft_at = cycle;
-  clocks(500 * ClocksPerUs);
+  clocks(250 * ClocksPerUs);
   $display("  step %.0f A to %.0f A in soft start, state %s, Vout %.4f V", XientLoadStart,
            XientLoadHigh, regs_seq_state.name(), vout_volts);
   check(regs_seq_state == SeqSoftStart, $sformatf(
@@ -800,7 +800,7 @@ task automatic xient_commit();
     check(entry_delay > 0 && length > 0, "trial step gave no transient");
     clocks(50 * ClocksPerUs);
     xient_step(XientLoadLow, "trial step down", 1'b0, deviation, settle, entries);
-    clocks(150 * ClocksPerUs);
+    clocks(100 * ClocksPerUs);
 
     // Request the swap so that the copy falls halfway through the transient
     if (entry_delay > 0 && length > 0) begin
