@@ -274,3 +274,20 @@ proofs and the review of the code.
      - The row result and the step are rounded. Nothing yet holds the common mode of the trims.
      - ``matrix_s1``, ``matrix_s2`` (bit-exact), ``matrix_loop`` and ``balance_natural`` (known
        issues).
+   * - 27
+     - A load step that comes while a phase shed is pending must not wait for the shed, and the
+       shed must not be applied under the step.
+     - high
+     - The transient add aborts a change in progress and makes every candidate active at once
+       (phase manager document, Transient add).
+     - ``xient_shed`` in ``top_xient``: the step comes once the bank load of the shed to two
+       phases is requested, from three active phases. Not reached yet, because the start
+       latches (known issues).
+   * - 28
+     - A compensator bank commit whose copy lands inside a transient must not change the
+       coefficients under the pinned duty.
+     - high
+     - ``hold_swap`` holds the swap until the handback, and the swap is applied at the commit of
+       the first sample after it (compensator document, Commit).
+     - ``xient_commit`` in ``top_xient``: the copy is timed into the transient from a trial step.
+       Not reached yet, because the start latches (known issues).

@@ -466,6 +466,84 @@ The same-clock rules of the register document that need a fault event or a bank 
 push against pop and clear, store access against a load port) are not reachable until
 ``qd_fault``, ``qd_matrix`` and ``qd_offset`` exist, and the energy read rule is not covered yet.
 
+Load transients
+---------------
+
+The cases of ``top_xient`` (``make run-top_xient``, or ``+TEST=xient``) start the converter as you
+would. Each case programs ``TRN_CTRL.EN``, ``SMP_LEAD.IPH_LEAD`` of 12, a soft-start step of
+3,840 (500 us to 12 V) and a power-good delay of 40 periods, enables the converter from 0 V at
+25 A, waits for regulation and power good, ramps the load to 10 A at 0.5 A/us and lets it settle
+for 150 us. The steps then run at 100 A/us. The input range is taken as 36 V to 60 V, as in the
+compensator and plant documents, because the requirements name only the 48 V nominal input.
+
+Vout is the plant's output voltage. The deviation is the largest distance from 12 V in the 60 us
+after a step starts, and the settling time is the last clock in that window with Vout outside
+12 V +/- 1%. The 10 A to 50 A step is checked against 360 mV and 30 us. The release from 50 A to
+10 A is only reported, because the requirement gives no limit for it. Transient entries are read
+from ``CNT_TRANSIENT``.
+
+Beside the observers of every closed-loop case, the cases check the ports of ``qd_comp`` against
+the transient and compensator documents. Every handback preload must carry the window error that
+the compensator would form if the next sample repeated the newest clean code. The first sample
+after each preload must give the output of the rewritten state, computed from the preload duty,
+its error, the sample's window error and the coefficients as written, and it must equal the
+preload duty when the sample repeats the newest code. The first preload after an entry must lie
+within the duty words of the 96 idle words before the entry, leaving out the newest 16.
+
+================  ==========================================================================
+Case              What it checks
+================  ==========================================================================
+xient_start       Regulation, power good no earlier than its delay with Vout within 1%,
+                  no fault event, no missed update
+xient_vin_low     The step and the release at 36 V
+xient_vin_high    The step and the release at 60 V
+xient_handback    Two steps up and down at 48 V: one entry per step, the preload and first
+                  word rules above
+xient_repeat      Five steps 10 us apart ending at 50 A: no fault, no missed update, within
+                  1% 30 us after the last step
+xient_soft_start  A step from 25 A to 50 A halfway through soft start: soft start ends,
+                  power good only in regulation and after its delay, no fault event
+xient_fault       A fast overvoltage pin 48 clocks into a transient with the reset latch
+                  response: safe state within 8 clocks of the pin, the transient aborted,
+                  the event in the log, ``fault_o`` latched
+xient_shed        Phase management sheds to three phases at 10 A. A new shed threshold then
+                  makes the shed to two phases pending, and the step comes once its bank
+                  load is requested: the shed is never applied, every allowed phase is
+                  active within 4 clocks of the entry, and the step meets its targets
+xient_commit      A trial step measures the entry delay and length of a transient. A bank
+                  swap is then committed so that the copy lands inside the next transient:
+                  bank 0 until the handback, bank 1 from the commit of the first sample after
+                  it, ``STATUS.BANK`` 1 after it
+================  ==========================================================================
+
+Every case except ``xient_fault`` also checks zero missed updates, no fault event and the gate
+invariants.
+
+The cases were run once on seed 1, each case in its own process with ``+CASE``, on a build that
+contains the transient unit's changes of handback duty and force-on priority. The C compiler ran
+at ``-O1`` for this build only, because the machine was heavily shared.
+
+================  =============================================================  ======  =========
+Case              Figure                                                         Result  Wall time
+================  =============================================================  ======  =========
+xient_start       enabled from 0 V into 25 A at 48 V: Vout pulled to -0.9 V      fail    778 s
+                  before the first pulse, at most about 1 V, two further
+                  prebias measurements and four fault events, latched before
+                  regulation, no power good. 0 missed updates over 242
+                  update points, path latency 15 clocks
+xient_vin_low     the same start at 36 V, latched before regulation              fail    772 s
+xient_vin_high    the same start at 60 V, latched before regulation              fail    774 s
+xient_handback    the same start, latched before regulation                      fail    776 s
+xient_repeat      the same start, latched before regulation                      fail    776 s
+xient_soft_start  the same start, SeqLatched when the step was due               fail    688 s
+xient_fault       the same start, latched before regulation                      fail    777 s
+xient_shed        the same start, latched before regulation                      fail    777 s
+xient_commit      the same start, latched before regulation                      fail    764 s
+================  =============================================================  ======  =========
+
+No case reached a load step, so none of the step, handback, shed, commit or pin-to-gate figures
+was measured. The cases stay in the suite as known issues.
+
 Results
 -------
 

@@ -457,6 +457,15 @@ endfunction
 
 // Fault-free end of a case, with the missed updates
 task automatic xient_finish();
+  foreach (fault_events[i])
+    $display(
+        "  event %0d: %s phase %0d %s in clock %0d",
+        i,
+        fault_events[i].code.name(),
+        fault_events[i].phase,
+        fault_events[i].response.name(),
+        fault_events[i].at
+    );
   check_eq(fault_events.size(), 0, "fault events");
   check_eq(xient_pgood_early, 0, "clocks with power good outside regulation");
   xient_pgood_watch = 1'b0;
