@@ -312,3 +312,20 @@ proofs and the review of the code.
        away from the load.
      - ``top_trn_step``, with the DPWM observer checking every next-duty write against the words
        that ``qd_dpwm`` receives. Assertion ``TrnPreloadPin_A``.
+   * - 30
+     - A load step that comes while a phase shed is pending must not wait for the shed, and the
+       shed must not be applied under the step.
+     - high
+     - The transient add aborts a change in progress and makes every candidate active at once
+       (phase manager document, Transient add).
+     - ``xient_shed`` in ``top_xient``: the step comes once the bank load of the shed to two
+       phases is requested, from three active phases. Not reached yet, because the start
+       latches (known issues).
+   * - 31
+     - A compensator bank commit whose copy lands inside a transient must not change the
+       coefficients under the pinned duty.
+     - high
+     - ``hold_swap`` holds the swap until the handback, and the swap is applied at the commit of
+       the first sample after it (compensator document, Commit).
+     - ``xient_commit`` in ``top_xient``: the copy is timed into the transient from a trial step.
+       Not reached yet, because the start latches (known issues).
