@@ -233,6 +233,23 @@ static void print_window(const loop_t *loop)
     printf("\n");
 }
 
+/* The dead band stops the integrator wherever the window mean lies within half a code of the
+   reference, so the settled loop is judged by the codes it rests at and by the on-time the plant
+   sees, which may lie up to half a code of Vout (Vin / 65536 per duty LSB) from the model. */
+
+static void settled_checks(const loop_t *loop, double expect, double vin)
+{
+    long loads = 0;
+    for (int k = 0; k < NP; k++) loads += loop->loads[k];
+    double code_error = loop->code_sum / loop->grid_count - VREF_CODE;
+    double on_error = loop->on_sum / loads - expect;
+    double band = 0.5 * 4e-3 / vin * 65536.0;
+    printf("  mean code %+.3f codes from the reference, mean on-time %+.2f duty LSB from the model\n",
+           code_error, on_error);
+    check(fabs(code_error) <= 0.5, "settled mean code vs reference (codes)", fabs(code_error), 0.5);
+    check(fabs(on_error) <= band, "settled on-time vs model (LSB)", fabs(on_error), band);
+}
+
 /* Load step at 10 A with one clock of dead time, and the settled duty against the model */
 
 static void test_step(double expect)
@@ -271,9 +288,11 @@ static void test_step(double expect)
 
     /* The on-time is truncated to whole fine steps, half a step is 1.7 duty LSB on average */
     double truncation = 0.5 * 65536.0 / (PERIOD * FINE);
-    if (expect >= 0.0)
+    if (expect >= 0.0) {
         check(fabs(mean_duty - expect - truncation) <= 4.0, "settled duty vs model (LSB)",
               fabs(mean_duty - expect - truncation), 4.0);
+        settled_checks(&loop, expect, 48.0);
+    }
     check(plant_shoot_through() == 0, "shoot-through intervals", plant_shoot_through(), 0.0);
 }
 
@@ -312,6 +331,7 @@ static void test_steady(double load, int dead_rise, int dead_fall, double expect
     printf("  mean duty %.2f, mean on-time %.2f duty LSB, model %.2f\n", mean, on_mean, expect);
     check(highest - lowest <= 2.0, "spread of the phase duties (LSB)", highest - lowest, 2.0);
     check(worst <= 2.0, "largest duty from the model (LSB)", worst, 2.0);
+    settled_checks(&loop, expect, 48.0);
     check(plant_shoot_through() == 0, "shoot-through intervals", plant_shoot_through(), 0.0);
 }
 
