@@ -439,8 +439,9 @@ def step_response(bank, i0=10.0, i1=50.0, slew=100.0, vin=pm.VIN_NOM, vref=pm.VO
 class FloatCompensator:
     """The compensator of doc/comp.rst with the filter in floating point.
 
-    The window error and its dead band are integer measurements and are formed exactly. The
-    filter, its clamp and the clamped output history are floating point, with no rounding.
+    The window error and its dead band are integer measurements and are formed exactly, and so is
+    the bumpless rewrite of a preload, which sets the history to a whole duty. The filter, its
+    clamp and the clamped output history are floating point, with no rounding.
     """
 
     def __init__(self, bank):
@@ -453,7 +454,8 @@ class FloatCompensator:
         self.e_hist = [0.0] * 3
         self.u_hist = [0.0] * 3
 
-    def sample(self, code, vref, freeze, duty_min, duty_max):
+    def output(self, code, vref, duty_min, duty_max):
+        """Duty of one accepted sample from the present state, and its filter error."""
         if not self.window:
             self.window = [code] * (WINDOW - 1)
         err = float(window_error(vref, [code] + self.window))
@@ -463,10 +465,109 @@ class FloatCompensator:
             u = float(duty_max)
         elif u < duty_min:
             u = float(duty_min)
-        if not freeze:
-            self.e_hist = [err] + self.e_hist[:2]
-            self.u_hist = [u] + self.u_hist[:2]
-        return u
+        return u, err
+
+    def shift(self, u, err):
+        self.e_hist = [err] + self.e_hist[:2]
+        self.u_hist = [u] + self.u_hist[:2]
+
+    def rewrite(self, duty, error):
+        """Preload to duty at a window error: the next output at that error is the duty."""
+        err = float(max(-ERR_LIMIT - 1, min(ERR_LIMIT, dead_band(error))))
+        whole = int(np.floor(float(np.sum(self.b)) * err + 0.5))
+        history = max(-(1 << 17), min((1 << 17) - 1, duty - whole))
+        self.e_hist = [err] * 3
+        self.u_hist = [float(history)] * 3
+
+
+# Clocks from a sample's accept to its duty word, and the rewrite run of a preload. A preload
+# sampled in clock t reaches a sample accepted in clock t + 21 or later. An earlier sample, in
+# flight or accepted during the run, is computed from the old state, and the preload replaces
+# its history shift at its commit.
+COMP_LATENCY = 7
+PRELOAD_RUN = 20
+
+
+def read_record(path):
+    """Events of a closed-loop record in clock order, and the lines it could not use."""
+    events = []
+    latches = []
+    window = None
+    point = ('unknown', 0.0, 0.0)
+    problems = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            field = line.split()
+            if not field:
+                continue
+            try:
+                if field[0] == 'point':
+                    point = (field[1], float(field[2]), float(field[3]))
+                elif field[0] == 'reset':
+                    events.append((int(field[1]), 0, 'reset', ()))
+                elif field[0] == 'sample':
+                    clock, tag, code, vref, freeze, dmin, dmax, duty, other = (int(v) for v in field[1:10])
+                    events.append((clock - COMP_LATENCY, 2, 'sample',
+                                   (clock, tag, code, vref, freeze, dmin, dmax, duty, other)))
+                elif field[0] == 'preload':
+                    events.append((int(field[1]), 1, 'preload', (int(field[2]), int(field[3]))))
+                elif field[0] == 'swap':
+                    events.append((int(field[1]), 1, 'swap', ()))
+                elif field[0] == 'latch':
+                    latches.append(tuple(int(v) for v in field[1:7]))
+                elif field[0] == 'window' and len(field) == 3:
+                    window = (int(field[1]), int(field[2]))
+                else:
+                    raise ValueError
+            except (ValueError, IndexError):
+                problems.append(f'line {number}: cannot parse "{line.strip()}"')
+    events.sort(key=lambda event: (event[0], event[1]))
+    return point, events, latches, window, problems
+
+
+def replay(events, bank, problems):
+    """Run the floating-point compensator over the record. Returns the duties by tag, with the
+    clock of their valid, the RTL minus floating-point difference of each duty word with its
+    clock, the number of preloads applied and the clock of the last one."""
+    comp = FloatCompensator(bank)
+    by_tag = {}
+    words = []
+    pending = None
+    applied = 0
+    last_preload = None
+    for accept, _, kind, data in events:
+        if kind == 'reset':
+            comp.reset()
+            by_tag = {}
+            pending = None
+            continue
+        if kind == 'swap':
+            problems.append(f'clock {accept}: a bank swap, which the replay does not model')
+            continue
+        if kind == 'preload':
+            pending = (accept, data)
+            continue
+
+        # Apply a preload whose run ended before this sample, else at its commit
+        clock, tag, code, vref, freeze, dmin, dmax, duty, other = data
+        if pending and pending[0] + PRELOAD_RUN < accept:
+            comp.rewrite(*pending[1])
+            applied += 1
+            last_preload = pending[0]
+            pending = None
+        u, err = comp.output(code, vref, dmin, dmax)
+        if pending:
+            comp.rewrite(*pending[1])
+            applied += 1
+            last_preload = pending[0]
+            pending = None
+        elif not freeze:
+            comp.shift(u, err)
+        if other and (last_preload is None or accept - last_preload > 60):
+            problems.append(f'clock {clock}: a preload flag with no preload in the record')
+        by_tag.setdefault(tag, []).append((clock, u))
+        words.append((clock, duty - u))
+    return by_tag, words, applied, last_preload
 
 
 def compare_record(path, sv_log=None, bank_index=0, limit=2.0):
@@ -474,50 +575,19 @@ def compare_record(path, sv_log=None, bank_index=0, limit=2.0):
     compare every duty latched in the steady-state window with it. Returns the number of
     failures, and prints the case result and the closing line."""
     bank = load_banks()[bank_index]
-    comp = FloatCompensator(bank)
-    samples = []
-    latches = []
-    window = None
-    point = 'unknown'
-    problems = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            field = line.split()
-            if not field:
-                continue
-            if field[0] == 'point':
-                point = field[1]
-                print(f'operating point {point}: {float(field[2]):g} V, {float(field[3]):g} A')
-            elif field[0] == 'reset':
-                samples.append(('reset',))
-            elif field[0] == 'sample':
-                clock, tag, code, vref, freeze, dmin, dmax, duty, other = (int(v) for v in field[1:10])
-                if other:
-                    problems.append(f'line {number}: a preload or bank swap, which the replay does not model')
-                samples.append((clock, tag, code, vref, freeze, dmin, dmax, duty))
-            elif field[0] == 'latch':
-                latches.append(tuple(int(v) for v in field[1:7]))
-            elif field[0] == 'window' and len(field) == 3:
-                window = (int(field[1]), int(field[2]))
-            else:
-                problems.append(f'line {number}: cannot parse "{line.strip()}"')
+    point, events, latches, window, problems = read_record(path)
+    print(f'operating point {point[0]}: {point[1]:g} V, {point[2]:g} A')
     if window is None:
         problems.append('no steady-state window in the record')
 
-    # Replay every accepted sample from reset on
-    print(f'replaying {sum(1 for s in samples if s[0] != "reset")} accepted samples')
-    by_tag = {}
-    in_window = []
-    for entry in samples:
-        if entry[0] == 'reset':
-            comp.reset()
-            by_tag = {}
-            continue
-        clock, tag, code, vref, freeze, dmin, dmax, duty = entry
-        u = comp.sample(code, vref, freeze, dmin, dmax)
-        by_tag.setdefault(tag, []).append((clock, u))
-        if window and window[0] <= clock <= window[1]:
-            in_window.append(duty - u)
+    # Replay every accepted sample from reset on, with the preloads
+    samples = sum(1 for event in events if event[2] == 'sample')
+    print(f'replaying {samples} accepted samples')
+    by_tag, words, applied, last_preload = replay(events, bank, problems)
+    print(f'{applied} preloads applied, the last in clock {last_preload}')
+    if window and last_preload is not None and last_preload >= window[0]:
+        problems.append(f'preload in clock {last_preload} inside the window')
+    in_window = [delta for clock, delta in words if window and window[0] <= clock <= window[1]]
 
     # Compare each latched duty with the floating-point duty of its sample
     worst = 0.0
@@ -540,6 +610,9 @@ def compare_record(path, sv_log=None, bank_index=0, limit=2.0):
             over += 1
             if over <= 10:
                 print(f'  clock {clock}: phase {phase} latched {duty}, floating point {earlier[-1]:.3f}')
+    if window:
+        periods = (window[1] - window[0]) / pm.PERIOD_CLOCKS
+        print(f'window of {window[1] - window[0]} clocks, about {periods:.0f} master periods')
     if in_window:
         print(f'{len(in_window)} duty words in the window, RTL minus floating point from '
               f'{min(in_window):.3f} to {max(in_window):.3f} LSB')
@@ -551,7 +624,7 @@ def compare_record(path, sv_log=None, bank_index=0, limit=2.0):
         print(f'  {problem}')
 
     ok = not problems and over == 0
-    print(f'{"PASS" if ok else "FAIL"} float_{point}: steady-state duty against the floating-point compensator')
+    print(f'{"PASS" if ok else "FAIL"} float_{point[0]}: steady-state duty against the floating-point compensator')
 
     # Add the testbench's own totals
     passed, failed = (1, 0) if ok else (0, 1)

@@ -307,12 +307,14 @@ endtask
 
 task automatic test_loop();
   run_case("loop_steady");
+  run_case("loop_settled");
   run_case("loop_reference_step");
   run_case("loop_load_step");
   run_case("loop_constant_on_time");
 endtask
 
 `TB_CASE_PROCESS(loop_steady)
+`TB_CASE_PROCESS(loop_settled)
 `TB_CASE_PROCESS(loop_constant_on_time)
 `TB_CASE_PROCESS(loop_float)
 `TB_CASE_PROCESS(loop_reference_step)
@@ -345,6 +347,16 @@ task automatic loop_steady();
   case_end();
 endtask
 
+// Settled loop against the plant's operating point, judged by the rule of reference_settled
+task automatic loop_settled();
+  case_begin("loop_settled");
+  loop_start(LoadNominal);
+  clocks(settle_us * ClocksPerUs);
+  reference_settled(VoutTarget, "steady");
+  loop_finish();
+  case_end();
+endtask
+
 // No limit cycle: in steady state every phase keeps its on-time, and a pulse may change only
 // after the clean Vout stream changed. A changed code stays in the window for 12 samples and in
 // the filter history for 3 more, its duty word reaches a phase at its next update point and the
@@ -363,6 +375,8 @@ task automatic loop_constant_on_time();
   int     moves = 0;
   int     explained = 0;
   int     pulses = 0;
+  int     judged = 0;
+  int     excusable = 0;
   case_begin("loop_constant_on_time");
   loop_start(LoadNominal);
   clocks(settle_us * ClocksPerUs);
@@ -396,20 +410,23 @@ task automatic loop_constant_on_time();
     if (window_error > 192 || window_error < -192) outside.push_back(comp_sample_at[n]);
   end
 
-  // Every change of a pulse width must follow a stream change
+  // Every change of a pulse width must follow a stream change. Count the judged pulses that a
+  // move would be excused at, so the case shows how much of the record it really judges.
   for (int k = 0; k < 6; k++) begin
     int widths[longint];
     pulses += u_gates.pulse_width[k].size();
     foreach (u_gates.pulse_width[k][i]) widths[u_gates.pulse_width[k][i]] = 1;
     for (int i = 1; i < u_gates.pulse_width[k].size(); i++) begin
+      longint at;
+      bit     found;
+      at = u_gates.pulse_end[k][i] / FineSteps;
+      if (at < judged_from) continue;
+      found = 1'b0;
+      foreach (changes[j]) if (changes[j] <= at && changes[j] > at - MoveWindow) found = 1'b1;
+      foreach (outside[j]) if (outside[j] <= at && outside[j] > at - MoveWindow) found = 1'b1;
+      judged++;
+      if (found) excusable++;
       if (u_gates.pulse_width[k][i] != u_gates.pulse_width[k][i-1]) begin
-        longint at;
-        bit     found;
-        at = u_gates.pulse_end[k][i] / FineSteps;
-        if (at < judged_from) continue;
-        found = 1'b0;
-        foreach (changes[j]) if (changes[j] <= at && changes[j] > at - MoveWindow) found = 1'b1;
-        foreach (outside[j]) if (outside[j] <= at && outside[j] > at - MoveWindow) found = 1'b1;
         moves++;
         if (found) explained++;
         else
@@ -431,6 +448,10 @@ task automatic loop_constant_on_time();
   $display(
       "  %0d on-time moves over %0d pulses, %0d of them after a change of the clean codes or outside the band",
       moves, pulses, explained);
+  $display(
+      "  a move would be excused at %0d of the %0d judged pulses (%.1f%%), so at least half must be judged",
+      excusable, judged, 100.0 * real'(excusable) / real'(judged > 0 ? judged : 1));
+  check(2 * excusable <= judged, "a move would be excused at more than half of the judged pulses");
   check(pulses > 6 * 300, "fewer high-side pulses than expected over 1 ms");
   check(comp_sample_code.size() > 4000, "fewer clean samples than expected over 1 ms");
   check_eq(moves - explained, 0,
@@ -468,6 +489,28 @@ task automatic float_point(string point, output real vin, output real load);
     end
   endcase
 endtask
+
+// Compensator preloads and bank swaps for the record. The replay rewrites its state with each
+// preload as the compensator document specifies, so the sequencer's prebias preload and any
+// handback are part of the replayed stream.
+logic float_bank_q = 1'b0;
+
+always @(posedge clk) begin
+  if (float_record != 0 && rst_n === 1'b1) begin
+    if (u_dut.preload.valid === 1'b1)
+      $fwrite(
+          float_record,
+          "preload %0d %0d %0d\n",
+          cycle,
+          u_dut.preload.duty,
+          $signed(
+              u_dut.preload.error
+          )
+      );
+    if (u_dut.comp_bank !== float_bank_q) $fwrite(float_record, "swap %0d\n", cycle);
+  end
+  float_bank_q <= u_dut.comp_bank;
+end
 
 // Settled closed loop with every accepted sample and every latched duty written to a record,
 // which the floating-point compensator of the scripts then replays
@@ -515,25 +558,67 @@ task automatic loop_float();
   case_end();
 endtask
 
-// Reference steps up and down
+// Settled loop over 200 us at a reference. The dead band stops the integrator wherever the window
+// mean lies within half a code of the reference, so the mean clean code must lie within half a
+// code of it, and the mean on-time at the pins within half a code of Vout (Vin / 65536 per duty
+// LSB) of the floating-point operating point.
+task automatic reference_settled(real volts, string point);
+  real    code_mean;
+  real    on_lsb;
+  real    band_lsb;
+  real    reference;
+  longint code_sum;
+  comp_sample_code.delete();
+  comp_sample_at.delete();
+  u_gates.on_sum   = 0;
+  u_gates.on_count = 0;
+  vout_window();
+  comp_log = 1'b1;
+  clocks(200 * ClocksPerUs);
+  comp_log   = 1'b0;
+  vout_watch = 1'b0;
+  comp_duties.delete();
+  code_sum = 0;
+  foreach (comp_sample_code[n]) code_sum += comp_sample_code[n];
+  check(comp_sample_code.size() > 900 && u_gates.on_count > 400,
+        "fewer samples or pulses than expected over 200 us");
+  reference = real'(vref_code(volts)) / 256.0;
+  code_mean = real'(code_sum) / real'(comp_sample_code.size() > 0 ? comp_sample_code.size() : 1);
+  on_lsb = real'(u_gates.on_sum) / real'(u_gates.on_count > 0 ? u_gates.on_count : 1) *
+      65536.0 / 19200.0;
+  band_lsb = 0.5 * VoutLsb / 48.0 * 65536.0;
+  $display("  at %.1f V: Vout %.4f V mean, mean clean code %.3f (reference %.3f)", volts,
+           vout_sum / real'(vout_count), code_mean, reference);
+  $display("  at %.1f V: mean on-time %.2f duty LSB, floating-point %.2f, %.2f apart (band %.2f)",
+           volts, on_lsb, expect_duty[point], on_lsb - expect_duty[point], band_lsb);
+  check(code_mean >= reference - 0.5 && code_mean <= reference + 0.5, $sformatf(
+        "at %.1f V: mean clean code more than half a code from the reference", volts));
+  check(
+      on_lsb >= expect_duty[point] - band_lsb && on_lsb <= expect_duty[point] + band_lsb, $sformatf(
+      "at %.1f V: mean on-time more than half a code of Vout from the floating-point duty", volts));
+  check(vout_sum / real'(vout_count) > volts - 0.02 && vout_sum / real'(vout_count) < volts + 0.02,
+        $sformatf("Vout mean %.4f V after the step to %.1f V", vout_sum / real'(vout_count), volts
+        ));
+endtask
+
+// Reference steps up and down. The sampled loop has closed-loop poles with time constants of
+// 0.5 to 0.76 ms (comp_response.py, bank 0 at 48 V and 45 A), and the dead band slows the last
+// approach because the integrator sees only the error beyond half a code, so each step is given
+// 1.2 ms before it is judged.
+localparam longint ReferenceSettleUs = 1200;
+
 task automatic loop_reference_step();
-  real mean;
-  real worst;
   case_begin("loop_reference_step");
   loop_start(LoadNominal);
   clocks(settle_us * ClocksPerUs);
   write_config(config_index("CMP_VREF"), vref_code(12.1));
   commit_and_wait("reference up");
-  clocks(400 * ClocksPerUs);
-  vout_window();
-  duty_window(100 * ClocksPerUs, "reference", "after the step to 12.1 V", mean, worst);
-  vout_watch = 1'b0;
-  check(vout_sum / real'(vout_count) > 12.08 && vout_sum / real'(vout_count) < 12.12, $sformatf(
-        "Vout mean %.4f V after the step to 12.1 V", vout_sum / real'(vout_count)));
+  clocks(ReferenceSettleUs * ClocksPerUs);
+  reference_settled(12.1, "reference");
   write_config(config_index("CMP_VREF"), vref_code(VoutTarget));
   commit_and_wait("reference down");
-  clocks(400 * ClocksPerUs);
-  duty_window(100 * ClocksPerUs, "steady", "after the step back to 12 V", mean, worst);
+  clocks(ReferenceSettleUs * ClocksPerUs);
+  reference_settled(VoutTarget, "steady");
   loop_finish();
   case_end();
 endtask
