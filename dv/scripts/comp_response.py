@@ -486,6 +486,14 @@ class FloatCompensator:
 # its history shift at its commit.
 COMP_LATENCY = 7
 PRELOAD_RUN = 20
+FLAG_REACH = 128
+
+
+def error_field(text):
+    """Preload error of a record, the low 18 bits as two's complement. The simulator may print the
+    field with the bits of the duty above it."""
+    value = int(text) & ((1 << 18) - 1)
+    return value - (1 << 18) if value >> 17 else value
 
 
 def read_record(path):
@@ -510,7 +518,7 @@ def read_record(path):
                     events.append((clock - COMP_LATENCY, 2, 'sample',
                                    (clock, tag, code, vref, freeze, dmin, dmax, duty, other)))
                 elif field[0] == 'preload':
-                    events.append((int(field[1]), 1, 'preload', (int(field[2]), int(field[3]))))
+                    events.append((int(field[1]), 1, 'preload', (int(field[2]), error_field(field[3]))))
                 elif field[0] == 'swap':
                     events.append((int(field[1]), 1, 'swap', ()))
                 elif field[0] == 'latch':
@@ -535,6 +543,7 @@ def replay(events, bank, problems):
     pending = None
     applied = 0
     last_preload = None
+    flagged = []
     for accept, _, kind, data in events:
         if kind == 'reset':
             comp.reset()
@@ -563,10 +572,17 @@ def replay(events, bank, problems):
             pending = None
         elif not freeze:
             comp.shift(u, err)
-        if other and (last_preload is None or accept - last_preload > 60):
-            problems.append(f'clock {clock}: a preload flag with no preload in the record')
+        if other:
+            flagged.append(clock)
         by_tag.setdefault(tag, []).append((clock, u))
         words.append((clock, duty - u))
+
+    # Each word flagged by the observer must follow a recorded preload or swap within one grid
+    # interval and the latency
+    changes = [event[0] for event in events if event[2] in ('preload', 'swap')]
+    for clock in flagged:
+        if not any(clock - FLAG_REACH <= at <= clock for at in changes):
+            problems.append(f'clock {clock}: a preload flag with no preload in the record')
     return by_tag, words, applied, last_preload
 
 
