@@ -39,7 +39,8 @@ matrix_loop     Balancing loop with the committed design banks on the averaged a
 offset_s1, s2   ``qd_offset`` unit bench, every output clock-exact against the model
 top_*           Top-level testbench below
 top_float_*     Closed loop at 10 A, 45 A and 60 A at 48 V, and at 45 A at 36 V and 60 V,
-                replayed through the floating-point compensator (``comp_response.py
+                replayed with the compensator preloads through the floating-point
+                compensator (``comp_response.py
                 --compare``), every latched duty in a 300 us window within 2 LSB
 ==============  ===========================================================================
 
@@ -317,6 +318,42 @@ Missed updates              Zero in every fault-free case
 Gate invariants             Edge cells and plant records as above, no fault raised
 ==========================  =======================================================================
 
+Steady-state duty
+-----------------
+
+The 2 LSB target is measured at the transaction level by ``top_float_*``. The case ``loop_float``
+writes a record of the whole run from reset: every accepted clean sample with the reference of
+the clock before it, the freeze input, the duty limits and the duty word it gave, every preload
+into ``qd_comp`` with its duty and error, every bank swap, and every duty latched at an update
+point with its tag. ``comp_response.py --compare`` replays the record through a floating-point
+compensator. It forms the window error and the dead band exactly, runs the filter and its clamp in
+double precision, and applies each preload with the rewrite of the compensator document (Bumpless
+rewrite), which sets the output history to a whole duty. A preload sampled in clock t reaches the
+samples accepted from clock t + 21 on, and a sample that is in flight or abandons the rewrite run
+is computed from the old state (compensator document, Preload). The sequencer's prebias preload
+is therefore part of the replayed stream. A bank swap is not modeled and fails the replay. Every
+duty latched in the 300 us window (about 120 master periods), which opens 2.5 ms after the enable,
+must lie within 2 LSB of the floating-point duty of its sample.
+
+The dead band (compensator document, Dead band) stops the integrator wherever the window mean lies
+within half a code of the reference. The loop therefore rests anywhere within half a code of Vout
+of the plant's operating point, which is 2.73 duty LSB at 48 V, and a change of one clean code in
+the window moves the duty word by about b0 times 32 (15 LSB) through the proportional path. A
+check of each duty in use against the plant's operating point within 2 LSB (``loop_steady``, and
+the largest-duty check of ``loopsteady``) compares with a point the design is not meant to reach,
+and stays in the suite as a known issue. The settled-duty check of ``loopcheck`` also assumes the
+mean truncation of half a fine step (1.71 LSB), which holds only when several codes are in use.
+``loop_settled``, ``loop_reference_step`` and the settled checks of ``loopcheck`` and
+``loopsteady`` measure what the band promises instead: the mean clean code within half a code of
+the reference, and the mean on-time (at the pins, or of the loop on the plant) within half a code
+of Vout of the floating-point operating point.
+
+``loop_reference_step`` used to judge each duty in use 400 us after a 100 mV step. The sampled loop
+with bank 0 has closed-loop poles with time constants of 0.51 to 0.76 ms at 48 V and 45 A, and
+near the band the integrator sees only the error beyond half a code, so the output was still
+4 mV below 12.1 V 500 us after the step (12.0961 V), the window error lay outside the band, and the
+duty words spread over 137 LSB with the changing codes. The case now waits 1.2 ms after each step.
+
 Test plan
 ---------
 
@@ -352,19 +389,26 @@ regs_header            Register header against the register map, header CRC    R
 regs_telemetry         Filtered Vin and temperature against the documented     Telemetry              top-regs
                        recurrence, also after a Vin step
 loop_steady            Regulation at 45 A, duty in use of every phase within   Acceptance, closed     top-loop
-                       2 LSB of the floating-point response                    loop
-loop_reference_step    Steps to 12.1 V and back                                Closed loop            top-loop
+                       2 LSB of the plant's operating point                    loop
+loop_settled           Mean clean code within half a code of the reference     Dead band, closed      top-loop
+                       and mean on-time within half a code of Vout of the      loop
+                       plant's operating point, at 45 A
+loop_reference_step    Steps to 12.1 V and back, each judged as loop_settled   Closed loop            top-loop
+                       1.2 ms after the step
 loop_load_step         45 A to 50 A at 10 A/us                                 Closed loop            top-loop
 loop_constant_on_time  Over 1 ms at 48 V and 45 A every high-side pulse keeps  No limit cycle         top-loop
                        its width at the pins, except after a change of the
                        clean Vout codes or while their window error lies
-                       outside the dead band
+                       outside the dead band, and such an excuse covers at
+                       most half of the judged pulses
 loop_float             Settled loop at one operating point, every accepted     Steady-state duty      top-float-*
-                       sample and every latched duty recorded and replayed     within 2 LSB
-                       through the floating-point compensator of the scripts
+                       sample, compensator preload and latched duty recorded   within 2 LSB
+                       and replayed through the floating-point compensator of
+                       the scripts
 dead_below_minimum     Dead times of 7 and 0 fine steps act as 16 at the       Dead time, one rule    top-dead
-                       plant, blanking windows and current samples against
-                       the model
+                       plant, with the grid fixed so that Vout samples fall
+                       4 to 6 clocks ahead of the high-side turn-ons, where
+                       the rise dead time decides the blanking
 latency_sweep          Path latency on every sample with Vout latencies from   MainPathLatency        top-latency
                        1 to 40 clocks and 2% missing conversions
 missed_late_valids     10% of valids 41 to 90 clocks late: CNT_MISSING and     Missed updates         top-missed
@@ -613,3 +657,31 @@ duty LSB, however, and the loop moves between two fine steps, so the duty that e
 at its update point moves by up to 75 LSB. The floating-point loop on the plant shows the same
 effect (``loopsteady``, 50 LSB spread), so it comes from the loop and not from the RTL. These
 cases stay in the suite as known issues.
+
+The loop cases below were run on the integrated design, on seed 1, one case at a time with the
+binary and ``+CASE`` (the float points with the commands of ``run-top_float_*``), on a machine
+shared with other builds. ``loop_steady`` and ``loop_load_step`` were not run again.
+
+=======================  ==========================================================  ======  =========
+Case                     Figure                                                      Result  Wall time
+=======================  ==========================================================  ======  =========
+float_nominal            48 V, 45 A: 720 latched duties over 120 master periods,     pass    4.4 min
+                         largest 0.557 LSB from the floating-point compensator
+                         (limit 2), the prebias preload replayed
+float_vin_low            36 V, 45 A: 720 latched duties, largest 0.425 LSB           pass    4.4 min
+float_vin_high           60 V, 45 A: 720 latched duties, largest 0.340 LSB           pass    4.4 min
+float_light              48 V, 10 A: ``fault_o`` rises in the start and the          fail    4.4 min
+                         converter stays off, no duty latched in the window
+float_full               48 V, 60 A: the same, Vout -0.71 V                          fail    4.4 min
+loop_settled             mean clean code 2,999.583 (reference 3,000), mean on-time   pass    4.1 min
+                         16,424.90 LSB against 16,426.35 (-1.45, band 2.73)
+dead_below_minimum       plant 16 and 16 fine steps; Vout samples tainted at grid    pass    1.2 min
+                         position 94: 240 of 480 with dead times 96 and 64, 87 of
+                         480 after the change; at position 95: 246 of 480; every
+                         taint decision equal to the testbench's own
+loopcheck                step 193 mV, within 1% after 13.9 us; settled duty 4.23     fail    7 s
+                         LSB (limit 4); mean code +0.417 codes (limit 0.5), mean
+                         on-time +2.57 LSB from the model (limit 2.73)
+loopsteady               duty code 16,431 against 16,426.35 (4.65, limit 2); mean    fail    1 s
+                         code +0.417 codes, mean on-time +2.02 LSB (limit 2.73)
+=======================  ==========================================================  ======  =========

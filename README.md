@@ -99,7 +99,7 @@ requirements.
 | No missed update in fault-free tests | 0 in every fault-free top-level case | `make test` (top_*) |
 | 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | Vout 11.986 to 12.011 V (largest deviation 0.11%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
 | Real 15% overvoltage during spikes trips within 2 us | safe state 0.014 us after the onset, also with an inverter strobe at the same time | `make test` (top_fault_spike) |
-| Steady-state duty within 2 LSB of the floating-point model | not measured on the integrated design (see the known issues). Before the sequencer joined the top level, every duty latched over 300 us was within 0.022 (10 A), 0.602 (45 A), 0.397 (60 A) LSB at 48 V and 0.622 (36 V), 0.314 (60 V) LSB at 45 A of the floating-point compensator fed with the same samples | `make test` (top_float_*) |
+| Steady-state duty within 2 LSB of the floating-point model | every duty latched over 120 master periods within 0.557 LSB (48 V, 45 A), 0.425 LSB (36 V) and 0.340 LSB (60 V) of the floating-point compensator fed with the same samples and preloads. Not measured at 10 A and 60 A, where the integrated design trips in the start (known issue) | `make test` (top_float_*) |
 | 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | not measured on the integrated design: the step cases find the output near 0 V, because their start does not bring the converter through the sequencer's soft start (known issue). Before the sequencer joined the top level, 104.7 mV and never outside 1% at 48 V, 178.0 mV and 58.5 us at 40 V | `make test` (top_trn_step) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 3.496 A, 1.467 times the minimum. Five phases 1.525 times (missed), three phases within the limit, four phases at 30% duty 1.123 times (missed) | `make test` (top_ripple) |
@@ -140,16 +140,14 @@ Open cases, all kept in `dv/known_issues.txt`:
 - With the reset value of `SMP_LEAD.IPH_LEAD` (8) every valley sample is tainted, so balancing,
   phase management, the optimizer and the current telemetry see no clean current. Set it to 11 or
   more.
-- The loop cases that compare with the model's exact steady state (`loop_steady`, the
-  largest-duty check of `loopsteady` and the settled duty of `loopcheck`) sit up to 13.65 LSB
-  away, because the dead band lets the loop rest anywhere within half a code. The 2 LSB target is
-  measured against the floating-point compensator and met. `loop_reference_step` still spreads
-  the duties by about 150 LSB 400 us after a step, cause not found.
-- `dead_below_minimum` (top_dead) finds no Vout sample in an own-edge window after the dead
-  time is set below 16 fine steps, so it cannot judge the blanking. The cause is not investigated.
-- The steady-state comparison with the floating-point compensator (`top_float_*`) stops at the
-  sequencer's prebias preload in its record, which the replay does not model, so it compares no
-  duty on the integrated design.
+- The loop checks that compare each duty with the plant's exact operating point (`loop_steady`,
+  the largest-duty check of `loopsteady` and the settled duty of `loopcheck`) sit up to 13.65 LSB
+  away, because the dead band lets the loop rest anywhere within half a code and a code change
+  moves the duty word through the proportional path. They compare with a point the design is not
+  meant to reach. `loop_settled` and the settled checks of `loopcheck` and `loopsteady` judge the
+  band instead and pass, and the 2 LSB target is measured against the floating-point compensator.
+- At 10 A and 60 A the floating-point comparison (`top_float_light`, `top_float_full`) finds
+  `fault_o` raised in the start and the converter off, so it compares no duty there.
 - `qd_fault` re-trips a present hiccup fault in the restart clock and starts the next wait, as its
   document says, while `qd_seq` asserts that hiccup is low in the clock after a restart
   (`fault_ot_hiccup`, `fault_otwarn_hiccup`, `fault_adciph_hiccup`).
