@@ -660,7 +660,8 @@ cases stay in the suite as known issues.
 
 The loop cases below were run on the integrated design, on seed 1, one case at a time with the
 binary and ``+CASE`` (the float points with the commands of ``run-top_float_*``), on a machine
-shared with other builds. ``loop_steady`` and ``loop_load_step`` were not run again.
+shared with other builds. ``loop_steady`` and ``loop_load_step`` were not run again, and ``run-top_loop`` was not run as a
+whole.
 
 =======================  ==========================================================  ======  =========
 Case                     Figure                                                      Result  Wall time
@@ -679,6 +680,12 @@ dead_below_minimum       plant 16 and 16 fine steps; Vout samples tainted at gri
                          position 94: 240 of 480 with dead times 96 and 64, 87 of
                          480 after the change; at position 95: 246 of 480; every
                          taint decision equal to the testbench's own
+loop_reference_step      1.2 ms after the step to 12.1 V: mean code 3,024.619         pass    2.7 min
+                         (reference 3,025), on-time -1.49 LSB from 16,562.92; back
+                         at 12 V: mean code 3,000.417, on-time +2.02 LSB (band 2.73)
+loop_constant_on_time    400 pulses per phase, one or two on-times, 150 moves, each   pass    1.9 min
+                         after a change of the clean codes (270 of 4,800 samples);
+                         a move would be excused at 981 of 2,373 judged pulses
 loopcheck                step 193 mV, within 1% after 13.9 us; settled duty 4.23     fail    7 s
                          LSB (limit 4); mean code +0.417 codes (limit 0.5), mean
                          on-time +2.57 LSB from the model (limit 2.73)

@@ -145,7 +145,8 @@ Open cases, all kept in `dv/known_issues.txt`:
   away, because the dead band lets the loop rest anywhere within half a code and a code change
   moves the duty word through the proportional path. They compare with a point the design is not
   meant to reach. `loop_settled` and the settled checks of `loopcheck` and `loopsteady` judge the
-  band instead and pass, and the 2 LSB target is measured against the floating-point compensator.
+  band instead and pass, as does `loop_reference_step` 1.2 ms after each step, and the 2 LSB
+  target is measured against the floating-point compensator.
 - At 10 A and 60 A the floating-point comparison (`top_float_light`, `top_float_full`) finds
   `fault_o` raised in the start and the converter off, so it compares no duty there.
 - `qd_fault` re-trips a present hiccup fault in the restart clock and starts the next wait, as its
