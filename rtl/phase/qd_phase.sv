@@ -305,8 +305,11 @@ module qd_phase
       past_kept_q      <= applied_q & candidates;
       past_managed_q   <= managed;
       past_transient_q <= managed && transient_add_i;
-      if (mask_changed || (managed && transient_add_i)) begin
+      if (managed && transient_add_i) begin
         since_change_q <= '0;
+      end else if (mask_changed) begin
+        // The change shows a clock late, so a boundary in this clock already follows it
+        since_change_q <= DwellW'(boundary);
       end else if (boundary && since_change_q != '1) begin
         since_change_q <= since_change_q + DwellW'(1);
       end
