@@ -447,7 +447,7 @@ Word  Address  Name          Reset
 5     0x114    PWM_DUTY_LIM  0xB3330000
 6     0x118    PWM_UPDATE    0x01400030
 7     0x11C    PWM_TRIM_LIM  0x00000800
-8     0x140    SMP_LEAD      0x00000008
+8     0x140    SMP_LEAD      0x0000000C
 9     0x144    SMP_BLANK     0x10281804
 10    0x148    SMP_GRID      0x015F0032
 11    0x14C    SMP_FILTER    0x08030020
@@ -521,7 +521,7 @@ PWM_DUTY_LIM  31:16    MAX           45875       ``dpwm.duty_max``
 PWM_UPDATE    7:0      LEAD          48          ``dpwm.update_lead``
 PWM_UPDATE    27:16    LEB           320         ``dpwm.leb``
 PWM_TRIM_LIM  14:0     LIMIT         2048        ``dpwm.trim_limit``
-SMP_LEAD      7:0      IPH_LEAD      8           ``sample.iph_lead``
+SMP_LEAD      7:0      IPH_LEAD      12          ``sample.iph_lead``
 SMP_BLANK     7:0      OWN_BEFORE    4           ``sample.own_before``
 SMP_BLANK     15:8     OWN_AFTER     24          ``sample.own_after``
 SMP_BLANK     23:16    INV_AFTER     40          ``sample.inv_after``
@@ -620,6 +620,13 @@ function ``dead_time_effective`` of ``qd_pkg`` gives.
 around the next edges, so keep LEAD >= 26 + ``SMP_LEAD.IPH_LEAD`` and
 LEAD >= 10 + ``SMP_BLANK.OWN_BEFORE`` + ceil(``PWM_DEAD.RISE`` / 16). The reset
 value of 48 meets both with the other reset values.
+A valley sample is taken ``SMP_LEAD.IPH_LEAD`` clocks before the coarse clock
+of the high-side turn-on, and it is clean only when it lies before the
+blanking window of the low-side turn-off, so IPH_LEAD must be above
+``SMP_BLANK.OWN_BEFORE`` + ``PWM_DEAD.RISE`` / 16 (see the sampling document).
+With the reset values of 4 clocks and 96 fine steps the window opens 10 clocks
+before the turn-on, so IPH_LEAD must be at least 11. The reset value of 12
+leaves one clock of margin.
 ``PH_PRIORITY.ORDER`` holds six 3-bit phase numbers, the phase shed first in
 bits 2:0. Its reset value sheds phase 5 first and phase 0 last.
 

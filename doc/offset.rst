@@ -77,8 +77,8 @@ The estimate uses only periods in which no cluster sum was tainted. A valley sam
 ``iph_lead`` clocks before its turn-on, and it is tainted when it falls inside the blanking window
 of the low-side turn-off, which opens ``own_before`` clocks plus the rise dead time before the
 turn-on. You must therefore set ``SMP_LEAD.IPH_LEAD`` above ``SMP_BLANK.OWN_BEFORE`` plus
-``ceil(max(PWM_DEAD.RISE, 16) / 16)`` before you enable the optimizer. The reset values (8 against
-4 + 6) do not meet this, and with them the descent never completes a measurement.
+``ceil(max(PWM_DEAD.RISE, 16) / 16)`` before you enable the optimizer. The reset values (12 against
+4 + 6) meet this, and with a lead of 10 or less the descent never completes a measurement.
 
 Offsets and banks
 -----------------

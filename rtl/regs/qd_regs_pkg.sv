@@ -102,7 +102,7 @@ package qd_regs_pkg;
       '{addr: 12'h114, mask: 32'hFFFFFFFF, reset: 32'hB3330000},
       '{addr: 12'h118, mask: 32'h0FFF00FF, reset: 32'h01400030},
       '{addr: 12'h11C, mask: 32'h00007FFF, reset: 32'h00000800},
-      '{addr: 12'h140, mask: 32'h000000FF, reset: 32'h00000008},
+      '{addr: 12'h140, mask: 32'h000000FF, reset: 32'h0000000C},
       '{addr: 12'h144, mask: 32'hFFFFFFFF, reset: 32'h10281804},
       '{addr: 12'h148, mask: 32'h017F7F7F, reset: 32'h015F0032},
       '{addr: 12'h14C, mask: 32'h0F0F0FFF, reset: 32'h08030020},
