@@ -10,6 +10,14 @@ of the working bank is multiplied by the error vector in six multiply-accumulate
 is integrated into trim k with a programmable gain and clamp. Every active phase therefore gets a
 new trim once per period. The trims go to ``qd_dpwm``, which adds them to the common duty.
 
+Only the differences between the trims move current from one phase to another, because the
+compensator sets the common duty. A step of one trim also moves the mean of the trims, and with
+nothing to hold it the mean walks with every bias of the rounding until each trim sits at its
+limit. Each row therefore spreads its step over the whole active set so that the sum of the trims
+does not change, and it also subtracts the mean of the trims of the set from every trim of the
+set, which removes what the rounding and the clamp leave. The trims keep their full range for the
+differences.
+
 The matrix store in ``qd_regs`` holds one bank of 36 Q1.15 coefficients for each of the 64 active
 masks. The unit copies the bank of the requested mask into 36 working registers through the
 matrix load port, on a request from ``qd_phase`` or after a configuration commit. The rows only
@@ -71,6 +79,10 @@ Quantity                Format      Meaning
 ``a_k``                 31 bits     Signed row sum ``sum_j M[k][j] * e_j``
 ``u_k``                 16 bits     Signed row result, ``a_k / 2^15`` rounded
 ``G``, ``sh``           16, 4 bits  ``cfg_i.gain`` (unsigned) and ``cfg_i.gain_shift``
+``p_k``                 33 bits     Signed integration step of row k
+``T``                   19 bits     Signed sum of the trims of the row's active mask
+``m``                   17 bits     Signed mean of those trims
+``q_k``                 33 bits     Signed share of the step of row k for each trim of the set
 ``L``                   15 bits     ``trim_limit_i`` (unsigned)
 ``trim_k``              16 bits     Signed trim of phase k
 ======================  ==========  =============================================================
@@ -91,30 +103,51 @@ N    R_N
 For a row of phase k with active mask A (N phases):
 
 #. ``S = sum of s_j for j in A``.
-#. ``e_j = floor((N * s_j - S) * R_N / 2^16)`` for j in A, and ``e_j = 0`` for j not in A.
+#. ``e_j = floor((2 * (N * s_j - S) + N) * R_N / 2^17)`` for j in A, and ``e_j = 0`` for j not in
+   A.
 #. ``u_k = floor((2^14 + sum over j = 0..5 of M[k][j] * e_j) / 2^15)``.
-#. ``trim_k = clamp(trim_k - floor((u_k * G + h) / 2^sh), -L, +L)``, with ``h = 2^(sh - 1)`` for
-   ``sh > 0`` and ``h = 0`` for ``sh = 0``.
+#. ``p_k = floor((u_k * G + h) / 2^sh)``, with ``h = 2^(sh - 1)`` for ``sh > 0`` and ``h = 0`` for
+   ``sh = 0``.
+#. ``T = sum of trim_j for j in A`` and ``m = floor(T * R_N / 2^16)``, with the trims as they are
+   before this row is written.
+#. ``q_k = floor(p_k * R_N / 2^16)``.
+#. For every j in A, ``trim_j = clamp(trim_j - m + q_k - p_k, -L, +L)`` for j = k and
+   ``trim_j = clamp(trim_j - m + q_k, -L, +L)`` otherwise.
 
-``e_j`` is the error of phase j in half codes, close to ``s_j - S / N``. The row result and the
-integration step are rounded to the nearest integer, halves upward. With the small gains that the
-loop needs (see `Choosing the gain`_), a floor in these two places would move every trim by up to
-one LSB per period at zero error. A phase whose current is
-above the mean has a positive error, and with a positive diagonal the row lowers its trim. Note
-that the clamp applies only when a row is written. A trim stays as it is when ``L`` is lowered,
-and ``qd_dpwm`` clamps every trim it uses to its own ``trim_limit`` in any case.
+``e_j`` is the error of phase j in half codes, ``s_j - S / N`` rounded to the nearest integer.
+The error, the row result and the integration step are rounded, halves upward, because with the
+small gains that the loop needs (see `Choosing the gain`_) a floor in any of these places moves
+the trims by up to one LSB per period at zero error. A phase whose current is above the mean has a
+positive error, and with a positive diagonal the row lowers its trim.
+
+Row k therefore moves trim k by ``p_k`` against the other trims of the set, and the sum of the
+trims of A after the write-back is ``T - N m + N q_k - p_k``, which lies between ``-N`` and ``N``
+unless a trim was clamped. At zero steps the trims stand still. Note that the clamp applies to every trim of A when a row is written, so a lower
+``L`` takes effect at the next row. ``qd_dpwm`` clamps every trim it uses to its own
+``trim_limit`` in any case.
+
+The rounding bounds how far a step can lie from the exact value ``G / 2^sh`` times
+``sum_j M[k][j] * x_j / 2^15``, with ``x_j = s_j - S / N``. Each ``e_j`` lies within
+``1/2 + (|x_j| + 1) / 32768`` of ``x_j``, where the second term comes from the reciprocal table, ``u_k``
+adds one half and the step adds one half. A step therefore lies within
+``(sum_j |M[k][j]| * (1/2 + (|x_j| + 1) / 32768) / 2^15 + 1/2) * G / 2^sh + 1/2`` LSB of the exact value.
+The top-level balancing case uses this bound.
 
 Choosing the gain
 -----------------
 
-A trim integrates the current error, and each phase current in turn integrates its trim, damped
-only by the resistance of its path. The pair is stable only when one integration step corrects a
-small fraction of the error, below ``T R / L`` for a period T and a path resistance R. For the
-banks of the plant description (``L_AA`` scaled by 2,500 nH) one step of ``G / 2^sh = 42.7``
-would correct the whole error in one period at 48 V, and ``T R / L`` is about 0.004 there, so
-``G / 2^sh`` must stay well below 0.18. Because the step is rounded, a row result whose step is
-below one half LSB (``|u_k| * G < 2^(sh - 1)``) leaves the trim unchanged, so the gain also sets a
-dead band around the balanced point.
+A trim integrates the current error, and each phase current in turn follows its trim with the
+time constant of its path, hundreds of periods here. One trim LSB moves the steady current of a
+phase by about 0.2 A at 48 V (48 V / 65,536 over about 3.4 mOhm of path resistance), which is about
+six half codes of error, so the step that one half code of row result gives must stay near one LSB.
+With ``G / 2^sh = 1`` (``G = 256``, ``sh = 8``) the averaged loop of the unit testbench
+(``matrix_loop``) brings every active set of two or more phases within 0.125 A of balance in 3,000
+periods. At ``G / 2^sh = 4`` the trims hunt around the balanced point and 12 of the 57 sets end
+above 0.125 A, and at ``G / 2^sh = 0.25`` 7 sets are still above it after 3,000 periods.
+
+Because the step is rounded, a row result whose step is below one half LSB
+(``|u_k| * G < 2^(sh - 1)``) leaves the trim unchanged, so the gain also sets a dead band around
+the balanced point.
 
 Current sums
 ------------
@@ -175,18 +208,24 @@ i + 7 + j       Product added to the row sum (column 0 starts a new sum at 2^14)
 i + 13          ``u_k`` taken from the row sum, multiplied by ``G`` seen in this clock (two
                 stages, clocks i + 13 and i + 14)
 i + 15          ``h`` added and the sum shifted by ``sh`` seen in this clock
-i + 16          Shifted product subtracted from ``trim_k`` as it is in this clock
-i + 17          Clamp with ``L`` seen in this clock, write-back
-i + 18          New ``trim_k`` on ``trim_o[k]``
+i + 14          Trims of A, as they are in this clock, added in pairs
+i + 15          ``T`` formed
+i + 16          ``T * R_N`` and ``p_k * R_N`` in two two-stage multipliers (clocks i + 16 and
+                i + 17)
+i + 18          ``m`` and ``q_k`` taken from the products, ``trim_j - m + q_k`` formed for every
+                trim of A as it is in this clock, less ``p_k`` for j = k
+i + 19          Clamp with ``L`` seen in this clock, write-back of every trim of A
+i + 20          New trims on ``trim_o``
 ==============  ==================================================================================
 
-A row accepted in clock t and issued at once therefore changes ``trim_o[k]`` in clock t + 19.
+A row accepted in clock t and issued at once therefore changes ``trim_o`` in clock t + 21. The
+previous row writes back in clock i + 13 at the latest, so ``T`` always holds its result.
 When rows of several phases are accepted together they issue six clocks apart, in phase order.
 
 Write-back and discard
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The row of phase k is written in clock i + 17 unless it is discarded. A row is discarded, pending
+The row of phase k writes every trim of its mask A in clock i + 19 unless it is discarded. A row is discarded, pending
 or in the pipeline, in the first clock from its acceptance to its write-back in which
 ``cfg_i.enable`` is 0, ``pause_i`` is 1 or ``active_i[k]`` is 0. A row issued on a bank that does
 not belong to its mask is discarded in its write-back clock.
@@ -196,7 +235,8 @@ Trims
 
 Every trim is 0 after reset. In every clock t in which ``active_i[k]`` is 0 or ``cfg_i.enable``
 is 0, ``trim_k`` becomes 0 from clock t + 1. While ``pause_i`` is 1 the trims of the active phases
-hold their values. Otherwise a trim changes only at the write-back of its own row.
+hold their values. Otherwise a trim changes only at the write-back of a row whose mask holds its
+phase.
 
 Late rows
 ---------
@@ -206,9 +246,9 @@ the clock in which it is discarded. When ``timing_i[k].update`` is seen in clock
 outstanding, ``late_o[k]`` is high in clock u + 1 for one clock. The row is still written back,
 because the trim serves every later duty write. ``qd_top`` counts the pulse as a missed update.
 
-With a row latency of 19 clocks and one row every six clocks, all six rows of a period are written
-back within 49 clocks of their peak samples. A late row can only occur when a peak sample arrives
-less than about 50 clocks before its own phase's update point.
+With a row latency of 21 clocks and one row every six clocks, all six rows of a period are written
+back within 51 clocks of their peak samples. A late row can only occur when a peak sample arrives
+less than about 52 clocks before its own phase's update point.
 
 Bank loads
 ----------
@@ -276,6 +316,8 @@ Update point of phase k and write-back of row k    ``late_o[k]`` pulses, the row
 Update point of phase k and acceptance of row k    No ``late_o[k]``, the row is not yet outstanding
 Pause or disable and write-back                    The row is discarded
 ``active_i[k]`` low and write-back of row k        The row is discarded and ``trim_k`` becomes 0
+``active_i[j]`` low and write-back of a row of     The row writes the other trims of its set and
+another phase k, with j in its set                 ``trim_j`` becomes 0
 APB store access and a load request                The load port is served and the APB access waits
 =================================================  ==================================================
 
@@ -297,5 +339,6 @@ The unit carries concurrent assertions that check:
 * no working bank register changes while a row reads the bank,
 * every trim stays within ``-L`` to ``+L`` after its write-back and is 0 while its phase is
   inactive,
+* a row's own phase is in its mask, and the mean fits its 17 bits,
 * rows issue at least six clocks apart and never for a phase with a row in the pipeline,
 * ``ready_o`` is never high while a load waits or is in progress.

@@ -36,7 +36,8 @@ int64_t qd_matrix_error(const int sum[QD_PHASES], int active, int phase) {
   for (k = 0; k < QD_PHASES; k++) {
     if ((active >> k) & 1) total += sum[k];
   }
-  return floor_shift(((int64_t)count * sum[phase] - total) * reciprocal[count], 16);
+  /* rounded, halves upward */
+  return floor_shift((2 * ((int64_t)count * sum[phase] - total) + count) * reciprocal[count], 17);
 }
 
 int64_t qd_matrix_row(const int coef[QD_PHASES][QD_PHASES], const int64_t error[QD_PHASES],
@@ -49,10 +50,30 @@ int64_t qd_matrix_row(const int coef[QD_PHASES][QD_PHASES], const int64_t error[
   return floor_shift((1LL << 14) + acc, 15);
 }
 
-int qd_matrix_integrate_step(int trim, int64_t row_value, int gain, int gain_shift,
-                             int trim_limit) {
-  int64_t step = floor_shift(row_value * (int64_t)gain + round_half(gain_shift), gain_shift);
-  return (int)qd_saturate((int64_t)trim - step, -trim_limit, trim_limit);
+int64_t qd_matrix_step(int64_t row_value, int gain, int gain_shift) {
+  return floor_shift(row_value * (int64_t)gain + round_half(gain_shift), gain_shift);
+}
+
+int64_t qd_matrix_trim_mean(const int trim[QD_PHASES], int active) {
+  int64_t total = 0;
+  int k;
+
+  for (k = 0; k < QD_PHASES; k++) {
+    if ((active >> k) & 1) total += trim[k];
+  }
+  return floor_shift(total * reciprocal[count_active(active & 0x3F)], 16);
+}
+
+void qd_matrix_write_set(int trim[QD_PHASES], const int before[QD_PHASES], int active, int phase,
+                         int64_t step, int64_t mean, int trim_limit) {
+  int64_t share = floor_shift(step * reciprocal[count_active(active & 0x3F)], 16);
+  int k;
+
+  for (k = 0; k < QD_PHASES; k++) {
+    if (!((active >> k) & 1)) continue;
+    trim[k] = (int)qd_saturate((int64_t)before[k] - mean + share - (k == phase ? step : 0),
+                               -trim_limit, trim_limit);
+  }
 }
 
 /* ------------------------------------------------------------------------ */
@@ -81,8 +102,9 @@ int qd_matrix_update(qd_matrix_t *state, const qd_matrix_cfg_t *cfg, int active,
   for (k = 0; k < QD_PHASES; k++) error[k] = qd_matrix_error(state->sum, active, k);
   row_value = qd_matrix_row(state->coef, error, phase);
   state->last_row = row_value;
-  state->trim[phase] = qd_matrix_integrate_step(state->trim[phase], row_value, cfg->gain,
-                                                cfg->gain_shift, cfg->trim_limit);
+  qd_matrix_write_set(state->trim, state->trim, active, phase,
+                      qd_matrix_step(row_value, cfg->gain, cfg->gain_shift),
+                      qd_matrix_trim_mean(state->trim, active), cfg->trim_limit);
   state->count_updates++;
   return state->trim[phase];
 }
@@ -100,10 +122,11 @@ void qd_matrix_clear_inactive(qd_matrix_t *state, int active) {
 /* ------------------------------------------------------------------------ */
 
 #define ROW_SPACING 6
-#define ROW_WRITE 17
+#define ROW_WRITE 19
+#define ROW_SUM 14
 #define ROW_GAIN 13
 #define ROW_SHIFT 15
-#define ROW_TRIM 16
+#define ROW_TRIM 18
 #define LOAD_GAP 7
 #define LOAD_WORDS 18
 #define LOAD_FIRST_ANSWER 3
@@ -187,7 +210,6 @@ void qd_mtx_clock(qd_mtx_t *state, const qd_mtx_in_t *in) {
   for (i = 0; i < QD_MTX_ROWS; i++) {
     qd_mtx_row_t *row = &state->row[i];
     long long age;
-    int64_t step;
 
     if (!row->used) continue;
     age = t - row->issue;
@@ -198,15 +220,16 @@ void qd_mtx_clock(qd_mtx_t *state, const qd_mtx_in_t *in) {
     if (age == ROW_GAIN) row->product = row->value * (int64_t)in->gain;
     if (age == ROW_SHIFT)
       row->step = floor_shift(row->product + round_half(in->gain_shift), in->gain_shift);
-    if (age == ROW_TRIM) row->trim_before = state->trim[row->phase];
+    if (age == ROW_SUM) row->mean = qd_matrix_trim_mean(state->trim, row->mask);
+    if (age == ROW_TRIM) memcpy(row->trim_before, state->trim, sizeof(row->trim_before));
     if (age == ROW_WRITE) {
       if (!row->bank_ok) {
         row->discarded = 1;
         row->discard_clock = t;
         state->count_discarded++;
       } else {
-        step = (int64_t)row->trim_before - row->step;
-        next_trim[row->phase] = (int)qd_saturate(step, -in->trim_limit, in->trim_limit);
+        qd_matrix_write_set(next_trim, row->trim_before, row->mask, row->phase, row->step,
+                            row->mean, in->trim_limit);
         state->count_written++;
       }
     }

@@ -510,8 +510,14 @@ int64_t qd_matrix_error(const int sum[QD_PHASES], int active, int phase);
 /* Row times the error vector, Q1.15 product floored */
 int64_t qd_matrix_row(const int coef[QD_PHASES][QD_PHASES], const int64_t error[QD_PHASES],
                       int row);
-int qd_matrix_integrate_step(int trim, int64_t row_value, int gain, int gain_shift,
-                             int trim_limit);
+/* Integration step of a row result, rounded */
+int64_t qd_matrix_step(int64_t row_value, int gain, int gain_shift);
+/* Mean of the trims of an active set, floored */
+int64_t qd_matrix_trim_mean(const int trim[QD_PHASES], int active);
+/* Every trim of the set less the mean plus its share of the step, the row's own trim also less
+   the whole step, clamped */
+void qd_matrix_write_set(int trim[QD_PHASES], const int before[QD_PHASES], int active, int phase,
+                         int64_t step, int64_t mean, int trim_limit);
 
 void qd_matrix_reset(qd_matrix_t *state);
 void qd_matrix_load_word(qd_matrix_t *state, int row, int pair, uint32_t word);
@@ -565,7 +571,8 @@ typedef struct {
   int64_t value;
   int64_t product;
   int64_t step;
-  int trim_before;
+  int64_t mean;
+  int trim_before[QD_PHASES];
 } qd_mtx_row_t;
 
 typedef struct {

@@ -177,10 +177,11 @@ module qd_matrix
   );
 
   // Row pipeline
-  trim_t [NumPhases-1:0] trim_q;
-  logic                  bank_read;
-  logic                  row_write;
-  trim_t                 row_value;
+  trim_t       [NumPhases-1:0] trim_q;
+  logic                        bank_read;
+  logic                        row_write;
+  phase_mask_t                 row_write_mask;
+  trim_t       [NumPhases-1:0] row_value;
 
   qd_matrix_row #(
       .SumW(SumW)
@@ -202,10 +203,11 @@ module qd_matrix
       .done_o       (row_done),
       .done_phase_o (row_done_phase),
       .write_o      (row_write),
+      .write_mask_o (row_write_mask),
       .write_value_o(row_value)
   );
 
-  // Trims
+  // Trims, every one of the row's set written together
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trim_q <= '0;
@@ -213,8 +215,8 @@ module qd_matrix
       for (int k = 0; k < NumPhases; k++) begin
         if (!cfg_i.enable || !active_i[k]) begin
           trim_q[k] <= '0;
-        end else if (row_write && row_done_phase == phase_idx_t'(k)) begin
-          trim_q[k] <= row_value;
+        end else if (row_write && row_write_mask[k]) begin
+          trim_q[k] <= row_value[k];
         end
       end
     end
@@ -253,9 +255,9 @@ module qd_matrix
   for (genvar k = 0; k < NumPhases; k++) begin : gen_trim_checks
     `QD_ASSERT_NEXT(TrimInactiveZero_A, !active_i[k] || !cfg_i.enable, trim_o[k] == '0)
     `QD_ASSERT_NEXT(TrimWithinLimit_A,
-                    row_write && row_done_phase == phase_idx_t'(k) && active_i[k] && cfg_i.enable,
-                    $signed(trim_o[k]) <= $signed({1'b0, $past(trim_limit_i)}) && $signed(trim_o[k]
-                    ) >= -$signed({1'b0, $past(trim_limit_i)}))
+                    row_write && row_write_mask[k] && active_i[k] && cfg_i.enable, $signed(trim_o[k]
+                    ) <= $signed({1'b0, $past(trim_limit_i)}) && $signed(trim_o[k]) >= -$signed(
+                    {1'b0, $past(trim_limit_i)}))
   end
 
 endmodule

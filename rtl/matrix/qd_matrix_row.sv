@@ -24,7 +24,8 @@ module qd_matrix_row
     output logic                                        done_o,
     output logic         [PhaseIdxW-1:0]                done_phase_o,
     output logic                                        write_o,
-    output trim_t                                       write_value_o
+    output phase_mask_t                                 write_mask_o,
+    output trim_t        [NumPhases-1:0]                write_value_o
 );
 
   localparam int unsigned CountW = 3;
@@ -32,11 +33,12 @@ module qd_matrix_row
   localparam int unsigned TotalW = SumW + 3;
   localparam int unsigned ScaledW = SumW + 3;
   localparam int unsigned DiffW = SumW + 4;
+  localparam int unsigned DoubleDiffW = DiffW + 1;
   localparam int unsigned RecipW = 17;
   localparam int unsigned RecipSignedW = RecipW + 1;
-  localparam int unsigned ErrorProductW = DiffW + RecipSignedW;
+  localparam int unsigned ErrorProductW = DoubleDiffW + RecipSignedW;
   localparam int unsigned ErrW = 12;
-  localparam int unsigned ErrShift = 16;
+  localparam int unsigned ErrShift = 17;
   localparam int unsigned TermW = MatrixCoefW + ErrW;
   localparam int unsigned RowSumW = 31;
   localparam int unsigned RowShift = 15;
@@ -46,6 +48,12 @@ module qd_matrix_row
   localparam int unsigned StepProductW = RowW + GainSignedW;
   localparam int unsigned NewTrimW = StepProductW + 1;
   localparam int unsigned ColumnW = 3;
+  localparam int unsigned TrimPairW = TrimW + 1;
+  localparam int unsigned TrimTotalW = TrimW + 3;
+  localparam int unsigned MeanProductW = TrimTotalW + RecipSignedW;
+  localparam int unsigned MeanShift = 16;
+  localparam int unsigned MeanW = TrimW + 1;
+  localparam int unsigned ShareProductW = StepProductW + RecipSignedW;
 
   typedef logic [PhaseIdxW-1:0] phase_idx_t;
   typedef logic [ColumnW-1:0] column_t;
@@ -57,17 +65,19 @@ module qd_matrix_row
 
   // Row tag that travels with each stage
   typedef struct packed {
-    logic       valid;
-    phase_idx_t phase;
-    logic       good;
+    logic        valid;
+    phase_idx_t  phase;
+    logic        good;
+    phase_mask_t mask;
   } row_tag_t;
 
   // Column tag that travels with each column
   typedef struct packed {
-    logic       valid;
-    phase_idx_t phase;
-    logic       good;
-    column_t    column;
+    logic        valid;
+    phase_idx_t  phase;
+    logic        good;
+    phase_mask_t mask;
+    column_t     column;
   } column_tag_t;
 
   function automatic row_tag_t keep_row(row_tag_t tag, phase_mask_t keep);
@@ -98,7 +108,8 @@ module qd_matrix_row
       snap_tag_q <= '{
           valid: issue_i && keep_i[issue_phase_i],
           phase: issue_phase_i,
-          good: issue_good_i
+          good: issue_good_i,
+          mask: issue_mask_i
       };
       if (issue_i) begin
         snap_sums_q <= issue_sums_i;
@@ -185,28 +196,33 @@ module qd_matrix_row
     end
   end
 
-  // Column difference N * s_j - S
-  logic        [   SumW-1:0] column_sum;
-  logic        [ScaledW-1:0] scaled;
-  logic signed [  DiffW-1:0] diff_d;
-  logic signed [  DiffW-1:0] diff_q;
-  logic        [ RecipW-1:0] diff_recip_q;
-  column_tag_t               column_tag;
-  column_tag_t               diff_tag_q;
+  // Column difference 2 (N * s_j - S) + N, which rounds the error below
+  logic        [       SumW-1:0] column_sum;
+  logic        [    ScaledW-1:0] scaled;
+  logic                          column_on;
+  logic signed [      DiffW-1:0] half_count;
+  logic signed [      DiffW-1:0] diff_d;
+  logic signed [DoubleDiffW-1:0] diff_q;
+  logic        [     RecipW-1:0] diff_recip_q;
+  column_tag_t                   column_tag;
+  column_tag_t                   diff_tag_q;
 
   assign column_sum = row_sums_q[column_q];
   assign scaled = (row_count_q[2] ? ScaledW'(column_sum) << 2 : '0) +
                   (row_count_q[1] ? ScaledW'(column_sum) << 1 : '0) +
                   (row_count_q[0] ? ScaledW'(column_sum) : '0);
-  assign diff_d = row_mask_q[column_q] ? $signed(
+  assign column_on = row_mask_q[column_q];
+  assign half_count = DiffW'(row_count_q[CountW-1:1]);
+  assign diff_d = column_on ? $signed(
       {1'b0, scaled}
   ) - $signed(
       {1'b0, row_total_q}
-  ) : '0;
+  ) + half_count : '0;
   assign column_tag = '{
           valid: column_busy_q && row_tag_q.valid && keep_i[row_tag_q.phase],
           phase: row_tag_q.phase,
           good: row_tag_q.good,
+          mask: row_mask_q,
           column: column_q
       };
 
@@ -218,20 +234,20 @@ module qd_matrix_row
     end else begin
       diff_tag_q <= column_tag;
       if (column_tag.valid) begin
-        diff_q       <= diff_d;
+        diff_q       <= {diff_d, column_on && row_count_q[0]};
         diff_recip_q <= row_recip_q;
       end
     end
   end
 
-  // Error e_j = floor(d_j * R_N / 2^16)
+  // Error e_j = floor((2 d_j + N) * R_N / 2^17)
   logic signed [ErrorProductW-1:0] error_product;
   logic                            error_valid;
   column_tag_t                     error_tag1_q;
   column_tag_t                     error_tag2_q;
 
   qd_mul_2s #(
-      .AWidth      (DiffW),
+      .AWidth      (DoubleDiffW),
       .BWidth      (RecipSignedW),
       .ProductWidth(ErrorProductW)
   ) u_error_mul (
@@ -305,7 +321,8 @@ module qd_matrix_row
       sum_tag_q <= '{
           valid: term_tag_q.valid && last_column && keep_i[term_tag_q.phase],
           phase: term_tag_q.phase,
-          good: term_tag_q.good
+          good: term_tag_q.good,
+          mask: term_tag_q.mask
       };
       if (term_tag_q.valid) begin
         row_sum_q <= (term_tag_q.column == '0 ? RowHalf : row_sum_q) + RowSumW'(term_q);
@@ -365,18 +382,128 @@ module qd_matrix_row
     end
   end
 
-  // Subtract from the trim
-  logic signed [NewTrimW-1:0] new_trim_q;
-  row_tag_t                   new_trim_tag_q;
+  // Trims of the row's set, read once the previous row is written
+  logic signed [           2:0][TrimPairW-1:0] trim_pair_q;
+  logic signed [TrimTotalW-1:0]                trim_total_q;
+  trim_t       [ NumPhases-1:0]                trim_masked;
+
+  always_comb begin
+    for (int j = 0; j < NumPhases; j++) begin
+      trim_masked[j] = step_tag1_q.mask[j] ? $signed(trim_i[j]) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trim_pair_q  <= '0;
+      trim_total_q <= '0;
+    end else begin
+      if (step_tag1_q.valid) begin
+        for (int p = 0; p < 3; p++) begin
+          trim_pair_q[p] <= TrimPairW'($signed(trim_masked[2*p])) +
+              TrimPairW'($signed(trim_masked[2*p+1]));
+        end
+      end
+      if (step_tag2_q.valid) begin
+        trim_total_q <= TrimTotalW'($signed(trim_pair_q[0])) +
+            TrimTotalW'($signed(trim_pair_q[1])) + TrimTotalW'($signed(trim_pair_q[2]));
+      end
+    end
+  end
+
+  // Mean of the trims, floor(T * R_N / 2^16), and share of the step, floor(p * R_N / 2^16)
+  logic        [       CountW-1:0] set_count;
+  logic        [       RecipW-1:0] set_recip;
+  logic signed [ MeanProductW-1:0] mean_product;
+  logic                            mean_valid;
+  logic signed [        MeanW-1:0] mean;
+  logic signed [ShareProductW-1:0] share_product;
+  logic                            share_valid;
+  logic signed [ StepProductW-1:0] share;
+
+  assign set_count = CountW'($countones(delta_tag_q.mask));
+  assign set_recip = Reciprocal[set_count];
+
+  qd_mul_2s #(
+      .AWidth      (TrimTotalW),
+      .BWidth      (RecipSignedW),
+      .ProductWidth(MeanProductW)
+  ) u_mean_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (delta_tag_q.valid),
+      .a_i      (trim_total_q),
+      .b_i      ($signed({1'b0, set_recip})),
+      .valid_o  (mean_valid),
+      .product_o(mean_product)
+  );
+
+  qd_mul_2s #(
+      .AWidth      (StepProductW),
+      .BWidth      (RecipSignedW),
+      .ProductWidth(ShareProductW)
+  ) u_share_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (delta_tag_q.valid),
+      .a_i      (delta_q),
+      .b_i      ($signed({1'b0, set_recip})),
+      .valid_o  (share_valid),
+      .product_o(share_product)
+  );
+
+  assign mean  = mean_product[MeanShift+:MeanW];
+  assign share = share_product[MeanShift+:StepProductW];
+
+  // The floor drops the fraction bits, and the sign bits above are checked below
+  logic unused_mean_bits;
+  assign unused_mean_bits = ^{
+    mean_product[MeanShift-1:0],
+    mean_product[MeanProductW-1:MeanShift+MeanW],
+    share_product[MeanShift-1:0],
+    share_product[ShareProductW-1:MeanShift+StepProductW]
+  };
+
+  // Hold the step while the products form
+  logic signed [StepProductW-1:0] step_hold1_q;
+  logic signed [StepProductW-1:0] step_hold2_q;
+  row_tag_t                       hold1_tag_q;
+  row_tag_t                       hold2_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_hold1_q <= '0;
+      step_hold2_q <= '0;
+      hold1_tag_q  <= '0;
+      hold2_tag_q  <= '0;
+    end else begin
+      hold1_tag_q <= keep_row(delta_tag_q, keep_i);
+      hold2_tag_q <= keep_row(hold1_tag_q, keep_i);
+      if (delta_tag_q.valid) begin
+        step_hold1_q <= delta_q;
+      end
+      if (hold1_tag_q.valid) begin
+        step_hold2_q <= step_hold1_q;
+      end
+    end
+  end
+
+  // Take the mean out of every trim of the set, give each its share of the step, and take the
+  // whole step from the row's own trim
+  logic signed [NumPhases-1:0][NewTrimW-1:0] new_trim_q;
+  row_tag_t                                  new_trim_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       new_trim_q     <= '0;
       new_trim_tag_q <= '0;
     end else begin
-      new_trim_tag_q <= keep_row(delta_tag_q, keep_i);
-      if (delta_tag_q.valid) begin
-        new_trim_q <= NewTrimW'(trim_i[delta_tag_q.phase]) - NewTrimW'(delta_q);
+      new_trim_tag_q <= keep_row(hold2_tag_q, keep_i);
+      if (hold2_tag_q.valid) begin
+        for (int j = 0; j < NumPhases; j++) begin
+          new_trim_q[j] <= NewTrimW'($signed(trim_i[j])) - NewTrimW'(mean) + NewTrimW'(share) -
+              (phase_idx_t'(j) == hold2_tag_q.phase ? NewTrimW'(step_hold2_q) : '0);
+        end
       end
     end
   end
@@ -389,18 +516,21 @@ module qd_matrix_row
   assign limit_low  = -limit_high;
 
   always_comb begin
-    if (new_trim_q > limit_high) begin
-      write_value_o = trim_t'(limit_high);
-    end else if (new_trim_q < limit_low) begin
-      write_value_o = trim_t'(limit_low);
-    end else begin
-      write_value_o = trim_t'(new_trim_q);
+    for (int j = 0; j < NumPhases; j++) begin
+      if ($signed(new_trim_q[j]) > limit_high) begin
+        write_value_o[j] = trim_t'(limit_high);
+      end else if ($signed(new_trim_q[j]) < limit_low) begin
+        write_value_o[j] = trim_t'(limit_low);
+      end else begin
+        write_value_o[j] = trim_t'(new_trim_q[j]);
+      end
     end
   end
 
   assign done_o       = new_trim_tag_q.valid;
   assign done_phase_o = new_trim_tag_q.phase;
   assign write_o      = new_trim_tag_q.valid && new_trim_tag_q.good && keep_i[new_trim_tag_q.phase];
+  assign write_mask_o = new_trim_tag_q.mask;
 
   // Pipeline checks
   `QD_ASSERT_IMPL(
@@ -408,6 +538,11 @@ module qd_matrix_row
       error_product[ErrorProductW-1:ErrShift+ErrW-1] == '0 || error_product[ErrorProductW-1:ErrShift+ErrW-1] == '1)
   `QD_ASSERT_IMPL(ErrorTagAligned_A, error_tag2_q.valid, error_valid)
   `QD_ASSERT_IMPL(StepTagAligned_A, step_tag2_q.valid, step_valid)
+  `QD_ASSERT_IMPL(MeanTagAligned_A, hold2_tag_q.valid, mean_valid && share_valid)
+  `QD_ASSERT_IMPL(
+      MeanFits_A, mean_valid && hold2_tag_q.valid,
+      mean_product[MeanProductW-1:MeanShift+MeanW-1] == '0 || mean_product[MeanProductW-1:MeanShift+MeanW-1] == '1)
+  `QD_ASSERT_IMPL(RowInOwnSet_A, new_trim_tag_q.valid, new_trim_tag_q.mask[new_trim_tag_q.phase])
   `QD_ASSERT_IMPL(OneRowPerLoop_A, pair_tag_q.valid,
                   !column_busy_q || column_q == ColumnW'(NumPhases - 1))
   `QD_ASSERT_KNOWN(RowDoneKnown_A, {done_o, write_o})

@@ -48,14 +48,26 @@ def read_banks(path):
 
 
 def trims_step(trim, sums, mask, bank, gain, shift, limit):
-    """One integration step of every active phase, with the fixed-point rules of the matrix unit."""
+    """One row of every active phase in phase order, with the fixed-point rules of the matrix unit."""
     active = np.array([(mask >> k) & 1 for k in range(6)], dtype=bool)
     count = int(active.sum())
     total = int(sums[active].sum())
-    error = np.where(active, ((count * sums - total) * RECIPROCAL[count]) >> 16, 0)
-    row = ((1 << 14) + bank @ error) >> 15
-    step = (row * gain + ((1 << (shift - 1)) if shift > 0 else 0)) >> shift
-    return np.where(active, np.clip(trim - step, -limit, limit), trim)
+
+    # Rounded error of each active phase against the active mean
+    error = np.where(active, ((2 * (count * sums - total) + count) * RECIPROCAL[count]) >> 17, 0)
+    trim = trim.copy()
+    for k in np.flatnonzero(active):
+        # Rounded row result and step
+        row = ((1 << 14) + int(bank[k] @ error)) >> 15
+        step = (row * gain + ((1 << (shift - 1)) if shift > 0 else 0)) >> shift
+
+        # Mean of the set taken out, the step spread over the set
+        mean = (int(trim[active].sum()) * RECIPROCAL[count]) >> 16
+        share = (step * RECIPROCAL[count]) >> 16
+        trim[active] += share - mean
+        trim[k] -= step
+        trim[active] = np.clip(trim[active], -limit, limit)
+    return trim
 
 
 def open_loop(mask, load=40.0):
@@ -101,7 +113,7 @@ def run(mask, bank, gain, shift, periods, limit=LIMIT, load=40.0, balance=True):
 def main():
     parser = argparse.ArgumentParser(description='Balancing loop on the averaged coupled array')
     parser.add_argument('--banks', default=os.path.join(SCRIPTS, 'gen', 'matrix_banks.hex'))
-    parser.add_argument('--gain', type=int, default=1024)
+    parser.add_argument('--gain', type=int, default=256)
     parser.add_argument('--shift', type=int, default=8)
     parser.add_argument('--periods', type=int, default=3000)
     args = parser.parse_args()
