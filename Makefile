@@ -147,7 +147,7 @@ run-sample_s%: build-sample
 build-matrix:
 	@mkdir -p $(BUILD)
 	$(VBIN) --top-module qd_matrix_tb -Mdir $(BUILD)/matrix_tb -o qd_matrix_tb \
-	  -f rtl/matrix/qd_matrix.f dv/unit/matrix/qd_matrix_tb.sv dv/model/model_matrix.c \
+	  -f rtl/matrix/qd_matrix.f dv/unit/common/tb_store_model.sv dv/unit/matrix/qd_matrix_tb.sv dv/model/model_matrix.c \
 	  > $(BUILD)/matrix_tb.build.log 2>&1 || { tail -30 $(BUILD)/matrix_tb.build.log; exit 1; }
 
 run-matrix_s%: build-matrix
@@ -164,7 +164,7 @@ run-matrix_loop:
 build-offset:
 	@mkdir -p $(BUILD)
 	$(VBIN) --top-module qd_offset_tb -Mdir $(BUILD)/offset_tb -o qd_offset_tb \
-	  -f rtl/offset/qd_offset.f dv/unit/offset/qd_offset_tb.sv dv/model/model_offset.c \
+	  -f rtl/offset/qd_offset.f dv/unit/common/tb_store_model.sv dv/unit/offset/qd_offset_tb.sv dv/model/model_offset.c \
 	  > $(BUILD)/offset_tb.build.log 2>&1 || { tail -30 $(BUILD)/offset_tb.build.log; exit 1; }
 
 run-offset_s%: build-offset

@@ -74,46 +74,38 @@ module qd_matrix_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Matrix store with the load-port rules of the interface
+  // Matrix store with the load-port rules of the interface, which refuses writes
   // ---------------------------------------------------------------------------
 
-  logic [StoreWordW-1:0] store_mem[StoreWords];
-  logic answer_valid;
-  logic [StoreWordW-1:0] answer_data;
-  int burst = 0;
+  logic store_burst_over;
+  logic store_addr_over;
+  logic store_write_refused;
+  int   store_writes;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      answer_valid <= 1'b0;
-      store_rsp    <= '0;
-      burst = 0;
-    end else begin
-      // the read of the clock before returns now, two clocks after its request
-      store_rsp.valid <= answer_valid;
-      store_rsp.data <= answer_valid ? answer_data : StoreWordW'($urandom);
-      answer_valid <= 1'b0;
+  tb_store_model #(
+      .Words       (StoreWords),
+      .WriteAllowed(1'b0)
+  ) u_store (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_i          (store_req),
+      .rsp_o          (store_rsp),
+      .burst_over_o   (store_burst_over),
+      .addr_over_o    (store_addr_over),
+      .write_refused_o(store_write_refused),
+      .writes_o       (store_writes)
+  );
 
-      if (store_req.valid) begin
-        burst++;
-        check(burst <= int'(StoreBurstMax), $sformatf("load port burst of %0d clocks", burst));
-        check(int'(store_req.addr) < int'(StoreWords), $sformatf(
-              "load port address %0d", store_req.addr));
-        if (store_req.write) begin
-          check(1'b0, "load port write");
-          if (int'(store_req.addr) < int'(StoreWords))
-            store_mem[int'(store_req.addr)] = store_req.wdata;
-        end else begin
-          answer_valid <= 1'b1;
-          answer_data  <= store_mem[int'(store_req.addr)%int'(StoreWords)];
-        end
-      end else begin
-        burst = 0;
-      end
+  always @(posedge clk_i) begin
+    if (rst_ni && store_req.valid) begin
+      check(!store_burst_over, "load port burst longer than its limit");
+      check(!store_addr_over, $sformatf("load port address %0d", store_req.addr));
+      if (store_write_refused) check(1'b0, "load port write");
     end
   end
 
   function automatic void store_word(int bank, int row, int pair, int low, int high);
-    store_mem[18*bank+3*row+pair] = {16'(high), 16'(low)};
+    u_store.mem[18*bank+3*row+pair] = {16'(high), 16'(low)};
   endfunction
 
   function automatic void store_random_bank(int bank, int spread);
@@ -123,13 +115,13 @@ module qd_matrix_tb;
         value = (row == column) ? 20000 + int'($urandom % 8000) :
             int'($urandom % (2 * spread + 1)) - spread;
         if ((bank >> row & 1) == 0 || (bank >> column & 1) == 0) value = 0;
-        store_mem[18*bank+3*row+column/2][16*(column%2)+:16] = 16'(value);
+        u_store.mem[18*bank+3*row+column/2][16*(column%2)+:16] = 16'(value);
       end
     end
   endfunction
 
   function automatic void store_full_scale_bank(int bank, int value);
-    for (int word = 0; word < 18; word++) store_mem[18*bank+word] = {16'(value), 16'(value)};
+    for (int word = 0; word < 18; word++) u_store.mem[18*bank+word] = {16'(value), 16'(value)};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -353,11 +345,11 @@ module qd_matrix_tb;
   task automatic read_design_banks();
     string path;
     if (!$value$plusargs("BANKS=%s", path)) path = "dv/scripts/gen/matrix_banks.hex";
-    for (int word = 0; word < int'(StoreWords); word++) store_mem[word] = 'x;
-    $readmemh(path, store_mem);
+    for (int word = 0; word < int'(StoreWords); word++) u_store.mem[word] = 'x;
+    $readmemh(path, u_store.mem);
     banks_read = 1'b1;
     for (int word = 0; word < int'(StoreWords); word++) begin
-      if ($isunknown(store_mem[word])) banks_read = 1'b0;
+      if ($isunknown(u_store.mem[word])) banks_read = 1'b0;
     end
     check(banks_read, $sformatf("matrix banks not read from %s", path));
   endtask
@@ -373,16 +365,17 @@ module qd_matrix_tb;
   // Error rule by hand: sums 1000 and 1010 at two phases, and three phases with a remainder
   task automatic test_arithmetic();
     begin_test("arithmetic");
-    // N = 2: (2 * 1000 - 2010) * 32768 / 65536 = -5
+    // N = 2: (2 * (2 * 1000 - 2010) + 2) * 32768 / 2^17 = floor(-4.5) = -5
     check(qd_dpi_mtx_error(1000, 1010, 0, 0, 0, 0, 3, 0) == -5, "error N=2 phase 0");
     check(qd_dpi_mtx_error(1000, 1010, 0, 0, 0, 0, 3, 1) == 5, "error N=2 phase 1");
-    // N = 3: (3 * 1001 - 3004) * 21845 / 65536 = floor(-0.333) = -1
-    check(qd_dpi_mtx_error(1001, 1002, 1001, 0, 0, 0, 7, 0) == -1, "error N=3 floor");
-    // N = 3: (3 * 1002 - 3004) * 21845 / 65536 = floor(0.667) = 0
-    check(qd_dpi_mtx_error(1001, 1002, 1001, 0, 0, 0, 7, 1) == 0, "error N=3 positive");
-    // N = 6: (6 * 2046 - 5 * 0 - 2046) * 10923 / 65536 = floor(1705.17) = 1705
+    // N = 3: (2 * (3 * 1001 - 3004) + 3) * 21845 / 2^17 = floor(0.167) = 0, -1/3 rounded
+    check(qd_dpi_mtx_error(1001, 1002, 1001, 0, 0, 0, 7, 0) == 0, "error N=3 rounded up");
+    // N = 3: (2 * (3 * 1002 - 3004) + 3) * 21845 / 2^17 = floor(1.167) = 1, 2/3 rounded
+    check(qd_dpi_mtx_error(1001, 1002, 1001, 0, 0, 0, 7, 1) == 1, "error N=3 positive");
+    // N = 6: (2 * (6 * 2046 - 2046) + 6) * 10923 / 2^17 = floor(1705.55) = 1705
     check(qd_dpi_mtx_error(2046, 0, 0, 0, 0, 0, 63, 0) == 1705, "error N=6 full scale");
-    check(qd_dpi_mtx_error(2046, 0, 0, 0, 0, 0, 63, 1) == -342, "error N=6 zero phase");
+    // N = 6: (2 * (0 - 2046) + 6) * 10923 / 2^17 = floor(-340.51) = -341
+    check(qd_dpi_mtx_error(2046, 0, 0, 0, 0, 0, 63, 1) == -341, "error N=6 zero phase");
     // inactive phase
     check(qd_dpi_mtx_error(2046, 0, 0, 0, 0, 0, 62, 0) == 0, "error inactive");
     end_test();
@@ -622,7 +615,7 @@ module qd_matrix_tb;
 
     rst_ni = 1'b0;
     default_inputs();
-    for (int word = 0; word < int'(StoreWords); word++) store_mem[word] = '0;
+    for (int word = 0; word < int'(StoreWords); word++) u_store.mem[word] = '0;
     wait_clocks(2);
 
     if (only == "all" || only == "arithmetic") test_arithmetic();

@@ -70,7 +70,7 @@ module qd_offset_tb;
   int tests_passed = 0;
   int tests_failed = 0;
   string test_name = "";
-  int store_writes = 0;
+  int store_writes_base = 0;
   bit trace_on = 1'b0;
   logic enable_seen = 1'b0;
 
@@ -93,49 +93,42 @@ module qd_offset_tb;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Offset store with the load-port rules of the interface
+  // Offset store with the load-port rules of the interface, which takes the write-back
   // ---------------------------------------------------------------------------
 
-  logic [StoreWordW-1:0] store_mem[StoreWords];
-  logic answer_valid;
-  logic [StoreWordW-1:0] answer_data;
-  int burst = 0;
+  logic store_burst_over;
+  logic store_addr_over;
+  logic store_write_refused;
+  int   store_writes_total;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      answer_valid <= 1'b0;
-      store_rsp    <= '0;
-      burst = 0;
-    end else begin
-      // the read of the clock before returns now, two clocks after its request
-      store_rsp.valid <= answer_valid;
-      store_rsp.data <= answer_valid ? answer_data : StoreWordW'($urandom);
-      answer_valid <= 1'b0;
-      if (store_req.valid) begin
-        burst++;
-        check(burst <= int'(StoreBurstMax), $sformatf("load port burst of %0d clocks", burst));
-        check(int'(store_req.addr) < int'(StoreWords), $sformatf(
-              "load port address %0d", store_req.addr));
-        if (store_req.write) begin
-          if (int'(store_req.addr) < int'(StoreWords))
-            store_mem[int'(store_req.addr)] = store_req.wdata;
-          store_writes++;
-        end else begin
-          answer_valid <= 1'b1;
-          answer_data  <= store_mem[int'(store_req.addr)%int'(StoreWords)];
-        end
-      end else begin
-        burst = 0;
-      end
+  tb_store_model #(
+      .Words       (StoreWords),
+      .WriteAllowed(1'b1)
+  ) u_store (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_i          (store_req),
+      .rsp_o          (store_rsp),
+      .burst_over_o   (store_burst_over),
+      .addr_over_o    (store_addr_over),
+      .write_refused_o(store_write_refused),
+      .writes_o       (store_writes_total)
+  );
+
+  always @(posedge clk_i) begin
+    if (rst_ni && store_req.valid) begin
+      check(!store_burst_over, "load port burst longer than its limit");
+      check(!store_addr_over, $sformatf("load port address %0d", store_req.addr));
+      check(!store_write_refused, "load port write");
     end
   end
 
   function automatic void store_bank(int bank, int offsets[6], int slopes[6]);
-    for (int k = 0; k < 6; k++) store_mem[bank*6+k] = {16'(slopes[k]), 16'(offsets[k])};
+    for (int k = 0; k < 6; k++) u_store.mem[bank*6+k] = {16'(slopes[k]), 16'(offsets[k])};
   endfunction
 
   function automatic void store_random_banks();
-    for (int word = 0; word < int'(StoreWords); word++) store_mem[word] = StoreWordW'($urandom);
+    for (int word = 0; word < int'(StoreWords); word++) u_store.mem[word] = StoreWordW'($urandom);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -394,7 +387,7 @@ module qd_offset_tb;
     test_name = name;
     checks = 0;
     errors = 0;
-    store_writes = 0;
+    store_writes_base = store_writes_total;
     $display("test %s", name);
     default_inputs();
     apply_reset(3);
@@ -531,8 +524,8 @@ module qd_offset_tb;
     @(negedge clk_i);
     load = '0;
     run_periods(3);
-    check(store_writes > 0, "no write-back seen");
-    end_test($sformatf(", %0d store writes", store_writes));
+    check(store_writes_total > store_writes_base, "no write-back seen");
+    end_test($sformatf(", %0d store writes", store_writes_total - store_writes_base));
   endtask
 
   // Descent on four phases at 25% duty from skewed bank offsets
@@ -650,7 +643,7 @@ module qd_offset_tb;
         end
       endcase
     end
-    end_test($sformatf(", %0d store writes", store_writes));
+    end_test($sformatf(", %0d store writes", store_writes_total - store_writes_base));
   endtask
 
   // Reset in mid-descent and a request in the first clock after it
@@ -695,7 +688,7 @@ module qd_offset_tb;
 
     rst_ni = 1'b0;
     default_inputs();
-    for (int word = 0; word < int'(StoreWords); word++) store_mem[word] = '0;
+    for (int word = 0; word < int'(StoreWords); word++) u_store.mem[word] = '0;
     wait_clocks(2);
 
     if (only == "all" || only == "arithmetic") test_arithmetic();
