@@ -16,7 +16,10 @@ module tb_top_obs_matrix
     input logic                             ready_o,
     input phase_current_t [NumPhases-1:0]   current_i,
     input trim_t          [NumPhases-1:0]   trim_o,
-    input phase_mask_t                      late_o
+    input phase_mask_t                      late_o,
+    input logic                             row_write_i,
+    input logic           [PhaseIdxW-1:0]   row_phase_i,
+    input phase_mask_t                      row_mask_i
 );
   // Floating-point bank: the inductance matrix of the plant in nH over 2500 nH
   localparam real InductanceNh[6][6] = '{
@@ -32,12 +35,14 @@ module tb_top_obs_matrix
   int  sums    [NumPhases];
   int  snapshot[NumPhases][NumPhases];
   int  snapshot_mask[NumPhases];
-  real expected_step[NumPhases];
 
-  // Floating-point step of a row from a snapshot of the sums
-  function automatic real float_step(int phase);
+  // Floating-point step of a row from a snapshot of the sums, and the rounding bound of the
+  // fixed-point step from the matrix document
+  function automatic void float_step(int phase, output real step, output real bound);
     real mean;
     real row;
+    real spread;
+    real scale;
     int  count;
     count = 0;
     mean  = 0.0;
@@ -47,37 +52,89 @@ module tb_top_obs_matrix
         count++;
       end
     end
-    if (count == 0) return 0.0;
-    mean = mean / real'(count);
-    row  = 0.0;
+    step  = 0.0;
+    bound = 0.0;
+    if (count == 0) return;
+    mean   = mean / real'(count);
+    row    = 0.0;
+    spread = 0.0;
+    scale  = real'(cfg_i.gain) / real'(1 << cfg_i.gain_shift);
     for (int j = 0; j < NumPhases; j++) begin
-      if (snapshot_mask[phase] >> j & 1)
-        row += InductanceNh[phase][j] / NormNh * (real'(snapshot[phase][j]) - mean);
+      if (snapshot_mask[phase] >> j & 1) begin
+        real error;
+        real weight;
+        error = real'(snapshot[phase][j]) - mean;
+        weight = InductanceNh[phase][j] / NormNh;
+        if (weight < 0.0) weight = -weight;
+        row += InductanceNh[phase][j] / NormNh * error;
+        if (error < 0.0) error = -error;
+        // Error rounding and reciprocal, then the Q1.15 rounding of the coefficient
+        spread += weight * (0.5 + (error + 1.0) / 32768.0) + error / 65536.0;
+      end
     end
-    return row * real'(cfg_i.gain) / real'(1 << cfg_i.gain_shift);
+    step  = row * scale;
+    bound = (spread + 0.5) * scale + 0.5;
   endfunction
 
-  // Follow the clean samples and compare every trim step with the floating-point step
+  // Row written in the clock before, with the trims before it
+  logic  written_q = 1'b0;
+  int    written_phase;
+  int    written_mask;
+  trim_t trim_before[NumPhases];
+
+  // Compare every written row with the floating-point step and check the sum of its set
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       foreach (sums[k]) sums[k] = 0;
+      written_q = 1'b0;
     end else begin
-      for (int k = 0; k < NumPhases; k++) begin
-        if (trim_o[k] != matrix_trim[k]) begin
-          real fixed;
-          real deviation;
-          fixed = real'(int'(trim_o[k]) - int'(matrix_trim[k]));
-          deviation = fixed + float_step(k);
-          if (active_i[k] && cfg_i.enable && !pause_i && int'(trim_o[k]) != matrix_limit &&
-              int'(trim_o[k]) != -matrix_limit) begin
-            matrix_steps++;
-            matrix_drift[k] += deviation;
-            if (deviation < 0.0) deviation = -deviation;
-            if (deviation > matrix_step_worst) matrix_step_worst = deviation;
+      if (written_q) begin
+        int  other;
+        int  total;
+        int  count;
+        bit  clamped;
+        real fixed;
+        real expected;
+        real bound;
+        real deviation;
+        other   = -1;
+        total   = 0;
+        count   = 0;
+        clamped = 1'b0;
+        for (int j = 0; j < NumPhases; j++) begin
+          if (written_mask >> j & 1) begin
+            total += int'(trim_o[j]);
+            count++;
+            if (int'(trim_o[j]) >= matrix_limit || int'(trim_o[j]) <= -matrix_limit) clamped = 1'b1;
+            if (j != written_phase && other < 0) other = j;
           end
-          matrix_trim[k] = trim_o[k];
+        end
+        if (!clamped && other >= 0 && active_i == phase_mask_t'(written_mask) && cfg_i.enable &&
+            !pause_i) begin
+          // Every other trim moves by the mean alone, the row's own trim also by its step
+          fixed = real'((int'(trim_o[other]) - int'(trim_before[other])) -
+                        (int'(trim_o[written_phase]) - int'(trim_before[written_phase])));
+          float_step(written_phase, expected, bound);
+          deviation = fixed - expected;
+          matrix_steps++;
+          matrix_drift[written_phase] += deviation;
+          if (deviation < 0.0) deviation = -deviation;
+          if (deviation > matrix_step_worst) matrix_step_worst = deviation;
+          if (deviation > bound) begin
+            matrix_outside++;
+            if (deviation - bound > matrix_excess) matrix_excess = deviation - bound;
+          end
+          // The set sums to minus the step, plus at most N - 1 from the floor of the mean
+          if (total + int'(fixed) < 0 || total + int'(fixed) > count - 1) matrix_sum_outside++;
+          if (total > matrix_sum_worst) matrix_sum_worst = total;
+          if (-total > matrix_sum_worst) matrix_sum_worst = -total;
         end
       end
+      written_q = row_write_i;
+      written_phase = int'(row_phase_i);
+      written_mask = int'(row_mask_i);
+      foreach (trim_before[k]) trim_before[k] = trim_o[k];
+      foreach (matrix_trim[k]) matrix_trim[k] = trim_o[k];
       for (int k = 0; k < NumPhases; k++) begin
         if (current_i[k].valid && !current_i[k].valley_tainted && !current_i[k].peak_tainted)
           sums[k] = int'(current_i[k].valley) + int'(current_i[k].peak);
@@ -91,6 +148,8 @@ module tb_top_obs_matrix
       end
       matrix_late += $countones(late_o);
       matrix_loads += load_i.valid;
+      if (load_i.valid) matrix_bank_requested = load_i.bank;
+      matrix_ready_now = ready_o;
       matrix_reloads += reload_i;
       matrix_reads += store_o.valid && !store_o.write;
       matrix_answers += store_i.valid;

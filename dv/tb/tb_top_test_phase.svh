@@ -33,8 +33,11 @@ bind qd_matrix tb_top_obs_matrix u_obs_matrix (
     .store_i  (store_i),
     .ready_o  (ready_o),
     .current_i(current_i),
-    .trim_o   (trim_o),
-    .late_o   (late_o)
+    .trim_o     (trim_o),
+    .late_o     (late_o),
+    .row_write_i(row_write),
+    .row_phase_i(row_done_phase),
+    .row_mask_i (row_write_mask)
 );
 
 localparam int RipplePeriodClocks = 1200;
@@ -239,7 +242,7 @@ task automatic shed_to_four_ripple_40v();
 endtask
 
 // Balancing of the natural imbalance of the plant at 45 A with the committed design bank
-localparam int BalanceGain = 2048;
+localparam int BalanceGain = 256;
 localparam int BalanceShift = 8;
 
 // Largest distance of a phase's mean current from the mean of the phases, over a window
@@ -294,6 +297,10 @@ task automatic balance_natural();
   clocks(800 * ClocksPerUs);
   matrix_steps = 0;
   matrix_step_worst = 0.0;
+  matrix_outside = 0;
+  matrix_excess = 0.0;
+  matrix_sum_outside = 0;
+  matrix_sum_worst = 0;
   foreach (matrix_drift[k]) matrix_drift[k] = 0.0;
   phase_imbalance(400 * ClocksPerUs, "balancing on", imbalance_on);
   $display("  trims %0d, %0d, %0d, %0d, %0d, %0d duty LSB", matrix_trim[0], matrix_trim[1],
@@ -301,14 +308,19 @@ task automatic balance_natural();
   $display("  %0d trim steps against the floating-point rows: largest difference %.2f LSB, summed %.1f, %.1f, %.1f, %.1f, %.1f, %.1f LSB",
            matrix_steps, matrix_step_worst, matrix_drift[0], matrix_drift[1], matrix_drift[2],
            matrix_drift[3], matrix_drift[4], matrix_drift[5]);
+  $display("  %0d steps outside the rounding bound (largest excess %.2f LSB), %0d sums of the set outside their range, largest sum %0d LSB",
+           matrix_outside, matrix_excess, matrix_sum_outside, matrix_sum_worst);
   $display("  matrix ports: %0d loads, %0d reloads, %0d reads, %0d answers (%0d nonzero), ready in %0d, paused in %0d, enabled in %0d clocks, %0d clean samples",
            matrix_loads, matrix_reloads, matrix_reads, matrix_answers, matrix_nonzero,
            matrix_ready_clocks, matrix_pause_clocks, matrix_enable_clocks, matrix_clean);
   check(matrix_steps > 0, "no trim step compared");
   check(imbalance_on <= 0.125, $sformatf(
         "phase currents %.3f A from their mean with balancing on (limit 0.125 A)", imbalance_on));
-  check(matrix_step_worst <= 2.0, $sformatf(
-        "trim step %.2f LSB from the floating-point row (limit 2)", matrix_step_worst));
+  check(matrix_outside == 0, $sformatf(
+        "%0d trim steps outside the rounding bound of the floating-point row, by up to %.2f LSB",
+        matrix_outside, matrix_excess));
+  check(matrix_sum_outside == 0, $sformatf(
+        "%0d rows left the trims of their set off the zero-sum range", matrix_sum_outside));
   check_eq(matrix_late, 0, "late matrix rows");
   loop_finish();
   case_end();
@@ -334,13 +346,34 @@ int     count_direction = 0;
 int     count_seen_min = 6;
 int     count_seen_max = 0;
 bit     count_watch = 1'b0;
+int     bank_checks = 0;
+int     bank_misses = 0;
+int     bank_check_in = 0;
+logic   [5:0] count_excluded = '0;
+int     excluded_seen = 0;
 
 always @(posedge clk) begin
   if (count_watch) begin
     int count;
     count = $countones(offset_active);
+
+    // Check the banks in use two clocks after each change of the mask
+    if (bank_check_in > 0) begin
+      bank_check_in--;
+      if (bank_check_in == 0) begin
+        bank_checks++;
+        if (matrix_bank_requested != offset_active || !matrix_ready_now || !offset_ready) begin
+          bank_misses++;
+          $display("  [%0d us] mask %b in use with bank %b requested, matrix ready %0b, offset ready %0b",
+                   cycle / ClocksPerUs, offset_active, matrix_bank_requested, matrix_ready_now,
+                   offset_ready);
+        end
+      end
+    end
+    if ((offset_active & count_excluded) != '0) excluded_seen++;
     if (count != count_last) begin
       int direction;
+      bank_check_in = 2;
       direction = (count > count_last) ? 1 : -1;
       if (count_direction != 0 && direction != count_direction) count_reversals++;
       count_direction = direction;
@@ -375,6 +408,8 @@ task automatic phase_load_ramp();
   count_direction = 0;
   count_seen_min = 6;
   count_seen_max = 0;
+  bank_checks = 0;
+  bank_misses = 0;
   count_watch = 1'b1;
   vout_window();
 
@@ -392,7 +427,11 @@ task automatic phase_load_ramp();
            count_reversals - down_reversals);
   $display("  phase counts from %0d to %0d, Vout %.4f to %.4f V", count_seen_min, count_seen_max,
            vout_min, vout_max);
+  $display("  banks of the new set in use after %0d of %0d changes", bank_checks - bank_misses,
+           bank_checks);
   check(count_seen_min == 1 && count_seen_max == 6, "not every phase count was reached");
+  check(bank_checks == count_changes && bank_misses == 0, $sformatf(
+        "banks of the new set not in use after %0d of %0d changes", bank_misses, count_changes));
   check(down_changes == 5 && count_changes == 10, $sformatf(
         "%0d count changes, expected 5 down and 5 up", count_changes));
   check(count_reversals == 1, $sformatf("%0d reversals of the count direction, expected 1",
@@ -403,12 +442,196 @@ task automatic phase_load_ramp();
   case_end();
 endtask
 
+// Load ramp with phase 4 removed by a phase-off: it never returns, and every new set is loaded
+task automatic phase_fault_excluded();
+  status_t status;
+  int      down_changes;
+  case_begin("phase_fault_excluded");
+  coupled_start(LoadNominal);
+  clocks(settle_us * ClocksPerUs);
+
+  // Phase-off on overcurrent. The Vout stuck rule only warns here, because it trips on a
+  // regulated output whose duty moves after a phase is lost (a known issue of its own).
+  reset_responses();
+  response_table[FaultOcp] = RespPhaseOff;
+  response_table[FaultAdcVout] = RespWarn;
+  write_responses();
+  write_config(config_index("PH_ADD12"), pair_word(6.0, 14.0));
+  write_config(config_index("PH_ADD34"), pair_word(22.0, 30.0));
+  write_config(config_index("PH_ADD5"), pair_word(38.0, 3.0));
+  write_config(config_index("PH_CTRL"), 32'h0000_1001);
+  commit_and_wait("phase management and phase-off on");
+  clocks(100 * ClocksPerUs);
+
+  // Short winding 4 until its phase-off, then heal it
+  fault_baseline();
+  tb_plant_winding_fault(4, 0.15);
+  for (int i = 0; i < 300 && fault_events.size() == 0; i++) clocks(ClocksPerUs);
+  tb_plant_winding_fault(-1, 1.0);
+  check(fault_events.size() >= 1 && fault_events[0].phase == 4 &&
+            fault_events[0].response == RespPhaseOff, "no phase-off of phase 4");
+  clocks(100 * ClocksPerUs);
+  status_read(status);
+  check_eq(status.allowed, 6'h2F, "STATUS.ALLOWED without phase 4");
+
+  // 45 A to 3 A and back at 20 A/ms
+  count_last = $countones(offset_active);
+  count_changes = 0;
+  count_reversals = 0;
+  count_direction = 0;
+  count_seen_min = 6;
+  count_seen_max = 0;
+  bank_checks = 0;
+  bank_misses = 0;
+  count_excluded = 6'h10;
+  excluded_seen = 0;
+  count_watch = 1'b1;
+  tb_plant_load(3.0, 0.02);
+  clocks(2500 * ClocksPerUs);
+  down_changes = count_changes;
+  tb_plant_load(LoadNominal, 0.02);
+  clocks(2500 * ClocksPerUs);
+  count_watch = 1'b0;
+  count_excluded = '0;
+  $display("  %0d count changes (%0d down), counts %0d to %0d, phase 4 active in %0d clocks, mask %b at the end",
+           count_changes, down_changes, count_seen_min, count_seen_max, excluded_seen,
+           offset_active);
+  $display("  banks of the new set in use after %0d of %0d changes", bank_checks - bank_misses,
+           bank_checks);
+  check(excluded_seen == 0, "phase 4 joined a mask after its phase-off");
+  check(count_seen_min == 1 && count_seen_max == 5, "not every count of the five phases was reached");
+  check(down_changes == 4 && count_changes == 8, $sformatf(
+        "%0d count changes, expected 4 down and 4 up", count_changes));
+  check(bank_checks == count_changes && bank_misses == 0, $sformatf(
+        "banks of the new set not in use after %0d of %0d changes", bank_misses, count_changes));
+  check_eq(offset_active, 6'h2F, "mask at full load without phase 4");
+  check_eq(fault, 0, "fault_o after a phase-off");
+  check_eq(u_gates.overlaps, 0, "gate overlaps");
+  case_end();
+endtask
+
+// A STORE_DATA read of the matrix store that meets the bank load after a commit
+task automatic phase_store_load();
+  logic   [31:0] word;
+  logic   [31:0] data;
+  apb_result_t   result;
+  longint        ended;
+  longint        copy;
+  longint        lead;
+  longint        starts[3];
+  longint        ends[3];
+  longint        ready[3];
+  longint        setup[3];
+  longint        offsets[3];
+  longint        copies[3];
+  case_begin("phase_store_load");
+  reset_dut();
+  regs_model_reset();
+  clocks(1300);
+
+  // Known words in the matrix store and the offset store
+  word = 32'h5A5A_0F0F;
+  apb.write(AddrStoreAddr, 32'd5);
+  apb.write(AddrStoreData, word);
+  apb.write(AddrStoreAddr, 32'h8000 | 32'd7);
+  apb.write(AddrStoreData, ~word);
+
+  // Commit once to find the load burst after the copy, then meet it twice inside the burst
+  offsets = '{-1, 3, 10};
+  for (int round = 0; round < 3; round++) begin
+    longint reads_before;
+    longint answers_before;
+    bit     in_burst;
+    write_config(config_index("TLM_CTRL"), 32'(round + 2));
+    apb.write(AddrStoreAddr, 32'd5);
+    wait_mid_period();
+    request_commit(ended);
+    copy = next_master_start(ended);
+    copies[round] = copy;
+    reads_before = matrix_reads;
+    answers_before = matrix_answers;
+    starts[round] = -1;
+    ends[round] = -1;
+    in_burst = 1'b0;
+    fork
+      begin
+        longint last_reads;
+        last_reads = matrix_reads;
+        while (cycle < copy + 200) begin
+          @(posedge clk);
+          #1;
+          if (matrix_reads != last_reads) begin
+            if (starts[round] < 0) starts[round] = cycle;
+            ends[round] = cycle;
+          end
+          last_reads = matrix_reads;
+        end
+      end
+      begin
+        if (round > 0) begin
+          setup[round] = copy + lead + offsets[round];
+          apb.align_to(setup[round]);
+          apb.transfer(1'b0, AddrStoreData, 32'h0, 4'h0, result);
+          ready[round] = result.ready_at;
+          check(result.done && !result.slverr, "STORE_DATA read failed");
+          check_eq(result.rdata, word, "STORE_DATA word read during the bank load");
+        end
+      end
+    join
+    check_eq(matrix_reads - reads_before, 18, "load port reads of the reload");
+    check_eq(matrix_answers - answers_before, 18, "load port answers of the reload");
+    check(ends[round] - starts[round] == 17, $sformatf(
+          "load burst of clocks %0d to %0d is not 18 clocks", starts[round], ends[round]));
+    if (round == 0) lead = starts[round] - copy;
+    $display("  commit %0d: copy in clock %0d, load burst in clocks %0d to %0d%s", round, copy,
+             starts[round], ends[round], round > 0 ? $sformatf(
+             ", read set up in clock %0d ready in clock %0d", setup[round], ready[round]) : "");
+  end
+
+  // The read waits out the burst, and ends the same number of clocks after it both times
+  check(starts[0] >= 0 && starts[1] - copies[1] == lead && starts[2] - copies[2] == lead,
+        "load burst not at the same clock after each copy");
+  check(ready[1] - ends[1] == ready[2] - ends[2], $sformatf(
+        "read ended %0d and %0d clocks after the burst", ready[1] - ends[1], ready[2] - ends[2]));
+  check(ready[1] > ends[1] && ready[1] - ends[1] <= 5, $sformatf(
+        "read ended %0d clocks after the burst", ready[1] - ends[1]));
+  check(ready[1] - setup[1] - 1 <= 26 && ready[2] - setup[2] - 1 <= 26,
+        "STORE_DATA read waited more than 26 clocks");
+
+  // Without a load the read takes its four wait states, and the offset store is not held
+  apb.write(AddrStoreAddr, 32'd5);
+  clocks(10);
+  setup[0] = cycle + 4;
+  apb.align_to(setup[0]);
+  apb.transfer(1'b0, AddrStoreData, 32'h0, 4'h0, result);
+  check_eq(result.rdata, word, "STORE_DATA word read without a load");
+  check(result.ready_at == setup[0] + 5, $sformatf(
+        "read without a load set up in clock %0d ended in clock %0d", setup[0], result.ready_at));
+  write_config(config_index("TLM_CTRL"), 32'h4);
+  apb.write(AddrStoreAddr, 32'h8000 | 32'd7);
+  wait_mid_period();
+  request_commit(ended);
+  copy = next_master_start(ended);
+  setup[0] = copy + lead + 3;
+  apb.align_to(setup[0]);
+  apb.transfer(1'b0, AddrStoreData, 32'h0, 4'h0, result);
+  check_eq(result.rdata, ~word, "offset store word read during a matrix load");
+  check(result.ready_at == setup[0] + 5, $sformatf(
+        "offset store read during a matrix load set up in clock %0d ended in clock %0d",
+        setup[0], result.ready_at));
+  case_end();
+endtask
+
 task automatic test_phase();
   run_case("phase_load_ramp");
   run_case("diode_emulation_light");
+  run_case("phase_fault_excluded");
+  run_case("phase_store_load");
 endtask
 
 `TB_CASE_PROCESS(phase_load_ramp)
+`TB_CASE_PROCESS(phase_fault_excluded)
+`TB_CASE_PROCESS(phase_store_load)
 
 // Diode emulation at light load: no phase current below zero by more than the fall of the
 // current over the zero-cross path (synchronizer, gate registers and margin, 6 clocks)
@@ -424,9 +647,18 @@ always @(posedge clk) begin
   end
 end
 
+// Diode emulation as STATUS.DIODE_EMU shows it
+task automatic diode_emulation_read(output bit on);
+  logic [31:0] data;
+  apb.read(AddrStatus, data);
+  on = data[22];
+endtask
+
 task automatic diode_emulation_light();
   real allowed;
   real lowest;
+  bit  de_on;
+  longint pulses_before[6];
   case_begin("diode_emulation_light");
   coupled_start(LoadNominal);
   clocks(settle_us * ClocksPerUs);
@@ -456,6 +688,24 @@ task automatic diode_emulation_light();
                                      lowest));
   check(vout_min > VoutTarget * 0.99 && vout_max < VoutTarget * 1.01,
         "Vout outside 1% in diode emulation");
+  diode_emulation_read(de_on);
+  check(de_on, "diode emulation off at 1.5 A");
+
+  // Back to 10 A: diode emulation ends and the phases switch in forced conduction again
+  foreach (pulses_before[k]) pulses_before[k] = hs_pulses[k];
+  vout_window();
+  tb_plant_load(10.0, 0.05);
+  clocks(1000 * ClocksPerUs);
+  vout_watch = 1'b0;
+  diode_emulation_read(de_on);
+  $display("  %b active at 10 A, diode emulation %0b, Vout %.4f to %.4f V", offset_active, de_on,
+           vout_min, vout_max);
+  check(!de_on, "diode emulation still on at 10 A");
+  foreach (pulses_before[k])
+    if (offset_active[k])
+      check(hs_pulses[k] > pulses_before[k], $sformatf("phase %0d not switching at 10 A", k));
+  check(vout_min > VoutTarget * 0.97 && vout_max < VoutTarget * 1.03,
+        "Vout outside 3% on the return to forced conduction");
   loop_finish();
   case_end();
 endtask
