@@ -264,13 +264,16 @@ proofs and the review of the code.
        ``PWM_DEAD.RISE`` every valley sample falls in the low-side turn-off window, so balancing,
        phase management, the optimizer and the current telemetry see no clean current.
      - medium
-     - Open. You must set ``SMP_LEAD.IPH_LEAD`` to 11 or more (see the offset optimizer
-       document). The reset value is unchanged.
-     - Every coupled top-level case sets 12 and counts clean samples.
+     - ``SMP_LEAD.IPH_LEAD`` resets to 12. The window opens 4 + 6 clocks before the turn-on
+       with the reset values, so the lead must be 11 or more (see the interface specification).
+     - ``top_regs`` and ``macro_regs`` check the reset value. Every coupled top-level case counts
+       clean samples.
    * - 26
      - Floors in the matrix row result and step move every trim by up to one LSB per period at
        zero error, so the trims drift together to the limit.
      - medium
-     - The row result and the step are rounded. Nothing yet holds the common mode of the trims.
-     - ``matrix_s1``, ``matrix_s2`` (bit-exact), ``matrix_loop`` and ``balance_natural`` (known
-       issues).
+     - The error, the row result and the step are rounded. Each row spreads its step over the
+       active set and takes the mean of the trims out of every trim of the set, so the sum of
+       the trims stays within N LSB of zero.
+     - ``matrix_s1``, ``matrix_s2`` (bit-exact), ``matrix_loop`` (headroom and balance of every
+       set) and ``balance_natural`` (sum of the set after every row).

@@ -122,16 +122,16 @@ positive error, and with a positive diagonal the row lowers its trim.
 
 Row k therefore moves trim k by ``p_k`` against the other trims of the set, and the sum of the
 trims of A after the write-back is ``T - N m + N q_k - p_k``, which lies between ``-N`` and ``N``
-unless a trim was clamped. At zero steps the trims stand still. Note that the clamp applies to every trim of A when a row is written, so a lower
-``L`` takes effect at the next row. ``qd_dpwm`` clamps every trim it uses to its own
-``trim_limit`` in any case.
+unless a trim was clamped. At zero steps the trims stand still. Note that the clamp applies to
+every trim of A when a row is written, so a lower ``L`` takes effect at the next row. ``qd_dpwm``
+clamps every trim it uses to its own ``trim_limit`` in any case.
 
 The rounding bounds how far a step can lie from the exact value ``G / 2^sh`` times
 ``sum_j M[k][j] * x_j / 2^15``, with ``x_j = s_j - S / N``. Each ``e_j`` lies within
-``1/2 + (|x_j| + 1) / 32768`` of ``x_j``, where the second term comes from the reciprocal table, ``u_k``
-adds one half and the step adds one half. A step therefore lies within
-``(sum_j |M[k][j]| * (1/2 + (|x_j| + 1) / 32768) / 2^15 + 1/2) * G / 2^sh + 1/2`` LSB of the exact value.
-The top-level balancing case uses this bound.
+``1/2 + (|x_j| + 1) / 32768`` of ``x_j``, where the second term comes from the reciprocal table.
+``u_k`` adds one half and the step adds one half, so a step lies within
+``(sum_j |M[k][j]| * (1/2 + (|x_j| + 1) / 32768) / 2^15 + 1/2) * G / 2^sh + 1/2`` LSB of the
+exact value. The top-level balancing case checks every step against this bound.
 
 Choosing the gain
 -----------------
