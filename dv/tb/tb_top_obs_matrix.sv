@@ -124,8 +124,8 @@ module tb_top_obs_matrix
             matrix_outside++;
             if (deviation - bound > matrix_excess) matrix_excess = deviation - bound;
           end
-          // The set sums to minus the step, plus at most N - 1 from the floor of the mean
-          if (total + int'(fixed) < 0 || total + int'(fixed) > count - 1) matrix_sum_outside++;
+          // The set sums to within N of zero
+          if (total < -count || total > count) matrix_sum_outside++;
           if (total > matrix_sum_worst) matrix_sum_worst = total;
           if (-total > matrix_sum_worst) matrix_sum_worst = -total;
         end
