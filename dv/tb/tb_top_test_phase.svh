@@ -615,7 +615,8 @@ task automatic phase_store_load();
   setup[0] = copy + lead + 3;
   apb.align_to(setup[0]);
   apb.transfer(1'b0, AddrStoreData, 32'h0, 4'h0, result);
-  check_eq(result.rdata, ~word, "offset store word read during a matrix load");
+  check(result.rdata === ~word, $sformatf("offset store word 0x%08h read during a matrix load, expected 0x%08h",
+                                          result.rdata, ~word));
   check(result.ready_at == setup[0] + 5, $sformatf(
         "offset store read during a matrix load set up in clock %0d ended in clock %0d",
         setup[0], result.ready_at));
