@@ -276,4 +276,5 @@ proofs and the review of the code.
        active set and takes the mean of the trims out of every trim of the set, so the sum of
        the trims stays within N LSB of zero.
      - ``matrix_s1``, ``matrix_s2`` (bit-exact), ``matrix_loop`` (headroom and balance of every
-       set) and ``balance_natural`` (sum of the set after every row).
+       set) and ``balance_natural`` (sum of the set after every row, known issue for the
+       imbalance of the plant currents).
