@@ -452,7 +452,7 @@ Word  Address  Name          Reset
 10    0x148    SMP_GRID      0x015F0032
 11    0x14C    SMP_FILTER    0x08030020
 12    0x150    SMP_STUCK     0x04001010
-13    0x154    SMP_STUCK_ON  0x000F0140
+13    0x154    SMP_STUCK_ON  0x100F0140
 14    0x180    CMP_CTRL      0x00000000
 15    0x184    CMP_VREF      0x000BB800
 16    0x188    CMP_B0_B0     0x00000000
@@ -538,6 +538,7 @@ SMP_STUCK     15:8     IPH_RUN       16          ``sample.iph_stuck_run``
 SMP_STUCK     27:16    VOUT_SPAN     1024        ``sample.vout_stuck_span``
 SMP_STUCK_ON  11:0     IPH_ON        320         ``sample.iph_stuck_on``
 SMP_STUCK_ON  19:16    TEMP_EVERY    15          ``sample.temp_every``
+SMP_STUCK_ON  31:24    VOUT_MARGIN   16          ``sample.vout_margin``
 CMP_CTRL      0        BANK          0           ``comp.bank_sel``
 CMP_VREF      19:0     VREF          0xBB800     ``comp.vref``
 CMP_B0_B0     23:0     COEF          0           ``comp.bank0.b0``

@@ -30,6 +30,7 @@ Port                 Dir  Type or width           Description
 ``timing_i``         in   ``phase_timing_t`` x6   Per-phase timing bus from ``qd_dpwm``
 ``active_i``         in   ``phase_mask_t``        Active phase mask
 ``duty_i``           in   ``duty_word_t``         Common duty from ``qd_comp``
+``vref_i``           in   ``ref_t``               Reference in use (``qd_seq``), for the stuck rule
 ``vout_req_o``       out  1                       Vout conversion request
 ``vout_data_i``      in   12                      Vout code
 ``vout_valid_i``     in   1                       Vout code valid
@@ -327,9 +328,14 @@ Stuck and missing converters
 ----------------------------
 
 A steady code alone is never a fault, because a healthy loop reads one Vout code for thousands of
-samples and Vin and temperature are steady too. Tainted and missing samples neither count toward
-nor reset any of the runs below. A value of 0 in ``rail_run``, ``iph_stuck_run`` or
-``vout_stuck_span`` disables its rule. A ``taint_warn_run`` of 0 raises the warning on every
+samples and Vin and temperature are steady too. A regulated output also holds its code while the
+duty moves, for example through a Vin dip or after a phase-off, because moving the duty is how the
+loop keeps the code at the reference. The Vout span rule therefore judges only codes that lie
+outside a band of ``vout_margin`` codes around the reference. There the loop has an error that it
+must be correcting, so a healthy output changes its code before the duty has moved far, and a code
+that stays put while the duty travels is a converter that no longer follows the output. Tainted and
+missing samples neither count toward nor reset any of the runs below. A value of 0 in
+``rail_run``, ``iph_stuck_run`` or ``vout_stuck_span`` disables its rule. A ``taint_warn_run`` of 0 raises the warning on every
 tainted sample. The duty tracking is empty until the first duty word after reset arrives (a restart before it
 leaves the tracking empty, and the first word then starts it), and an empty tracking never sets the
 flag. The first untainted received Vout code counts as a change.
@@ -342,20 +348,46 @@ Rail run                   Per ADC (Vout, each current ADC, and each auxiliary c
                            full scale). The flag is set while the count is at least
                            ``rail_run``. A code off the rail clears the count
 ``vout_stuck`` (span)      The unit tracks the lowest and highest common duty received on
-                           ``duty_i`` since the Vout code last changed. An untainted Vout code
-                           that differs from the last one restarts the tracking from the latest
-                           duty word and clears the flag. An equal code sets the flag when the
-                           highest minus the lowest duty is more than ``vout_stuck_span``
+                           ``duty_i`` since the Vout code last changed or was last inside the
+                           band. An untainted Vout code that differs from the last one, or that
+                           lies inside the band, restarts the tracking from the latest duty word
+                           and clears the flag. An equal code outside the band sets the flag
+                           when the highest minus the lowest duty is more than
+                           ``vout_stuck_span``
 ``iph_stuck`` (flat)       Per phase, counted at each ``phase_current_o`` with both flags clear.
-                           Peak equal to valley with ``on_time`` (read in the clock the request
-                           leaves) above ``iph_stuck_on`` counts
-                           one period, peak unequal to valley clears the count, and a short
-                           on-time leaves it. The flag is set while the count is at least
-                           ``iph_stuck_run``
+                           The period is flat when every untainted code that ADC k delivered
+                           since the last counted peak of phase k, this peak included, equals
+                           the untainted code before it. A flat period with ``on_time`` (read
+                           in the clock the request leaves) above ``iph_stuck_on`` counts one
+                           period, a period that is not flat clears the count, and a flat period
+                           with a short on-time leaves it. The flag is set while the count is at
+                           least ``iph_stuck_run``
 ``taint_run``              The count of consecutive tainted Vout samples. An untainted received
                            sample clears it. The flag is set while the count is above
                            ``taint_warn_run``
 =========================  ====================================================================
+
+The flat rule looks at every conversion of the converter, not only at the phase's own valley and
+peak. On a coupled array the rise of a phase over its own on-time depends on what the other phases
+do meanwhile and can come close to zero at some duties, so a peak equal to its valley does not show
+a stuck converter. Every active current ADC converts at every cluster of the period, though, and
+the current of a switching phase changes slope at its own and the other phases' edges, so a
+healthy converter never repeats one code at all of them. A converter that is really stuck repeats
+its code at every conversion and is flagged after ``iph_stuck_run`` periods, as before (16 periods,
+40 us, with the reset values).
+
+A code x lies inside the band when ``L <= 256 x <= H``, with ``H = vref + 256 vout_margin`` and
+``L = max(vref - 256 vout_margin, 0)``, where ``vref`` (``vref_i``, a Vout code with 8 fraction
+bits) and ``vout_margin`` are those of clock 0 of the sample. With a margin of 0 only the
+reference itself is inside. The reset margin of 16 codes (64 mV) is a little wider than the 0.5%
+that a regulated 12 V output holds.
+
+A code stuck outside the band is detected once the loop has moved the duty by more than
+``vout_stuck_span`` in its attempt to correct the error, which takes the time the compensator
+needs for that duty change (see the results in the verification document). A code that freezes
+inside the band is not detected while the reference stays put, because the loop then sees no
+error and the duty does not move. It is detected as soon as the reference (a margin step, a
+soft stop or tracking) moves the band off the frozen code by more than the margin.
 
 ``vout_stuck`` is the rail flag or the span flag of the Vout ADC, ``iph_stuck[k]`` the rail flag
 or the flat flag of ADC k, and ``aux_stuck`` the rail flag of either auxiliary channel. The span

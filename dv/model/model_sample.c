@@ -88,6 +88,11 @@ void qd_sample_duty(qd_sample_t *state, int duty) {
   if (duty > state->duty_high) state->duty_high = duty;
 }
 
+void qd_sample_band(qd_sample_t *state, int vref, int margin) {
+  state->band_low = vref > margin * 256 ? vref - margin * 256 : 0;
+  state->band_high = vref + margin * 256;
+}
+
 static void push_slot(qd_sample_t *state, int code, int accepted) {
   memmove(&state->slot_code[1], &state->slot_code[0], sizeof(int) * (QD_HISTORY - 1));
   memmove(&state->slot_accepted[1], &state->slot_accepted[0], sizeof(int) * (QD_HISTORY - 1));
@@ -152,8 +157,9 @@ static void track_stuck(qd_sample_t *state, const qd_sample_cfg_t *cfg, int code
   }
   state->rail_flag = cfg->rail_run != 0 && state->rail_count >= cfg->rail_run;
 
-  /* restart or test the duty span */
-  if (!state->have_last_code || code != state->last_code) {
+  /* restart or test the duty span, which counts only away from the reference */
+  if (!state->have_last_code || code != state->last_code ||
+      (code * 256 >= state->band_low && code * 256 <= state->band_high)) {
     state->have_last_code = 1;
     state->last_code = code;
     state->tracking_empty = !state->duty_seen;
@@ -306,6 +312,8 @@ static void sched_leave(qd_sched_t *state, const qd_sched_in_t *in, const qd_sch
   qd_sched_out_t *out = &slot->out;
   int codes[QD_PHASES];
   int missing = req->mask & ~req->delivered;
+  int period_moved = state->moved;
+  int counted = 0;
   int taint;
   int sum = 0;
   int k;
@@ -333,6 +341,17 @@ static void sched_leave(qd_sched_t *state, const qd_sched_in_t *in, const qd_sch
   if (taint) state->count_iph_tainted++;
   for (k = 0; k < QD_PHASES; k++) state->count_iph_missing += (missing >> k) & 1;
 
+  /* note which converters moved since their phase's last counted peak */
+  for (k = 0; k < QD_PHASES; k++) {
+    int good = ((req->mask >> k) & 1) && !taint && !((missing >> k) & 1);
+    if (good && (!((state->good_seen >> k) & 1) || codes[k] != state->good_code[k]))
+      period_moved |= 1 << k;
+    if (good) {
+      state->good_code[k] = codes[k];
+      state->good_seen |= 1 << k;
+    }
+  }
+
   /* store valleys before peaks, so one cluster can give both */
   for (k = 0; k < QD_PHASES; k++) {
     if (!((req->mask & req->valley_mask) >> k & 1)) continue;
@@ -352,7 +371,8 @@ static void sched_leave(qd_sched_t *state, const qd_sched_in_t *in, const qd_sch
 
     /* count flat periods with a long on-time */
     if (!peak_flag && !state->valley_flag[k]) {
-      if (codes[k] != state->valley_code[k]) {
+      counted |= 1 << k;
+      if ((period_moved >> k) & 1) {
         state->flat_count[k] = 0;
       } else if (in->bus[k].on_time > cfg->iph_stuck_on && state->flat_count[k] < 1000000) {
         state->flat_count[k]++;
@@ -361,6 +381,8 @@ static void sched_leave(qd_sched_t *state, const qd_sched_in_t *in, const qd_sch
     state->flat_flag &= ~(1 << k);
     state->flat_flag |= flag_for(cfg->iph_stuck_run, state->flat_count[k]) << k;
   }
+
+  state->moved = period_moved & ~counted;
 
   /* count rail codes of untainted received conversions */
   for (k = 0; k < QD_PHASES; k++) {
@@ -721,6 +743,10 @@ void qd_dpi_sample_config(int instance, int slew_limit, int escape_run, int tain
 
 void qd_dpi_sample_duty(int instance, int duty) {
   qd_sample_duty(&sample_state[sample_index(instance)], duty);
+}
+
+void qd_dpi_sample_band(int instance, int vref, int margin) {
+  qd_sample_band(&sample_state[sample_index(instance)], vref, margin);
 }
 
 int qd_dpi_sample_vout(int instance, int received, int code, int tainted, int active_count) {

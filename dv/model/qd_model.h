@@ -110,6 +110,8 @@ typedef struct {
   int duty_low;
   int duty_high;
   int span_flag;
+  int band_low;
+  int band_high;
   int taint_count;
 
   /* totals */
@@ -122,6 +124,9 @@ void qd_sample_reset(qd_sample_t *state);
 
 /* Common duty word sampled by the unit, in clock order with the samples */
 void qd_sample_duty(qd_sample_t *state, int duty);
+
+/* Reference and margin of the Vout stuck rule, as seen in clock 0 of the next sample */
+void qd_sample_band(qd_sample_t *state, int vref, int margin);
 
 /* One Vout sample; received is 0 for a missing conversion */
 qd_vout_result_t qd_sample_vout(qd_sample_t *state, const qd_sample_cfg_t *cfg, int received,
@@ -294,6 +299,9 @@ typedef struct {
   int valley_flag[QD_PHASES];
   int rail_count[QD_PHASES];
   int flat_count[QD_PHASES];
+  int good_code[QD_PHASES];
+  int good_seen;
+  int moved;
   int rail_flag;
   int flat_flag;
 
@@ -661,6 +669,7 @@ typedef struct {
   int load_valid;
   int load_bank;
   int pause;
+  int slope_load;
   int store_valid;
   long long store_data;
 } qd_ofs_in_t;
@@ -790,6 +799,7 @@ void qd_dpi_sample_reset(int instance);
 void qd_dpi_sample_config(int instance, int slew_limit, int escape_run, int taint_warn_run,
                           int rail_run, int vout_stuck_span);
 void qd_dpi_sample_duty(int instance, int duty);
+void qd_dpi_sample_band(int instance, int vref, int margin);
 /* Returns code | substituted << 12 | missing << 13 | periodic << 14 | kind << 16 */
 int qd_dpi_sample_vout(int instance, int received, int code, int tainted, int active_count);
 void qd_dpi_sample_dropped(int instance);
@@ -911,6 +921,7 @@ void qd_dpi_ofs_config(int instance, int enable, int writeback, int settle_perio
 void qd_dpi_ofs_on_time(int instance, int phase, int on_time);
 /* Print every measurement of the descent */
 void qd_dpi_ofs_trace(int instance, int on);
+void qd_dpi_ofs_slope_load(int instance, int on);
 void qd_dpi_ofs_clock(int instance, int now, int master_start, int period, int active,
                       int cluster_valid, int cluster_sum, int cluster_after, int cluster_tainted,
                       int cluster_at, int cluster_edge, int load_valid, int load_bank, int pause,

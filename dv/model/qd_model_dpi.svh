@@ -17,6 +17,11 @@ import "DPI-C" function void qd_dpi_sample_duty(
   input int unit_index,
   input int duty
 );
+import "DPI-C" function void qd_dpi_sample_band(
+  input int unit_index,
+  input int vref,
+  input int margin
+);
 import "DPI-C" function int qd_dpi_sample_vout(
   input int unit_index,
   input int received,
@@ -188,6 +193,10 @@ import "DPI-C" function longint qd_dpi_ofs_run(
   input int at_b,
   input int edge_b,
   input int right
+);
+import "DPI-C" function void qd_dpi_ofs_slope_load(
+  input int model_id,
+  input int on
 );
 import "DPI-C" function void qd_dpi_ofs_trace(
   input int model_id,

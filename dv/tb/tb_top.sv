@@ -175,6 +175,7 @@ module tb_top;
       .timing_i     (timing_i),
       .active_i     (active_i),
       .duty_i       (duty_i),
+      .vref_i       (vref_i),
       .vout_req_o   (vout_req_o),
       .vout_data_i  (vout_data_i),
       .vout_valid_i (vout_valid_i),

@@ -12,6 +12,7 @@ module tb_top_obs_sample
     input phase_timing_t [5:0] timing_i,
     input phase_mask_t         active_i,
     input duty_word_t          duty_i,
+    input ref_t                vref_i,
     input logic                vout_req_o,
     input vout_code_t          vout_data_i,
     input logic                vout_valid_i,
@@ -55,6 +56,8 @@ module tb_top_obs_sample
   tag_t            tag_next;
   bit              in_reset = 1'b1;
   bit              raw_expected;
+  int              band_vref = 0;
+  int              band_margin = 0;
 
   // Own-edge windows: bus and recent edge of each source, and own(t) four clocks ahead
   logic     [19:0] bus_q           [NumSources];
@@ -142,6 +145,7 @@ module tb_top_obs_sample
     request = requests[index];
     tainted = request.own || inverter_taint(request.requested, request.valid_at);
     active_count = $countones(active_i);
+    qd_dpi_sample_band(Instance, band_vref, band_margin);
     expected.at = request.valid_at + longint'(SampleLatency);
     expected.tag = request.tag;
     expected.result = qd_dpi_sample_vout(Instance, int'(request.received), request.code,
@@ -251,8 +255,10 @@ module tb_top_obs_sample
         error($sformatf("unexpected raw Vout in clock %0d", cycle));
       end
 
-      // Feed the duty words after the decision of this clock
+      // Feed the duty words and the stuck band after the decision of this clock
       if (duty_i.valid) qd_dpi_sample_duty(Instance, int'(duty_i.duty));
+      band_vref   = int'(vref_i);
+      band_margin = int'(cfg_sample_i.vout_margin);
 
       // Valids and missing conversions
       foreach (requests[i]) begin

@@ -24,7 +24,7 @@ config_word_t config_words[NumConfigWords] = '{
     '{"SMP_GRID", 12'h148, 32'h015F_0032, 32'h017F_7F7F},
     '{"SMP_FILTER", 12'h14C, 32'h0803_0020, 32'h0F0F_0FFF},
     '{"SMP_STUCK", 12'h150, 32'h0400_1010, 32'h0FFF_FFFF},
-    '{"SMP_STUCK_ON", 12'h154, 32'h000F_0140, 32'h000F_0FFF},
+    '{"SMP_STUCK_ON", 12'h154, 32'h100F_0140, 32'hFF0F_0FFF},
     '{"CMP_CTRL", 12'h180, 32'h0000_0000, 32'h0000_0001},
     '{"CMP_VREF", 12'h184, 32'h000B_B800, 32'h000F_FFFF},
     '{"CMP_B0_B0", 12'h188, 32'h0000_0000, 32'h00FF_FFFF},
@@ -188,6 +188,7 @@ function automatic qd_cfg_t words_to_cfg(logic [31:0] w[NumConfigWords]);
   cfg.sample.vout_stuck_span = w[12][27:16];
   cfg.sample.iph_stuck_on = w[13][11:0];
   cfg.sample.temp_every = w[13][19:16];
+  cfg.sample.vout_margin = w[13][31:24];
 
   cfg.comp.bank_sel = w[14][0];
   cfg.comp.vref = w[15][19:0];

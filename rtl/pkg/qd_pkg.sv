@@ -149,6 +149,9 @@ package qd_pkg;
   } fault_code_e;
   localparam int unsigned NumFaultCodes = 13;
 
+  // Saturation factor that leaves the check unprogrammed
+  localparam logic [7:0] SatFactorOff = 8'hFF;
+
   // Sequencer states
   typedef enum logic [2:0] {
     SeqOff        = 3'd0,
@@ -218,6 +221,7 @@ package qd_pkg;
     logic [11:0]          vout_stuck_span;
     min_time_t            iph_stuck_on;
     logic [3:0]           temp_every;
+    logic [7:0]           vout_margin;
   } cfg_sample_t;
 
   typedef struct packed {

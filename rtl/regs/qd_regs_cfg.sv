@@ -161,6 +161,7 @@ module qd_regs_cfg
   assign cfg_o.sample.vout_stuck_span  = active_q[CfgSmpStuck][27:16];
   assign cfg_o.sample.iph_stuck_on     = active_q[CfgSmpStuckOn][11:0];
   assign cfg_o.sample.temp_every       = active_q[CfgSmpStuckOn][19:16];
+  assign cfg_o.sample.vout_margin      = active_q[CfgSmpStuckOn][31:24];
 
   // Unpack the compensator words
   assign cfg_o.comp.vref               = active_q[CfgCmpVref][RefW-1:0];

@@ -257,6 +257,42 @@ module qd_sample_iph
     end
   end
 
+  // Follow each converter's codes between its phase's peaks
+  logic        [NumPhases-1:0] code_good;
+  logic        [NumPhases-1:0] code_moved;
+  logic        [NumPhases-1:0] period_moved;
+  iph_code_t   [NumPhases-1:0] good_code_q;
+  phase_mask_t                 good_seen_q;
+  phase_mask_t                 moved_q;
+
+  always_comb begin
+    for (int k = 0; k < NumPhases; k++) begin
+      code_good[k] = leave_q.valid && leave_q.mask[k] && !code_taint[k];
+      code_moved[k] = code_good[k] && (!good_seen_q[k] || (leave_q.code[k] != good_code_q[k]));
+      period_moved[k] = moved_q[k] || code_moved[k];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      good_code_q <= '0;
+      good_seen_q <= '0;
+      moved_q     <= '0;
+    end else begin
+      for (int k = 0; k < NumPhases; k++) begin
+        if (code_good[k]) begin
+          good_code_q[k] <= leave_q.code[k];
+          good_seen_q[k] <= 1'b1;
+        end
+        if (emit[k] && !code_taint[k] && !valley_taint_now[k]) begin
+          moved_q[k] <= 1'b0;
+        end else begin
+          moved_q[k] <= period_moved[k];
+        end
+      end
+    end
+  end
+
   // Count rail codes and flat periods
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -279,7 +315,7 @@ module qd_sample_iph
           end
         end
         if (emit[k] && !code_taint[k] && !valley_taint_now[k]) begin
-          if (leave_q.code[k] != valley_now[k]) begin
+          if (period_moved[k]) begin
             flat_count_q[k] <= '0;
             flat_flag_q[k]  <= 1'b0;
           end else if (leave_q.on_time[k] > {4'b0000, stuck_on_i}) begin

@@ -15,6 +15,8 @@ module qd_sample_vcheck
     input  duty_t             duty_i,
     input  logic       [ 7:0] rail_run_i,
     input  logic       [11:0] stuck_span_i,
+    input  ref_t              vref_i,
+    input  logic       [ 7:0] stuck_margin_i,
     input  logic       [ 3:0] taint_warn_run_i,
     output logic              stuck_o,
     output logic              taint_run_o
@@ -25,10 +27,16 @@ module qd_sample_vcheck
   localparam int unsigned RailW = 8;
   localparam int unsigned TaintW = 5;
   localparam logic [VoutCodeW-1:0] CodeMax = '1;
+  localparam int unsigned BoundW = RefW + 1;
 
   logic                        clean;
   logic                        tainted;
   logic                        changed;
+  logic                        away;
+  logic       [    BoundW-1:0] code_scaled;
+  logic       [    BoundW-1:0] margin_scaled;
+  logic       [    BoundW-1:0] bound_low_q;
+  logic       [    BoundW-1:0] bound_high_q;
   duty_t                       fold_min;
   duty_t                       fold_max;
   duty_t                       restart_min;
@@ -51,9 +59,25 @@ module qd_sample_vcheck
   logic       [AlignDelay-1:0] stuck_delay_q;
   logic       [AlignDelay-1:0] taint_delay_q;
 
-  assign clean   = valid_i && !missing_i && !tainted_i;
+  assign clean = valid_i && !missing_i && !tainted_i;
   assign tainted = valid_i && !missing_i && tainted_i;
   assign changed = !code_seen_q || (code_i != code_last_q);
+
+  // Bound the regulated band around the reference
+  assign margin_scaled = {{(BoundW - 16) {1'b0}}, stuck_margin_i, 8'h00};
+  assign code_scaled = {{(BoundW - VoutCodeW - 8) {1'b0}}, code_i, 8'h00};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_low_q  <= '0;
+      bound_high_q <= '0;
+    end else begin
+      bound_low_q  <= ({1'b0, vref_i} > margin_scaled) ? ({1'b0, vref_i} - margin_scaled) : '0;
+      bound_high_q <= {1'b0, vref_i} + margin_scaled;
+    end
+  end
+
+  assign away = (code_scaled < bound_low_q) || (code_scaled > bound_high_q);
 
   // Fold the duty words of this clock
   always_comb begin
@@ -73,7 +97,7 @@ module qd_sample_vcheck
     end
   end
 
-  // Track the duty span since the code last changed
+  // Track the duty span since the code last changed or sat in the band
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       duty_seen_q <= 1'b0;
@@ -89,7 +113,7 @@ module qd_sample_vcheck
         duty_seen_q <= 1'b1;
         duty_last_q <= duty_i;
       end
-      if (clean && changed) begin
+      if (clean && (changed || !away)) begin
         track_q     <= restart_valid;
         duty_min_q  <= restart_min;
         duty_max_q  <= restart_max;

@@ -12,6 +12,8 @@ module qd_sample_vout
     input  logic         [ 3:0] escape_run_i,
     input  logic         [ 7:0] rail_run_i,
     input  logic         [11:0] stuck_span_i,
+    input  ref_t                vref_i,
+    input  logic         [ 7:0] stuck_margin_i,
     input  logic         [ 3:0] taint_warn_run_i,
     input  logic                req_i,
     input  tag_t                tag_i,
@@ -135,6 +137,8 @@ module qd_sample_vout
       .duty_i          (duty_i),
       .rail_run_i      (rail_run_i),
       .stuck_span_i    (stuck_span_i),
+      .vref_i          (vref_i),
+      .stuck_margin_i  (stuck_margin_i),
       .taint_warn_run_i(taint_warn_run_i),
       .stuck_o         (stuck_o),
       .taint_run_o     (taint_run_o)

@@ -66,6 +66,7 @@ module qd_sample_tb;
   phase_mask_t active_set;
   phase_mask_t active_drawn;
   duty_word_t duty_word;
+  ref_t vref_word;
   logic vout_req;
   vout_code_t vout_data;
   logic vout_valid;
@@ -95,6 +96,7 @@ module qd_sample_tb;
       .timing_i       (timing),
       .active_i       (active),
       .duty_i         (duty_word),
+      .vref_i         (vref_word),
       .vout_req_o     (vout_req),
       .vout_data_i    (vout_data),
       .vout_valid_i   (vout_valid),
@@ -1330,6 +1332,7 @@ module qd_sample_tb;
           continue;
         end
         if (!item.decided || item.clock0 + 1 > t) break;
+        qd_dpi_sample_band(0, int'(vref_word), int'(cfg_sample.vout_margin));
         result = qd_dpi_sample_vout(0, int'(item.received), item.code, int'(item.tainted),
                                     $countones(active));
         kind = result >> 16;
@@ -1668,6 +1671,8 @@ module qd_sample_tb;
     cfg_sample.vout_stuck_span <= 12'd1024;
     cfg_sample.iph_stuck_on <= 12'd320;
     cfg_sample.temp_every <= 4'd15;
+    cfg_sample.vout_margin <= 8'd16;
+    vref_word <= ref_t'(3000 * 256);
 
     cfg_dpwm <= '0;
     cfg_dpwm.period <= period_t'(1200);
@@ -1890,10 +1895,13 @@ module qd_sample_tb;
     end_test(stuck_seen == 0 && samples_checked >= 9600);
   endtask
 
-  // Stuck mid-code while the duty moves, and rail-code runs
+  // Stuck mid-code while the duty moves, rail-code runs, and codes in and just past the band
+  // around the reference
   task automatic test_stuck();
     int seen_mid;
     int seen_rail;
+    int seen_band;
+    int seen_outside;
     begin_test("stuck");
     default_settings();
     stuck_code = 2048;
@@ -1909,6 +1917,18 @@ module qd_sample_tb;
     seen_rail = stuck_seen - seen_mid;
     $display("  rail stuck flag high in %0d clocks", seen_rail);
 
+    // a code inside the band is regulation, one code past it is stuck
+    stuck_code = 3016;
+    duty_step  = 60;
+    run_periods(20);
+    seen_band = stuck_seen - seen_mid - seen_rail;
+    $display("  stuck flag at the edge of the band high in %0d clocks", seen_band);
+    stuck_code = 3017;
+    run_periods(20);
+    seen_outside = stuck_seen - seen_mid - seen_rail - seen_band;
+    $display("  stuck flag one code outside the band high in %0d clocks", seen_outside);
+    seen_rail = seen_rail + seen_outside;
+
     // zero limits: no span or rail rule, a taint warning on every tainted sample
     stuck_code = 2048;
     duty_step = 60;
@@ -1919,7 +1939,9 @@ module qd_sample_tb;
     cfg_sample.taint_warn_run <= '0;
     run_periods(20);
     $display("  stuck flag with zero limits high in %0d clocks", stuck_seen - seen_mid - seen_rail);
-    end_test(seen_mid > 0 && seen_rail > 0 && stuck_seen == seen_mid + seen_rail);
+    end_test(
+        seen_mid > 0 && seen_rail > seen_outside && seen_band == 0 && seen_outside > 0 &&
+             stuck_seen == seen_mid + seen_rail);
   endtask
 
   // Missing and late conversions are substituted on time
