@@ -289,8 +289,16 @@ the active set is L, the value to program is
 
 with ``T_fine = 1 / (16 * 480 MHz)``, 4 mV the Vout LSB and 62.5 mA the current LSB (one code of
 the 10-bit current word, 0.25 A per ``ocp_thr_o`` step). The range covers inductances from
-0.28 uH up. A coefficient of 0 disables the check for that phase, and ``qd_top`` drives 0 for
-every phase until the offset store supplies the coefficients.
+0.28 uH up. A coefficient of 0 disables the check for that phase.
+
+To program the check, write the coefficients of every phase set that can become active into the
+offset store (bits 31:16 of each bank word, with the bank's offsets in bits 15:0), then commit
+``FLT_OT_HYST.SAT_FACTOR`` below 255. While the factor is below 255, ``qd_offset`` loads the bank
+of the active set with every change of the set, and the first commit that takes the factor below
+255 loads the bank of the present set, whether or not the optimizer runs (``OFS_CTRL.EN``). Note
+that the loaded offsets of the bank are then applied too. With the factor at 255, its reset
+value, the coefficients reach the unit only while the optimizer is on, and the check then runs at
+a ratio of 15.94. ``slope_i`` is 0 for every phase until the first bank load.
 
 The check uses the latest untainted Vin code ``vin`` (0 until the first one) and the latest raw
 Vout code ``vout`` (0 until the first one), each as registered in the clock after its sample. The

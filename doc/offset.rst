@@ -32,6 +32,7 @@ Port              Dir  Type or width          Description
 ``cluster_i``     in   ``cluster_sum_t``      Cluster sums from ``qd_sample``
 ``load_i``        in   ``bank_load_t``        Bank load request, bank = active mask
 ``pause_i``       in   1                      Hold the optimizer (transient, diode emulation)
+``slope_load_i``  in   1                      Load banks with the descent off (saturation check)
 ``store_i``       in   ``store_rsp_t``        Offset store load port answer
 ``store_o``       out  ``store_req_t``        Offset store load port request
 ``offset_o``      out  ``offset_t`` x6        Per-phase offsets to ``qd_dpwm``
@@ -102,12 +103,20 @@ bank offsets, and while ``enable`` is low they follow the bank offsets.
 Bank loads
 ~~~~~~~~~~
 
-A load request is a clock with ``load_i.valid`` high while ``enable`` is high, or the first clock
-with ``enable`` high after a clock with it low. The bank is ``load_i.bank`` in the first case and
-``active_i`` of that clock in the second. Both in one clock count as one request for
-``load_i.bank``. Requests while ``enable`` is low are ignored, so a store that software has never
-written is read only after software sets ``OFS_CTRL.EN``. Every bank used with the optimizer on
-must therefore be written first (see "Bank stores" in the interface specification).
+Banks are loaded while ``enable`` or ``slope_load_i`` is high, which is called the load enable
+below. ``slope_load_i`` lets the saturation check of the fault manager use the expected-slope
+coefficients of the store without the descent, so that you do not have to run the optimizer to
+protect against a saturating winding. With ``enable`` low the loaded bank offsets are applied as
+they are, as the target rules below state.
+
+A load request is a clock with ``load_i.valid`` high while the load enable is high, or the first
+clock with the load enable high after a clock with it low. The bank is ``load_i.bank`` in the first
+case and ``active_i`` of that clock in the second. Both in one clock count as one request for
+``load_i.bank``. Requests while the load enable is low are ignored, so a store that software has
+never written is read only after software sets ``OFS_CTRL.EN`` or programs the saturation check.
+Every bank that can become active while either is on must therefore be written first (see "Bank
+stores" in the interface specification). A bank rewritten while it is loaded takes effect at the
+next load, for example after the load enable has been low for one commit.
 
 A request in clock t becomes pending in clock t + 1. A pending request starts a load sequence in
 the first clock s, from t + 1 on, in which no sequence runs. A later request replaces a pending
@@ -305,6 +314,7 @@ Integration
 
 In ``qd_top`` the offsets drive ``qd_dpwm`` ``offset_i``, the load port connects to ``qd_regs``
 ``offset_load_i`` and ``offset_load_o``, and ``slope_o`` is named ``offset_slope`` for the fault
-unit. Until the phase manager drives ``load_i``, ``qd_top`` raises it for one clock, with the new
+unit. ``slope_load_i`` is high while ``FLT_OT_HYST.SAT_FACTOR`` is below 255, which is how the
+saturation check is programmed (see the fault manager document). Until the phase manager drives ``load_i``, ``qd_top`` raises it for one clock, with the new
 mask as the bank, in the clock after ``PWM_MODE.PHASE_EN`` changes, and ``pause_i`` is high while
 the converter does not run.

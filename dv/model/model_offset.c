@@ -359,6 +359,7 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in) {
   int target_now[QD_PHASES];
   int run_ok;
   int request;
+  int load_enable;
   int k;
   int i;
 
@@ -473,7 +474,8 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in) {
   estimate_clock(state, in);
 
   /* Load requests and sequences */
-  request = in->enable && (in->load_valid || !state->enable_before);
+  load_enable = in->enable || in->slope_load;
+  request = load_enable && (in->load_valid || !state->enable_before);
   if (state->running) {
     long long since = t - state->sequence_start;
     long long read;
@@ -514,7 +516,7 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in) {
   if (!in->enable && !state->running) {
     memcpy(state->accepted, state->bank_offset, sizeof(state->accepted));
   }
-  state->enable_before = in->enable;
+  state->enable_before = load_enable;
   state->clock = t + 1;
 }
 
@@ -558,6 +560,8 @@ void qd_dpi_ofs_config(int instance, int enable, int writeback, int settle_perio
 }
 
 void qd_dpi_ofs_trace(int instance, int on) { ofs_model[instance].trace = on; }
+
+void qd_dpi_ofs_slope_load(int instance, int on) { ofs_in[instance].slope_load = on; }
 
 void qd_dpi_ofs_on_time(int instance, int phase, int on_time) {
   ofs_in[instance].on_time[phase] = on_time;

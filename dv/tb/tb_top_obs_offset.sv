@@ -45,6 +45,7 @@ module tb_top_obs_offset
     input cluster_sum_t                    cluster_i,
     input bank_load_t                      load_i,
     input logic                            pause_i,
+    input logic                            slope_load_i,
     input store_rsp_t                      store_i,
     input store_req_t                      store_o,
     input offset_t       [NumPhases-1:0]   offset_o,
@@ -74,6 +75,7 @@ module tb_top_obs_offset
                         int'(cfg_sample_i.iph_lead), int'(cfg_dpwm_i.mode),
                         int'(cfg_sample_i.own_before), int'(cfg_sample_i.own_after),
                         int'(cfg_dpwm_i.dead_rise), int'(cfg_dpwm_i.dead_fall));
+      qd_dpi_ofs_slope_load(0, int'(slope_load_i));
       for (int k = 0; k < NumPhases; k++) qd_dpi_ofs_on_time(0, k, int'(timing_i[k].on_time));
       differ = 1'b0;
       for (int k = 0; k < NumPhases; k++) begin

@@ -14,6 +14,7 @@ bind qd_offset tb_top_obs_offset u_obs_offset (
     .cluster_i   (cluster_i),
     .load_i      (load_i),
     .pause_i     (pause_i),
+    .slope_load_i(slope_load_i),
     .store_i     (store_i),
     .store_o     (store_o),
     .offset_o    (offset_o),

@@ -16,6 +16,7 @@ module qd_offset
     input  cluster_sum_t                  cluster_i,
     input  bank_load_t                    load_i,
     input  logic                          pause_i,
+    input  logic                          slope_load_i,
     input  store_rsp_t                    store_i,
     output store_req_t                    store_o,
     output offset_t       [NumPhases-1:0] offset_o,
@@ -109,7 +110,7 @@ module qd_offset
   qd_offset_store u_store (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .enable_i   (cfg_i.enable),
+      .enable_i   (cfg_i.enable || slope_load_i),
       .writeback_i(cfg_i.writeback),
       .load_i     (load_i),
       .active_i   (active_i),

@@ -52,6 +52,7 @@ module qd_offset_tb;
       .cluster_i   (cluster),
       .load_i      (load),
       .pause_i     (pause),
+      .slope_load_i(1'b0),
       .store_i     (store_rsp),
       .store_o     (store_req),
       .offset_o    (offset),
