@@ -406,12 +406,18 @@ task automatic fault_inject(fault_row_t row, output longint reference_fine, outp
     FaultOt: config_now("FLT_OT", 32'h0FFF_0500);
     FaultOtWarn: config_now("FLT_OT", 32'h0500_0FFF);
     FaultSat: begin
-      // A tiny expected slope on the row's phase only, with a ratio of one
+      // Check the row's phase only, with a coefficient of a quarter of the plant's measured
+      // rise, so that its rise is four times the expected one as with a saturated winding.
+      // The bank without the phase is written too, because a phase-off loads it.
       int slopes[6];
-      slopes = '{0, 0, 0, 0, 0, 0};
-      slopes[row.phase] = 1;
+      int zero[6];
+      zero = '{0, 0, 0, 0, 0, 0};
+      measure_slopes(6'h3F, slopes);
+      foreach (slopes[k]) if (k != row.phase) slopes[k] = 0;
+      slopes[row.phase] = slopes[row.phase] / 4;
       sat_slopes_write(6'h3F, slopes);
-      write_config(config_index("FLT_OT_HYST"), 32'h0010_0000);
+      sat_slopes_write(6'h3F & ~(6'(1) << row.phase), zero);
+      write_config(config_index("FLT_OT_HYST"), 32'h0014_0000);
       commit_and_wait("saturation check on");
     end
     FaultAdcVout: u_vout_adc.inject_drop(12);
@@ -468,6 +474,96 @@ function automatic longint trip_window(fault_code_e code);
   endcase
 endfunction
 
+// Temperature conversions requested at the port
+longint temp_requests[$];
+
+always @(negedge clk) if (aux_req && aux_chan == AuxTemp) temp_requests.push_back(cycle);
+
+// Clock from which the condition of a row's fault is false again after its cause was removed.
+// The over-temperature states change only with a temperature sample, which reaches qd_fault
+// three clocks after its valid. The current ADC missing run and the saturation run change only
+// with a current sample, and no current is converted while every phase is killed, so these
+// stay present through every hiccup wait. The other conditions clear within one master period.
+localparam longint NeverCleared = 64'h7FFF_FFFF_FFFF_FFFF;
+
+function automatic longint cause_cleared_at(fault_code_e code, longint removed_at);
+  case (code)
+    FaultOt, FaultOtWarn: begin
+      foreach (temp_requests[i])
+      if (temp_requests[i] + u_aux_adc.latency > removed_at)
+        return temp_requests[i] + u_aux_adc.latency + 3;
+      return NeverCleared;
+    end
+    FaultAdcIph, FaultSat: return NeverCleared;
+    default: return removed_at + 1250;
+  endcase
+endfunction
+
+// Follow a hiccup from its first trip. Each wait ends after the hiccup time, and a condition
+// that is still true trips again in the restart clock: the trip starts the next wait while the
+// retry count is below the limit and latches once it reaches it. A condition that has cleared
+// lets the sequencer restart.
+task automatic hiccup_follow(fault_row_t row, longint removed_at);
+  longint      cleared_at;
+  int          retry_limit;
+  int          trips;
+  longint      limit;
+  bit          ok;
+  status_t     status;
+  fault_resp_e expected;
+  retry_limit = int'(flt_hiccup_word[19:16]);
+  trips = 1;
+  forever begin
+    limit = cycle + longint'(flt_hiccup_word[15:0] + 4) * 1250;
+    while (fault === 1'b1 && fault_events.size() <= trips && cycle < limit) clocks(1);
+    clocks(4);
+    cleared_at = cause_cleared_at(row.code, removed_at);
+    if (fault_events.size() > trips) begin
+      fault_event_rec_t trip;
+      longint spacing;
+      trip = fault_events[trips];
+      spacing = trip.starts - fault_events[trips-1].starts;
+      expected = trips < retry_limit ? RespHiccup : RespLatch;
+      $display("  trip %0d at the end of wait %0d in clock %0d: %s, cause %s", trips + 1, trips,
+               trip.at, trip.response.name(), cleared_at == NeverCleared ? "still present" :
+               $sformatf("cleared in clock %0d", cleared_at));
+      check(trip.code == row.code && trip.phase == row.phase && trip.response == expected,
+            $sformatf("trip %0d is %s phase %0d %s, expected %s phase %0d %s", trips + 1,
+                      trip.code.name(), trip.phase, trip.response.name(), row.code.name(),
+                      row.phase, expected.name()));
+      check(trip.at - 2 < cleared_at, $sformatf(
+            "trip %0d in clock %0d after its cause cleared in clock %0d", trips + 1, trip.at,
+            cleared_at));
+      check(spacing == longint'(flt_hiccup_word[15:0]) ||
+              (trips == 1 && spacing == longint'(flt_hiccup_word[15:0]) - 1),
+            $sformatf("trip %0d came %0d master periods after the one before, hiccup time %0d",
+                      trips + 1, spacing, flt_hiccup_word[15:0]));
+      check_eq(fault, 1, "fault_o through a retry");
+      trips++;
+      if (trip.response != RespHiccup) break;
+    end else begin
+      check_eq(fault, 0, "fault_o after the hiccup time");
+      check(cleared_at < cycle, $sformatf(
+            "restart in clock %0d while the cause is present until clock %0d", cycle, cleared_at));
+      wait_pulses(6'h3F, 3, 400 * ClocksPerUs, ok);
+      check(ok, "no restart after the hiccup wait");
+      $display("  restart after %0d trips", trips);
+      break;
+    end
+    if (cycle >= limit) break;
+  end
+
+  // A fault that outlasts every retry latches
+  cleared_at = cause_cleared_at(row.code, removed_at);
+  if (cleared_at == NeverCleared) begin
+    check_eq(trips, retry_limit + 1, "trips of a fault present through every retry");
+    status_read(status);
+    check_eq(fault, 1, "fault_o latched after the last retry");
+    check(status.state == SeqLatched, $sformatf("state %s after the last retry, expected SeqLatched",
+                                                status.state.name()));
+  end
+endtask
+
 // Run one row of the table and check everything the row must show
 task automatic fault_row_case();
   fault_row_t         row;
@@ -484,6 +580,7 @@ task automatic fault_row_case();
   logic        [31:0] data;
   status_t            status;
   bit                 ok;
+  longint             removed_at;
   row = fault_row;
   case_begin(row_name(row));
   fault_start();
@@ -568,6 +665,7 @@ task automatic fault_row_case();
   if (killed != '0 && safe_fine >= 0) check_held(killed, safe_fine, row_name(row));
 
   // Remove a cause that would hold, so that a restart can succeed
+  removed_at = cycle;
   case (row.code)
     FaultVinUv: config_now("FLT_VIN", 32'h0);
     FaultOt, FaultOtWarn: config_now("FLT_OT", 32'h0FFF_0FFF);
@@ -578,6 +676,7 @@ task automatic fault_row_case();
     FaultAdcAux: u_aux_adc.inject_drop(0);
     default: ;
   endcase
+  if (regs_commit_at > removed_at) removed_at = regs_commit_at;
 
   // Phases that are not killed keep switching
   if (killed != 6'h3F) begin
@@ -585,14 +684,8 @@ task automatic fault_row_case();
     check(ok, "phases without a kill stopped switching");
   end
 
-  // A hiccup ends after its master periods and the converter restarts
-  if (applied == RespHiccup) begin
-    limit = cycle + longint'(flt_hiccup_word[15:0] + 4) * 1250;
-    while (fault === 1'b1 && cycle < limit) clocks(1);
-    check_eq(fault, 0, "fault_o after the hiccup time");
-    wait_pulses(6'h3F, 3, 400 * ClocksPerUs, ok);
-    check(ok, "no restart after the hiccup wait");
-  end
+  // A hiccup restarts once its cause has cleared, and retries while it is still present
+  if (applied == RespHiccup) hiccup_follow(row, removed_at);
 
   // Warnings and ignored faults leave the loop alone
   if (applied inside {RespIgnore, RespWarn}) check_eq(dpwm_missed, 0, "missed updates");
@@ -904,9 +997,14 @@ endfunction
 
 // A noiseless steady run of 2 ms shows no ADC fault, and a Vout code stuck at mid-scale
 // while the duty moves trips
+localparam int StuckTripUs = 100;
+localparam int IphStuckTripUs = 50;
+
 task automatic fault_adc_steady();
   logic   [31:0] data;
   longint        limit;
+  longint        stepped_at;
+  longint        stuck_from;
   int            code;
   case_begin("fault_adc_steady");
   loop_start(LoadNominal);
@@ -924,17 +1022,47 @@ task automatic fault_adc_steady();
   check_eq(data[IrqAdcFault], 0, "IRQ_STATUS.ADC_FAULT");
   loop_finish();
 
-  // Stick the Vout code where it is and move the duty with a reference step
+  // Stick current ADC 2 at its present code: the flat rule turns phase 2 off
+  fault_baseline();
+  stuck_from = cycle;
+  g_iph_adc[2].u_adc.stuck_code = quantize(iph_level[2], 0, 1023);
+  g_iph_adc[2].u_adc.stuck_en = 1'b1;
+  limit = cycle + 200 * ClocksPerUs;
+  while (events_of('{FaultAdcIph}) == 0 && cycle < limit) clocks(10);
+  g_iph_adc[2].u_adc.stuck_en = 1'b0;
+  $display("  current ADC 2 stuck at %0d: %0d events, first %s", g_iph_adc[2].u_adc.stuck_code,
+           fault_events.size(), fault_events.size() > 0 ? fault_events[0].code.name() : "none");
+  check(
+      fault_events.size() > 0 && fault_events[0].code == FaultAdcIph &&
+        fault_events[0].phase == 2 && fault_events[0].response == RespPhaseOff,
+      "stuck current ADC gave no phase-off of its phase");
+  if (fault_events.size() > 0) begin
+    $display("  stuck current ADC event %.2f us after the code froze (limit %0d us)",
+             real'(fault_events[0].at - stuck_from) / 480.0, IphStuckTripUs);
+    check(fault_events[0].at - stuck_from <= IphStuckTripUs * ClocksPerUs,
+          "stuck current ADC not detected within its stated time");
+  end
+  fault_events.delete();
+
+  // Stick the Vout code where it is and move the duty with a reference step of 100 codes,
+  // which leaves the frozen code outside the band around the reference
   code = quantize(vout_level, 0, 4095);
   u_vout_adc.stuck_code = code;
   u_vout_adc.stuck_en = 1'b1;
   write_config(config_index("CMP_VREF"), vref_code(12.4));
   commit_and_wait("reference step under a stuck code");
+  stepped_at = regs_commit_at;
   limit = cycle + 1000 * ClocksPerUs;
-  while (events_of('{FaultAdcVout}) == 0 && cycle < limit) clocks(100);
+  while (events_of('{FaultAdcVout}) == 0 && cycle < limit) clocks(10);
   u_vout_adc.stuck_en = 1'b0;
   $display("  Vout code stuck at %0d: %0d events, first %s", code, fault_events.size(),
            fault_events.size() > 0 ? fault_events[0].code.name() : "none");
+  if (fault_events.size() > 0) begin
+    $display("  stuck Vout ADC event %.2f us after the reference step (limit %0d us)",
+             real'(fault_events[0].at - stepped_at) / 480.0, StuckTripUs);
+    check(fault_events[0].at - stepped_at <= StuckTripUs * ClocksPerUs,
+          "stuck Vout ADC not detected within its stated time");
+  end
   check(
       fault_events.size() > 0 && fault_events[0].code == FaultAdcVout &&
             fault_events[0].response == RespLatch,
@@ -1125,14 +1253,23 @@ task automatic fault_saturation();
   foreach (sets[i]) begin
     int slopes[6];
     int sat_events;
+    int zero[6];
+    zero = '{0, 0, 0, 0, 0, 0};
     fault_start(loads[i], 12.0, 1'b1, 1'b1, sets[i]);
     response_table[FaultSat] = RespPhaseOff;
     write_responses();
     config_now("FLT_OCP", 32'h0000_04FF);
+
+    // Load the set's offsets with no coefficient, then measure the rise at those offsets
+    sat_slopes_write(sets[i], zero);
+    sat_slopes_write(sets[i] & 6'h3B, zero);
+    config_now("FLT_OT_HYST", 32'h0014_0000);
     measure_slopes(sets[i], slopes);
+
+    // Program the coefficients and load the bank again, which the factor's return from 255 does
     sat_slopes_write(sets[i], slopes);
-    write_config(config_index("FLT_OT_HYST"), 32'h0014_0000);
-    commit_and_wait("saturation check at a ratio of 1.25");
+    config_now("FLT_OT_HYST", 32'h00FF_0000);
+    config_now("FLT_OT_HYST", 32'h0014_0000);
     fault_baseline();
     clocks(200 * ClocksPerUs);
     sat_events = events_of('{FaultSat});
