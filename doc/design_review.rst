@@ -33,8 +33,9 @@ Review of the plan
      - A healthy loop reads one Vout code for thousands of samples, and Vin and temperature are
        steady, so a repeated-code rule raises a false ADC fault.
      - high
-     - Stuck means a rail code for a run, or Vout unchanged while the duty moved more than a span,
-       or a current peak equal to its valley while the on-time is above a minimum. Tainted
+     - Stuck means a rail code for a run, or Vout unchanged outside a band around the reference
+       while the duty moved more than a span, or every code of a current ADC between two peaks
+       of its phase unchanged while the on-time is above a minimum (see rows 23 and 28). Tainted
        samples neither count nor reset.
      - Sample unit bench: noiseless steady code for 2 ms of samples (no fault) and a stuck
        mid-code while the duty moves (fault). Top level: ``fault_adc_steady``, 2 ms of noiseless
@@ -247,10 +248,14 @@ proofs and the review of the code.
      - The Vout stuck rule (code unchanged while the duty moves by a span) trips on a healthy
        regulated output whose duty moves for a lost phase or a Vin dip.
      - high
-     - Open. A rule that needs the duty at a clamp was tried and dropped, because an overcurrent
-       trips before the duty winds up when the converter is stuck. A rule that also needs the
-       code away from the reference is the next candidate.
-     - ``fault_faulted_phase`` and ``fault_vin_dip`` (known issues).
+     - The span counts only while the code lies more than ``SMP_STUCK_ON.VOUT_MARGIN`` codes
+       from the reference in use, where a healthy loop must be correcting an error and so changes
+       the code. A rule that needs the duty at a clamp was tried and dropped, because an
+       overcurrent trips before the duty winds up when the converter is stuck. A code frozen
+       inside the band is found only when the reference moves.
+     - ``fault_faulted_phase`` and ``fault_vin_dip`` (no false trip), ``fault_adc_steady`` (code
+       frozen under a reference step of 100 codes trips), sample unit bench ``stuck`` (edge of
+       the band and one code past it).
    * - 24
      - At light load the soft start in diode emulation lifts a prebias above the target, and it
        ends at a duty far below Vout over Vin, so leaving diode emulation sinks current and trips
@@ -274,3 +279,22 @@ proofs and the review of the code.
      - The row result and the step are rounded. Nothing yet holds the common mode of the trims.
      - ``matrix_s1``, ``matrix_s2`` (bit-exact), ``matrix_loop`` and ``balance_natural`` (known
        issues).
+   * - 27
+     - The expected-slope coefficients reach the fault manager only through bank loads of the
+       offset optimizer, which it makes only while ``OFS_CTRL.EN`` is set, so the saturation
+       check cannot be used without running the descent.
+     - medium-high
+     - The optimizer also loads banks while ``FLT_OT_HYST.SAT_FACTOR`` is below 255, which is how
+       the check is programmed. The descent still follows ``OFS_CTRL.EN``.
+     - ``fault_saturation`` and the ``fault_sat_*`` rows, which program the store and the factor
+       with the optimizer off.
+   * - 28
+     - On a coupled array the rise of a phase over its own on-time depends on the other phases
+       and can come close to zero, so a current peak equal to its valley is not a stuck
+       converter.
+     - medium
+     - The flat rule needs every untainted code of the converter since its phase's last counted
+       peak to repeat. Every active current ADC converts at every cluster, and a switching
+       current changes slope at every edge of the array.
+     - ``fault_vin_dip`` (no current ADC fault at 16.5 V) and ``fault_adc_steady`` (a current
+       code frozen in closed loop turns its phase off).

@@ -373,8 +373,8 @@ do meanwhile and can come close to zero at some duties, so a peak equal to its v
 a stuck converter. Every active current ADC converts at every cluster of the period, though, and
 the current of a switching phase changes slope at its own and the other phases' edges, so a
 healthy converter never repeats one code at all of them. A converter that is really stuck repeats
-its code at every conversion and is flagged after ``iph_stuck_run`` periods, as before (16 periods,
-40 us, with the reset values).
+its code at every conversion and is flagged after ``iph_stuck_run`` periods (16 periods, 40 us,
+with the reset values).
 
 A code x lies inside the band when ``L <= 256 x <= H``, with ``H = vref + 256 vout_margin`` and
 ``L = max(vref - 256 vout_margin, 0)``, where ``vref`` (``vref_i``, a Vout code with 8 fraction
@@ -386,8 +386,8 @@ A code stuck outside the band is detected once the loop has moved the duty by mo
 ``vout_stuck_span`` in its attempt to correct the error, which takes the time the compensator
 needs for that duty change (see the results in the verification document). A code that freezes
 inside the band is not detected while the reference stays put, because the loop then sees no
-error and the duty does not move. It is detected as soon as the reference (a margin step, a
-soft stop or tracking) moves the band off the frozen code by more than the margin.
+error and the duty does not move. It is detected as soon as the reference (a margin step or
+tracking) moves the band off the frozen code by more than the margin.
 
 ``vout_stuck`` is the rail flag or the span flag of the Vout ADC, ``iph_stuck[k]`` the rail flag
 or the flat flag of ADC k, and ``aux_stuck`` the rail flag of either auxiliary channel. The span
