@@ -410,7 +410,7 @@ task automatic fault_inject(fault_row_t row, output longint reference_fine, outp
       // rise, so that its rise is four times the expected one as with a saturated winding.
       // The bank without the phase is written too, because a phase-off loads it.
       int slopes[6];
-      int zero[6];
+      int zero  [6];
       zero = '{0, 0, 0, 0, 0, 0};
       measure_slopes(6'h3F, slopes);
       foreach (slopes[k]) if (k != row.phase) slopes[k] = 0;
@@ -525,19 +525,35 @@ task automatic hiccup_follow(fault_row_t row, longint removed_at);
       spacing = trip.starts - fault_events[trips-1].starts;
       expected = trips < retry_limit ? RespHiccup : RespLatch;
       $display("  trip %0d at the end of wait %0d in clock %0d: %s, cause %s", trips + 1, trips,
-               trip.at, trip.response.name(), cleared_at == NeverCleared ? "still present" :
-               $sformatf("cleared in clock %0d", cleared_at));
+               trip.at, trip.response.name(),
+               cleared_at == NeverCleared ? "still present" : $sformatf("cleared in clock %0d",
+                                                                        cleared_at));
       check(trip.code == row.code && trip.phase == row.phase && trip.response == expected,
-            $sformatf("trip %0d is %s phase %0d %s, expected %s phase %0d %s", trips + 1,
-                      trip.code.name(), trip.phase, trip.response.name(), row.code.name(),
-                      row.phase, expected.name()));
+            $sformatf(
+            "trip %0d is %s phase %0d %s, expected %s phase %0d %s",
+            trips + 1,
+            trip.code.name(),
+            trip.phase,
+            trip.response.name(),
+            row.code.name(),
+            row.phase,
+            expected.name()
+            ));
       check(trip.at - 2 < cleared_at, $sformatf(
-            "trip %0d in clock %0d after its cause cleared in clock %0d", trips + 1, trip.at,
-            cleared_at));
-      check(spacing == longint'(flt_hiccup_word[15:0]) ||
+            "trip %0d in clock %0d after its cause cleared in clock %0d",
+            trips + 1,
+            trip.at,
+            cleared_at
+            ));
+      check(
+          spacing == longint'(flt_hiccup_word[15:0]) ||
               (trips == 1 && spacing == longint'(flt_hiccup_word[15:0]) - 1),
-            $sformatf("trip %0d came %0d master periods after the one before, hiccup time %0d",
-                      trips + 1, spacing, flt_hiccup_word[15:0]));
+          $sformatf(
+          "trip %0d came %0d master periods after the one before, hiccup time %0d",
+          trips + 1,
+          spacing,
+          flt_hiccup_word[15:0]
+          ));
       check_eq(fault, 1, "fault_o through a retry");
       trips++;
       if (trip.response != RespHiccup) break;
@@ -559,8 +575,8 @@ task automatic hiccup_follow(fault_row_t row, longint removed_at);
     check_eq(trips, retry_limit + 1, "trips of a fault present through every retry");
     status_read(status);
     check_eq(fault, 1, "fault_o latched after the last retry");
-    check(status.state == SeqLatched, $sformatf("state %s after the last retry, expected SeqLatched",
-                                                status.state.name()));
+    check(status.state == SeqLatched, $sformatf(
+          "state %s after the last retry, expected SeqLatched", status.state.name()));
   end
 endtask
 
@@ -1130,8 +1146,13 @@ task automatic fault_vin_dip();
         "Vout not within 1% within 100 us after Vin returned");
   check(vout_high <= 1.01 * VoutTarget, "Vout overshoot above 1% after the dip (windup)");
   foreach (fault_events[i])
-    $display("  event %s phase %0d %s in clock %0d", fault_events[i].code.name(),
-             fault_events[i].phase, fault_events[i].response.name(), fault_events[i].at);
+    $display(
+        "  event %s phase %0d %s in clock %0d",
+        fault_events[i].code.name(),
+        fault_events[i].phase,
+        fault_events[i].response.name(),
+        fault_events[i].at
+    );
   check_eq(events_of('{FaultVinUv}), 0, "input undervoltage events above the threshold");
 
   // Dip below the threshold
