@@ -417,6 +417,7 @@ task automatic fault_inject(fault_row_t row, output longint reference_fine, outp
       slopes[row.phase] = slopes[row.phase] / 4;
       sat_slopes_write(6'h3F, slopes);
       sat_slopes_write(6'h3F & ~(6'(1) << row.phase), zero);
+      write_config(config_index("SMP_LEAD"), SatIphLead);
       write_config(config_index("FLT_OT_HYST"), 32'h0014_0000);
       commit_and_wait("saturation check on");
     end
@@ -444,6 +445,10 @@ task automatic iph_drop(int phase, int count);
     default: g_iph_adc[5].u_adc.inject_drop(count);
   endcase
 endtask
+
+// The check needs valley samples clear of the low-side turn-off window, which the reset
+// sampling lead does not give (see the offset optimizer document)
+localparam logic [31:0] SatIphLead = 32'd12;
 
 // Offset store words of a bank: evenly spaced offsets of the bank's phases and the
 // expected-slope coefficients in bits 31:16
@@ -1284,6 +1289,7 @@ task automatic fault_saturation();
     // Load the set's offsets with no coefficient, then measure the rise at those offsets
     sat_slopes_write(sets[i], zero);
     sat_slopes_write(sets[i] & 6'h3B, zero);
+    write_config(config_index("SMP_LEAD"), SatIphLead);
     config_now("FLT_OT_HYST", 32'h0014_0000);
     measure_slopes(sets[i], slopes);
 
