@@ -126,12 +126,14 @@ Open cases, all kept in `dv/known_issues.txt`:
   Vin, so leaving diode emulation sinks current and trips an overcurrent, and some starts latch
   before regulation (`seq_cold_start`, `seq_prebias_above`, `seq_prebias_below`,
   `seq_stop_restart`, `seq_track_margin`, `hiccup_retry_latch`, `hiccup_clamp_restart`).
-- The Vout stuck rule trips on a regulated output whose duty moves for a lost phase or a Vin dip
-  (`fault_faulted_phase`, `fault_vin_dip`), so a faulted phase in the coupled array ends latched
-  instead of regulating on five phases. Behind it, the Vin dip case also shows a current ADC stuck
-  trip and the faulted phase case an overcurrent cascade.
-- The saturation cases do not program the expected-slope coefficients, which reach `qd_fault`
-  only from the offset store while `OFS_CTRL.EN` is set, so the check stays off
+- The Vout stuck rule now judges a steady code only outside a band around the reference, and no
+  longer trips on a regulated output. Behind it, the faulted phase case shows an overcurrent
+  cascade on the other five phases after the phase-off (`fault_faulted_phase`), and the Vin dip
+  case an output collapse during the fall to 16.5 V with the duty below its clamp
+  (`fault_vin_dip`).
+- The saturation cases now program the coefficients through the offset store with the optimizer
+  off, but their last run kept the reset current sampling lead, which taints every valley sample,
+  so the check never ran. The cases now raise the lead, and that version has not been run
   (`fault_sat_*`, `fault_saturation`).
 - Balancing: nothing holds the common mode of the trims, and at the top level the trims of three
   phases run to the limit while the imbalance grows (`balance_natural`, `matrix_loop`).
@@ -151,8 +153,9 @@ Open cases, all kept in `dv/known_issues.txt`:
   sequencer's prebias preload in its record, which the replay does not model, so it compares no
   duty on the integrated design.
 - `qd_fault` re-trips a present hiccup fault in the restart clock and starts the next wait, as its
-  document says, while `qd_seq` asserts that hiccup is low in the clock after a restart
-  (`fault_ot_hiccup`, `fault_otwarn_hiccup`, `fault_adciph_hiccup`).
+  document says, while `qd_seq` asserts that hiccup is low in the clock after a restart. The
+  hiccup cases check the fault manager's side of that contract and pass it, and fail only on the
+  sequencer's assertion (`fault_ot_hiccup`, `fault_otwarn_hiccup`, `fault_adciph_hiccup`).
 - The `DwellRespected_A` assertion of `qd_phase` fires in the random simulation of its formal
   wrapper, and whether the assertion or the dwell count is wrong is not settled.
 - `qd_transient` releases the gates when its hold ends rather than at the update points, and
