@@ -1043,7 +1043,9 @@ task automatic fault_adc_steady();
   check_eq(data[IrqAdcFault], 0, "IRQ_STATUS.ADC_FAULT");
   loop_finish();
 
-  // Stick current ADC 2 at its present code: the flat rule turns phase 2 off
+  // Stick current ADC 2 at its present code: the flat rule turns phase 2 off. It counts only
+  // periods with clean valley samples, which the reset sampling lead does not give.
+  config_now("SMP_LEAD", SatIphLead);
   fault_baseline();
   stuck_from = cycle;
   g_iph_adc[2].u_adc.stuck_code = quantize(iph_level[2], 0, 1023);
