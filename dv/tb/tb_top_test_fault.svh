@@ -998,12 +998,14 @@ endtask
 // Long closed-loop fault cases
 task automatic test_fault_long();
   run_case("fault_adc_steady");
+  run_case("fault_iph_stuck");
   run_case("fault_vin_dip");
   run_case("fault_faulted_phase");
   run_case("fault_saturation");
 endtask
 
 `TB_CASE_PROCESS(fault_adc_steady)
+`TB_CASE_PROCESS(fault_iph_stuck)
 `TB_CASE_PROCESS(fault_vin_dip)
 `TB_CASE_PROCESS(fault_faulted_phase)
 `TB_CASE_PROCESS(fault_saturation)
@@ -1016,32 +1018,17 @@ function automatic int events_of(fault_code_e codes[$]);
   return count;
 endfunction
 
-// A noiseless steady run of 2 ms shows no ADC fault, and a Vout code stuck at mid-scale
-// while the duty moves trips
 localparam int StuckTripUs = 100;
 localparam int IphStuckTripUs = 50;
 
-task automatic fault_adc_steady();
-  logic   [31:0] data;
-  longint        limit;
-  longint        stepped_at;
-  longint        stuck_from;
-  int            code;
-  case_begin("fault_adc_steady");
+// A current ADC frozen at its code in closed loop turns its phase off
+task automatic fault_iph_stuck();
+  longint limit;
+  longint stuck_from;
+  case_begin("fault_iph_stuck");
   loop_start(LoadNominal);
   apb.write(AddrIrqEnable, IrqAll);
   clocks(settle_us * ClocksPerUs);
-  fault_baseline();
-  vout_window();
-  clocks(2000 * ClocksPerUs);
-  vout_watch = 1'b0;
-  $display("  2 ms noiseless steady state: Vout %.4f to %.4f V, %0d fault events", vout_min,
-           vout_max, fault_events.size());
-  check_eq(events_of('{FaultAdcVout, FaultAdcIph, FaultAdcAux}), 0, "ADC fault events");
-  check_eq(fault_events.size(), 0, "fault events in a fault-free run");
-  apb.read(AddrIrqStatus, data);
-  check_eq(data[IrqAdcFault], 0, "IRQ_STATUS.ADC_FAULT");
-  loop_finish();
 
   // Stick current ADC 2 at its present code: the flat rule turns phase 2 off. It counts only
   // periods with clean valley samples, which the reset sampling lead does not give.
@@ -1065,7 +1052,31 @@ task automatic fault_adc_steady();
     check(fault_events[0].at - stuck_from <= IphStuckTripUs * ClocksPerUs,
           "stuck current ADC not detected within its stated time");
   end
-  fault_events.delete();
+  case_end();
+endtask
+
+// A noiseless steady run of 2 ms shows no ADC fault, and a Vout code stuck at mid-scale
+// while the duty moves trips
+task automatic fault_adc_steady();
+  logic   [31:0] data;
+  longint        limit;
+  longint        stepped_at;
+  int            code;
+  case_begin("fault_adc_steady");
+  loop_start(LoadNominal);
+  apb.write(AddrIrqEnable, IrqAll);
+  clocks(settle_us * ClocksPerUs);
+  fault_baseline();
+  vout_window();
+  clocks(2000 * ClocksPerUs);
+  vout_watch = 1'b0;
+  $display("  2 ms noiseless steady state: Vout %.4f to %.4f V, %0d fault events", vout_min,
+           vout_max, fault_events.size());
+  check_eq(events_of('{FaultAdcVout, FaultAdcIph, FaultAdcAux}), 0, "ADC fault events");
+  check_eq(fault_events.size(), 0, "fault events in a fault-free run");
+  apb.read(AddrIrqStatus, data);
+  check_eq(data[IrqAdcFault], 0, "IRQ_STATUS.ADC_FAULT");
+  loop_finish();
 
   // Stick the Vout code where it is and move the duty with a reference step of 100 codes,
   // which leaves the frozen code outside the band around the reference
