@@ -253,9 +253,10 @@ proofs and the review of the code.
        the code. A rule that needs the duty at a clamp was tried and dropped, because an
        overcurrent trips before the duty winds up when the converter is stuck. A code frozen
        inside the band is found only when the reference moves.
-     - ``fault_faulted_phase`` and ``fault_vin_dip`` (no false trip), ``fault_adc_steady`` (code
-       frozen under a reference step of 100 codes trips), sample unit bench ``stuck`` (edge of
-       the band and one code past it).
+     - ``fault_faulted_phase`` and ``fault_vin_dip`` (no stuck trip while Vout is regulated,
+       both still fail for other causes in the known issues), ``fault_adc_steady`` (code frozen
+       under a reference step of 100 codes trips in 20.6 us), sample unit bench ``stuck`` (edge
+       of the band and one code past it).
    * - 24
      - At light load the soft start in diode emulation lifts a prebias above the target, and it
        ends at a duty far below Vout over Vin, so leaving diode emulation sinks current and trips
@@ -296,5 +297,6 @@ proofs and the review of the code.
      - The flat rule needs every untainted code of the converter since its phase's last counted
        peak to repeat. Every active current ADC converts at every cluster, and a switching
        current changes slope at every edge of the array.
-     - ``fault_vin_dip`` (no current ADC fault at 16.5 V) and ``fault_adc_steady`` (a current
-       code frozen in closed loop turns its phase off).
+     - ``fault_iph_stuck`` (a current code frozen in closed loop turns its phase off), not yet
+       run in its present form (known issues). The rule only counts periods with clean valley
+       samples, so it needs the raised sampling lead of row 25.

@@ -374,7 +374,9 @@ a stuck converter. Every active current ADC converts at every cluster of the per
 the current of a switching phase changes slope at its own and the other phases' edges, so a
 healthy converter never repeats one code at all of them. A converter that is really stuck repeats
 its code at every conversion and is flagged after ``iph_stuck_run`` periods (16 periods, 40 us,
-with the reset values).
+with the reset values). A period counts only when its valley and peak samples are clean, so the
+flat rule, like the optimizer, needs ``SMP_LEAD.IPH_LEAD`` raised as the offset optimizer document
+requires. With the reset lead every valley sample is tainted and only the rail rule works.
 
 A code x lies inside the band when ``L <= 256 x <= H``, with ``H = vref + 256 vout_margin`` and
 ``L = max(vref - 256 vout_margin, 0)``, where ``vref`` (``vref_i``, a Vout code with 8 fraction
@@ -384,7 +386,9 @@ that a regulated 12 V output holds.
 
 A code stuck outside the band is detected once the loop has moved the duty by more than
 ``vout_stuck_span`` in its attempt to correct the error, which takes the time the compensator
-needs for that duty change (see the results in the verification document). A code that freezes
+needs for that duty change. With the reset span and compensator coefficients of the top-level
+testbench, a code frozen at 12 V under a reference step to 12.4 V trips 20.6 us after the step,
+and the testbench allows 100 us. A code that freezes
 inside the band is not detected while the reference stays put, because the loop then sees no
 error and the duty does not move. It is detected as soon as the reference (a margin step or
 tracking) moves the band off the frozen code by more than the margin.
