@@ -357,7 +357,9 @@ Rail run                   Per ADC (Vout, each current ADC, and each auxiliary c
 ``iph_stuck`` (flat)       Per phase, counted at each ``phase_current_o`` with both flags clear.
                            The period is flat when every untainted code that ADC k delivered
                            since the last counted peak of phase k, this peak included, equals
-                           the untainted code before it. A flat period with ``on_time`` (read
+                           the untainted code before it (the first untainted code of a
+                           converter after reset counts as a change). A flat period with
+                           ``on_time`` (read
                            in the clock the request leaves) above ``iph_stuck_on`` counts one
                            period, a period that is not flat clears the count, and a flat period
                            with a short on-time leaves it. The flag is set while the count is at

@@ -430,8 +430,12 @@ static void test_sched_single(void) {
   CHECK_EQ("peak valley", sched_out[1096].valley[0], 100);
   CHECK_EQ("peak peak", sched_out[1096].peak[0], 100);
 
-  /* equal codes and a long on-time: two flat periods set the flag (run 2) */
-  CHECK_EQ("one flat period", sched_out[1096].iph_stuck, 0);
+  /* equal codes and a long on-time: the first code after reset is a change, then two flat
+     periods set the flag (run 2) */
+  CHECK_EQ("first period not flat", sched_out[1096].iph_stuck, 0);
+  sched_edges(0, 16 * 1600, 16 * 1700);
+  sched_run(1800);
+  CHECK_EQ("one flat period", sched_out[1696].iph_stuck, 0);
   sched_edges(0, 16 * 2200, 16 * 2300);
   sched_run(2400);
   CHECK_EQ("two flat periods", sched_out[2296].iph_stuck, 1);
