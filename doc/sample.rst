@@ -359,10 +359,9 @@ Rail run                   Per ADC (Vout, each current ADC, and each auxiliary c
                            since the last counted peak of phase k, this peak included, equals
                            the untainted code before it (the first untainted code of a
                            converter after reset counts as a change). A flat period with
-                           ``on_time`` (read
-                           in the clock the request leaves) above ``iph_stuck_on`` counts one
-                           period, a period that is not flat clears the count, and a flat period
-                           with a short on-time leaves it. The flag is set while the count is at
+                           ``on_time`` (read in the clock the request leaves) above
+                           ``iph_stuck_on`` counts one period, a period that is not flat
+                           clears the count, and a flat period with a short on-time leaves it. The flag is set while the count is at
                            least ``iph_stuck_run``
 ``taint_run``              The count of consecutive tainted Vout samples. An untainted received
                            sample clears it. The flag is set while the count is above
