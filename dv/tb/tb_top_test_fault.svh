@@ -420,6 +420,7 @@ task automatic fault_inject(fault_row_t row, output longint reference_fine, outp
       write_config(config_index("SMP_LEAD"), SatIphLead);
       write_config(config_index("FLT_OT_HYST"), 32'h0014_0000);
       commit_and_wait("saturation check on");
+      reference_fine = cycle * FineSteps;
     end
     FaultAdcVout: u_vout_adc.inject_drop(12);
     FaultAdcIph: iph_drop(row.phase, 40);
