@@ -297,6 +297,6 @@ proofs and the review of the code.
      - The flat rule needs every untainted code of the converter since its phase's last counted
        peak to repeat. Every active current ADC converts at every cluster, and a switching
        current changes slope at every edge of the array.
-     - ``fault_iph_stuck`` (a current code frozen in closed loop turns its phase off), not yet
-       run in its present form (known issues). The rule only counts periods with clean valley
-       samples, so it needs the raised sampling lead of row 25.
+     - ``fault_iph_stuck``: a current code frozen in closed loop turns its phase off 41.5 us
+       later (limit 50 us). The rule only counts periods with clean valley samples, so it needs
+       the raised sampling lead of row 25.

@@ -132,9 +132,9 @@ Open cases, all kept in `dv/known_issues.txt`:
   case an output collapse during the fall to 16.5 V with the duty below its clamp
   (`fault_vin_dip`).
 - The saturation cases now program the coefficients through the offset store with the optimizer
-  off, but their last run kept the reset current sampling lead, which taints every valley sample,
-  so the check never ran. The cases now raise the lead, and that version has not been run
-  (`fault_sat_*`, `fault_saturation`).
+  off and raise the current sampling lead. The rows trip, but the latch, phase-off and hiccup rows
+  timed their safe-state wait from before the slope measurement (fixed, not run again), and
+  `fault_saturation` sees no trip from the saturating winding at a ratio of 1.25.
 - Balancing: nothing holds the common mode of the trims, and at the top level the trims of three
   phases run to the limit while the imbalance grows (`balance_natural`, `matrix_loop`).
 - Diode emulation at light load was last run before the current sampling lead was raised
