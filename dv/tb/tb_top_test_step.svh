@@ -48,23 +48,19 @@ endtask
 `TB_CASE_PROCESS(trn_step_60v)
 `TB_CASE_PROCESS(trn_step_40v_slow_adc)
 
-// Load at which the converter starts. Every phase current stays positive there, so the
-// soft start in diode emulation ends in continuous conduction and hands over to regulation
-// without a change of conduction mode.
-localparam real TrnStartLoad = LoadNominal;
+// Start as the cold-start case of the sequencer does, at a light load, then ramp the load
+// slowly to the low load of the steps. The plant's load is a current sink, so a heavy load at
+// enable pulls the output below ground before the first pulse and trips the soft start.
+localparam real TrnStartLoad = 5.0;
 localparam real TrnLowLoad = 10.0;
 localparam real TrnHighLoad = 50.0;
 localparam real TrnStepSlew = 100.0;
 localparam real TrnRampSlew = 0.1;
 
-// Start the converter as a user does, through enable, soft start and power good, then ramp
-// the load down slowly to the low load of the steps. The plant's load is a current sink, which
-// would pull the output below ground before the converter runs, so until regulation it follows
-// Vout as a resistor that draws the start load at 12 V.
+// Enable, soft start and power good, then the low load
 task automatic trn_start(real vin, int vout_latency, real vin_after = 0.0);
   bit ok;
-  longint limit;
-  seq_start(vin, 0.0, 0.0, 32'h03C0_03C0, 32'h0190_0096, 1'b0);
+  seq_start(vin, TrnStartLoad, 0.0, 32'h03C0_03C0, 32'h0190_0096, 1'b0);
   u_vout_adc.latency = vout_latency;
 
   // The valley samples must lead the blanking of the low-side turn-off, or no phase current
@@ -75,15 +71,7 @@ task automatic trn_start(real vin, int vout_latency, real vin_after = 0.0);
   apb.write(AddrCtrl, CtrlEn);
   ctrl_keep = CtrlEn;
   path_enable();
-
-  // Draw the start load in proportion to Vout through the soft start
-  limit = cycle + 2300 * ClocksPerUs;
-  while (regs_seq_state != SeqRegulate && cycle < limit) begin
-    tb_plant_load(TrnStartLoad * ((vout_volts > 0.0) ? vout_volts : 0.0) / VoutTarget, 1000.0);
-    clocks(2 * ClocksPerUs);
-  end
-  tb_plant_load(TrnStartLoad, 10.0);
-  wait_state(SeqRegulate, 10, ok);
+  wait_state(SeqRegulate, 2300 * ClocksPerUs, ok);
   if (!ok) return;
   wait_pgood(3000, ok);
   if (!ok) return;
@@ -95,7 +83,7 @@ task automatic trn_start(real vin, int vout_latency, real vin_after = 0.0);
     clocks(500 * ClocksPerUs);
   end
   tb_plant_load(TrnLowLoad, TrnRampSlew);
-  clocks(longint'((TrnStartLoad - TrnLowLoad) / TrnRampSlew) * ClocksPerUs);
+  clocks(longint'((TrnLowLoad - TrnStartLoad) / TrnRampSlew) * ClocksPerUs);
   clocks(400 * ClocksPerUs);
   $display("  settled at %.0f A: Vout %.4f V, common duty %0d, %0d fault events", TrnLowLoad,
            vout_volts, comp_last_duty, fault_events.size());

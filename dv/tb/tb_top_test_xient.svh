@@ -1,10 +1,13 @@
 // Load transients on a converter started through the sequencer
 
-localparam logic [31:0] XientRamp = 32'h0F00_0F00;
+// Start as the cold-start case of the sequencer does, at a light load and the reset soft-start
+// step. The plant's load is a current sink, so a heavy load at enable pulls the output below
+// ground before the first pulse and trips the soft start.
+localparam logic [31:0] XientRamp = 32'h0F00_03C0;
 localparam logic [31:0] XientPgood = 32'h0028_0096;
 localparam logic [31:0] XientTrnCtrl = 32'h0960_0001;
 localparam int XientPgoodDelay = 40;
-localparam real XientLoadStart = 25.0;
+localparam real XientLoadStart = 5.0;
 localparam real XientLoadLow = 10.0;
 localparam real XientLoadHigh = 50.0;
 localparam real XientStepSlew = 100.0;
@@ -372,7 +375,7 @@ task automatic xient_start_up(real vin, output bit ok);
   ok = 1'b0;
   $display("  enable at %.0f V and %.0f A from 0 V", vin, XientLoadStart);
   xient_enable(vin, XientLoadStart);
-  wait_state(SeqRegulate, 2000 * ClocksPerUs, reached);
+  wait_state(SeqRegulate, 2300 * ClocksPerUs, reached);
   if (!reached) return;
   regulate_at = cycle;
   $display("  soft start: %0d master periods from level %0d, regulate %.1f us after the enable",
@@ -392,7 +395,7 @@ task automatic xient_start_up(real vin, output bit ok);
         "Vout %.4f V at power good", vout_volts));
 
   // Slow ramp to the low load and settle
-  ramp_us = (XientLoadStart - XientLoadLow) / XientRampSlew;
+  ramp_us = (XientLoadLow - XientLoadStart) / XientRampSlew;
   $display("  load %.0f A to %.0f A at %.1f A/us, then %0d us to settle", XientLoadStart,
            XientLoadLow, XientRampSlew, XientSettleUs);
   tb_plant_load(XientLoadLow, XientRampSlew);
@@ -615,7 +618,7 @@ task automatic xient_soft_start();
   check(regs_seq_state == SeqSoftStart, $sformatf(
         "state %s at the step, expected SeqSoftStart", regs_seq_state.name()));
   tb_plant_load(XientLoadHigh, XientStepSlew);
-  wait_state(SeqRegulate, 1500 * ClocksPerUs, reached);
+  wait_state(SeqRegulate, 2300 * ClocksPerUs, reached);
   regulate_at = cycle;
   if (reached) begin
     $display("  regulate %.1f us after soft start began, Vout %.4f V",
