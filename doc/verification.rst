@@ -574,11 +574,16 @@ Load transients
 ---------------
 
 The cases of ``top_xient`` (``make run-top_xient``, or ``+TEST=xient``) start the converter as you
-would. Each case programs ``TRN_CTRL.EN``, ``SMP_LEAD.IPH_LEAD`` of 12, a soft-start step of
-3,840 (500 us to 12 V) and a power-good delay of 40 periods, enables the converter from 0 V at
-25 A, waits for regulation and power good, ramps the load to 10 A at 0.5 A/us and lets it settle
-for 150 us. The steps then run at 100 A/us. The input range is taken as 36 V to 60 V, as in the
-compensator and plant documents, because the requirements name only the 48 V nominal input.
+would. Each case programs ``TRN_CTRL.EN``, ``SMP_LEAD.IPH_LEAD`` of 12, the reset soft-start step
+of 960 (800 master periods, about 2,000 us to 12 V) and a power-good delay of 40 periods, enables
+the converter from 0 V at 5 A, waits for regulation and power good, ramps the load to 10 A at
+0.5 A/us and lets it settle for 150 us. The steps then run at 100 A/us. The input range is taken
+as 36 V to 60 V, as in the compensator and plant documents, because the requirements name only the
+48 V nominal input.
+
+The start is made at a light load because the plant's load is a constant current sink. Enabled
+into 25 A, it pulled the output to -0.9 V before the first pulse, and the soft start tripped
+overcurrent and latched before regulation.
 
 Vout is the plant's output voltage. The deviation is the largest distance from 12 V in the 60 us
 after a step starts, and the settling time is the last clock in that window with Vout outside
@@ -605,7 +610,7 @@ xient_handback    Two steps up and down at 48 V: one entry per step, the preload
                   word rules above
 xient_repeat      Five steps 10 us apart ending at 50 A: no fault, no missed update, within
                   1% 30 us after the last step
-xient_soft_start  A step from 25 A to 50 A halfway through soft start: soft start ends,
+xient_soft_start  A step from 5 A to 50 A 250 us into soft start: soft start ends,
                   power good only in regulation and after its delay, no fault event
 xient_fault       A fast overvoltage pin 48 clocks into a transient with the reset latch
                   response: safe state within 8 clocks of the pin, the transient aborted,
@@ -623,30 +628,62 @@ xient_commit      A trial step measures the entry delay and length of a transien
 Every case except ``xient_fault`` also checks zero missed updates, no fault event and the gate
 invariants.
 
-The cases were run once on seed 1, each case in its own process with ``+CASE``, on a build that
-contains the transient unit's changes of handback duty and force-on priority. The C compiler ran
-at ``-O1`` for this build only, because the machine was heavily shared.
+The cases of ``top_trn_step`` (``make run-top_trn_step``, or ``+TEST=trn_step``) make the same
+start with the power-good delay of 400 periods, ramp the load from 5 A to 10 A at 0.1 A/us, let it
+settle for 400 us and then step to 50 A and back to 10 A at 100 A/us. ``trn_step_40v_slow_adc``
+moves the source from 48 V to 40 V at 5 A and sets the Vout conversion latency to 40 clocks. These
+cases hold both the step and the release to 360 mV and 30 us.
 
-================  =============================================================  ======  =========
-Case              Figure                                                         Result  Wall time
-================  =============================================================  ======  =========
-xient_start       enabled from 0 V into 25 A at 48 V: Vout pulled to -0.9 V      fail    778 s
-                  before the first pulse, at most about 1 V, two further
-                  prebias measurements and four fault events, latched before
-                  regulation, no power good. 0 missed updates over 242
-                  update points, path latency 15 clocks
-xient_vin_low     the same start at 36 V, latched before regulation              fail    772 s
-xient_vin_high    the same start at 60 V, latched before regulation              fail    774 s
-xient_handback    the same start, latched before regulation                      fail    776 s
-xient_repeat      the same start, latched before regulation                      fail    776 s
-xient_soft_start  the same start, SeqLatched when the step was due               fail    688 s
-xient_fault       the same start, latched before regulation                      fail    777 s
-xient_shed        the same start, latched before regulation                      fail    777 s
-xient_commit      the same start, latched before regulation                      fail    764 s
-================  =============================================================  ======  =========
+Every case of both tests was run once on seed 1, each in its own process with ``+CASE`` and the
+run arguments of the Makefile, six at a time on a shared machine. The deviation is in mV and the
+settling time is the time to stay within 1% of 12 V, in us, where 0.0 means that Vout never left
+the band.
 
-No case reached a load step, so none of the step, handback, shed, commit or pin-to-gate figures
-was measured. The cases stay in the suite as known issues.
+=====================  ======  ====================  ====================  ======  ==========
+Case                   Input   10 A to 50 A          50 A to 10 A          Result  CPU time
+=====================  ======  ====================  ====================  ======  ==========
+trn_step_10_50         48 V    101.8 mV, 0.0 us      237.4 mV, 33.4 us     fail    204 s
+trn_step_36v           36 V    115.5 mV, 0.0 us      215.5 mV, 21.9 us     pass    213 s
+trn_step_60v           60 V    116.1 mV, 0.0 us      191.8 mV, 25.8 us     pass    201 s
+trn_step_40v_slow_adc  40 V    118.0 mV, 0.0 us      244.0 mV, 38.3 us     fail    220 s
+xient_vin_high         60 V    132.0 mV, 2.1 us      172.4 mV, 23.3 us     pass    106 s
+xient_handback         48 V    113.9 mV, 0.0 us      211.8 mV, 23.4 us     fail    145 s
+                               107.0 mV, 0.0 us      204.3 mV, 33.3 us
+xient_commit (trial)   48 V    110.7 mV, 0.0 us      165.2 mV, 18.3 us     fail    109 s
+xient_shed             48 V    118.2 mV, 0.0 us                            fail    112 s
+xient_vin_low          36 V    396.9 mV, 60.0 us     168.4 mV, 0.3 us      fail    124 s
+=====================  ======  ====================  ====================  ======  ==========
+
+Every 10 A to 50 A step made from a regulated output at 10 A met the target of 360 mV and 30 us
+at 36 V, 40 V, 48 V and 60 V. The release from 50 A to 10 A took up to 38.3 us. Every case except
+``xient_fault``, which ends at the latch, reported 0 missed updates, a path latency of 15 clocks
+and no shoot-through.
+
+=================  ======  =============================================================
+Case               Result  Figure
+=================  ======  =============================================================
+xient_start        pass    800 soft-start periods, regulate 2,026.7 us after the enable,
+                           power good 98.3 us later at 12.041 V, 12.017 V at 10 A
+xient_vin_low      fail    the handover at 36 V leaves Vout at 11.64 V at power good
+                           and 11.84 V at 10 A, so the unit stays disarmed and the step
+                           gives no entry
+xient_vin_high     pass    as in the table above
+xient_handback     fail    an entry in the handover to regulation before the steps, so
+                           five entries against four; 151 preloads and words, 0 errors
+xient_repeat       fail    two entries for five steps 10 us apart, 440.1 mV, Vout
+                           11.87 V 60 us after the last step
+xient_soft_start   fail    overcurrent hiccups on phase 1 after the step to 50 A at
+                           1.36 V in soft start, then a latch
+xient_fault        pass    safe state 76 fine steps after the pin, 49 clocks into a
+                           transient with six gates on (limit 128)
+xient_shed         fail    no change of the active mask recorded in the step window,
+                           mask 0x3F at 50 A
+xient_commit       fail    the handover entry is taken for the trial step's entry, so
+                           the commit inside a transient is not made
+=================  ======  =============================================================
+
+The reasons are listed with each case in the known issues. ``make run-top_trn_step`` and
+``make run-top_xient`` were not run as whole tests with these cases, and no other seed was run.
 
 Results
 -------
