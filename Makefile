@@ -214,9 +214,12 @@ run-offset_s%: build-offset
 	  $(TALLY) $(LOGS)/offset_s$*.log
 
 # DPWM unit bench
+# The coverage counters keep Verilator from splitting the always block of qd_dpwm_queue, which it
+# then reports as circular logic (UNOPTFLAT). Lint without counters and Yosys find no loop.
 build-dpwm:
 	@mkdir -p $(BUILD)/dpwm_tb
 	$(VERILATOR) --binary --timing --assert --timescale 1ps/1ps -j $(VJOBS) $(VCACHE) $(VCOVER) -Wno-WIDTH -Wno-ZERODLY \
+	  -Wno-UNOPTFLAT \
 	  --top-module tb_dpwm -Mdir $(BUILD)/dpwm_tb/obj -o tb_dpwm -f rtl/lib/qd_lib.f \
 	  -f rtl/dpwm/qd_dpwm.f -f dv/unit/dpwm/tb_dpwm.f dv/model/model_dpwm.c \
 	  -CFLAGS "-O2 -I$(CURDIR)/dv/model" > $(BUILD)/dpwm_tb/build.log 2>&1 || \
