@@ -320,7 +320,8 @@ clock t when, all in clock t:
   sample with ``vout_i.valid`` in an earlier clock, compared with the vref of its valid clock, and
 * the same sample was no more than 1/128 of the reference below it, that is
   ``256 * code >= vref_p - floor(vref_p / 128)`` with vref_p the vref of the clock before its
-  valid.
+  valid, and
+* no overshoot clamp (below) is running.
 
 The handover to regulation then starts in clock t + 1. The third condition keeps diode emulation
 on while a prebias above the target falls to it. The fourth keeps it on while the output still
@@ -334,6 +335,28 @@ With a ramp start B below goal (both in vref units), level reaches goal at the
 clocks later if the newest sample is then within 1/128 below the reference. A cold start from 0 V to 12 V
 with the reset step takes 800 periods (2.0 ms at the nominal period), and the handover adds one to
 two periods.
+
+Overshoot in soft start
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The preload duty of a prebias below goal is the duty of continuous conduction. At light load the
+converter runs discontinuous in diode emulation, and that duty lifts the output faster than the
+compensator, tuned for continuous conduction, can pull the duty down. From a 12 V prebias at 10 A
+and 48 V in, the output would reach the overvoltage threshold (13.2 V) in about 70 us. The
+sequencer therefore clamps an overshoot in soft start. A clean sample is over the reference when::
+
+    256 * code > vref_p + floor(vref_p / 32)
+
+with vref_p the vref of the clock before its valid. The limit is 375 mV above a 12 V reference,
+well below the overvoltage threshold and above the undershoot of a start at heavy load. In a
+clock of ``SeqSoftStart`` outside the handover, with no clamp running and the ramp not done, the
+newest clean sample over the reference starts a clamp in the next clock. The clamp runs the
+steps of `Prebias`_ from step a with a preload duty of 0, and level and vref are not loaded. The
+preload error is formed as in the handover. The clamp ends in the clock w in which the duty word
+count reaches ``PreloadWords``, and the next clamp can start from clock w + 1 if the newest
+sample is still over the reference. With a duty of 0 the converter delivers nothing, and the load
+brings the output down. The compensator then raises the duty from 0, so the output approaches
+the reference from below, as it does in a start from a prebias above goal.
 
 Handover to regulation
 ----------------------
@@ -501,7 +524,9 @@ Assertion                      Property
 ``SeqPgoodRegulate_A``         ``pgood`` is high only in ``SeqRegulate``
 ``SeqRearmOnce_A``             ``rearm`` is high only in the first clock of soft start after
                                prebias
-``SeqPreloadPrebias_A``        ``preload_o.valid`` is high only in ``SeqPrebias`` or in the
+``SeqPreloadPrebias_A``        ``preload_o.valid`` is high only in ``SeqPrebias``, in the
+                               handover or in an overshoot clamp
+``SeqClampAlone_A``            An overshoot clamp runs only in ``SeqSoftStart`` and never in the
                                handover
 ``SeqLatchedFollows_A``        ``fault_i.latched`` gives ``SeqLatched`` in the next clock
 ``SeqHiccupFollows_A``         A hiccup request outside ``SeqOff`` gives ``SeqHiccupWait`` or
@@ -532,7 +557,7 @@ Assertion                      Property
 =============================  ====================================================================
 
 The unit also has cover points for a restart into soft start (``SeqRestartCover_C``), the end of
-soft start (``SeqRegulateCover_C``), the end of soft stop (``SeqStopCover_C``), a return from soft
+soft start (``SeqRegulateCover_C``), an overshoot clamp (``SeqClampCover_C``), the end of soft stop (``SeqStopCover_C``), a return from soft
 stop to soft start (``SeqStopReturnCover_C``), a restart after a hiccup
 (``SeqHiccupRestartCover_C``) and after a latch release (``SeqLatchReleaseCover_C``), and power
 good (``SeqPgoodCover_C``).

@@ -118,6 +118,7 @@ module tb_formal
   int unsigned vin_at       [History];
   int unsigned vin_newest;
   longint      preloads = 0;
+  bit          over_seen;
 
   function automatic longint reciprocal(int unsigned vin_code);
     longint entry;
@@ -135,6 +136,7 @@ module tb_formal
       codes = {};
       for (int i = 0; i < 16; i++) codes.push_back(0);
       vin_newest = 0;
+      over_seen = 1'b0;
     end else begin
       sum16 = 0;
       sum12 = 0;
@@ -174,13 +176,20 @@ module tb_formal
           );
         if (!(longint'(u_formal.preload.duty) == duty_expect ||
               (u_formal.preload.duty == '0 && u_formal.ctrl.state == SeqPrebias &&
-               16 * sum16_at[5] > goal_at[5])))
+               16 * sum16_at[5] > goal_at[5]) ||
+              (u_formal.preload.duty == '0 && u_formal.ctrl.state == SeqSoftStart && over_seen)))
           $error(
               "tb_formal: assertion SeqPreloadDuty_A failed, duty %0d, expected %0d",
               u_formal.preload.duty,
               duty_expect
           );
       end
+
+      // Note a sample in soft start over the reference by 1/32 of the reference of the clock
+      // before
+      if (u_formal.ctrl.state != SeqSoftStart) over_seen = 1'b0;
+      else if (vout.valid && 256 * longint'(vout.code) > vref_at[1] + vref_at[1] / 32)
+        over_seen = 1'b1;
 
       // Take the new codes, seen from the next clock
       if (vout.valid) begin

@@ -77,6 +77,7 @@ module qd_seq
   logic                                      soft_start_q;
   logic                                      regulate_q;
   logic                                      handover_q;
+  logic                                      clamp_q;
   seq_sum_t                                  start_sum_q;
   logic          [               RecipW-1:0] recip_q;
   logic          [             ProductW-1:0] product_q;
@@ -97,6 +98,7 @@ module qd_seq
   logic                                      start_above;
   logic                                      below;
   logic                                      near;
+  logic                                      over;
   logic                                      pgood;
 
   logic                                      run_now;
@@ -107,6 +109,7 @@ module qd_seq
   logic                                      captured;
   logic                                      words_done;
   logic                                      ramp_done;
+  logic                                      clamp_start;
   logic                                      measure;
   logic                                      release_start;
   logic                                      release_clear;
@@ -177,9 +180,11 @@ module qd_seq
       .master_start_i (timebase_i.master_start),
       .regulate_i     (state_q == SeqRegulate),
       .regulate_next_i(state_d == SeqRegulate),
+      .soft_start_i   (state_q == SeqSoftStart),
       .fault_i        (fault_any),
       .below_o        (below),
       .near_o         (near),
+      .over_o         (over),
       .pgood_o        (pgood)
   );
 
@@ -202,9 +207,10 @@ module qd_seq
   assign fault_any = fault_i.fault || fault_i.hiccup || fault_i.latched || (fault_i.kill != '0);
   assign captured = filled && vin_valid;
   assign words_done = step_q == StepWords && duty_i.valid && words_q == WordsW'(PreloadWords - 1);
-  assign ramp_done = at_goal && ramp_go_q && below && near;
+  assign ramp_done = at_goal && ramp_go_q && below && near && !clamp_q;
+  assign clamp_start = state_q == SeqSoftStart && !handover_q && !clamp_q && over && !ramp_done;
   assign measure = (state_q == SeqPrebias && state_d == SeqPrebias) ||
-      (state_q == SeqSoftStart && state_d == SeqSoftStart && handover_q);
+      (state_q == SeqSoftStart && state_d == SeqSoftStart && (handover_q || clamp_q));
   assign release_start = state_q == SeqSoftStart && handover_q && words_done;
   assign release_clear = state_d != SeqSoftStart;
 
@@ -286,6 +292,7 @@ module qd_seq
       soft_start_q    <= 1'b0;
       regulate_q      <= 1'b0;
       handover_q      <= 1'b0;
+      clamp_q         <= 1'b0;
       start_sum_q     <= '0;
       recip_q         <= '0;
       product_q       <= '0;
@@ -317,6 +324,13 @@ module qd_seq
         handover_q <= 1'b1;
       end
 
+      // Drop the duty to 0 while the output overshoots in diode emulation
+      if (state_d != SeqSoftStart || (clamp_q && words_done)) begin
+        clamp_q <= 1'b0;
+      end else if (clamp_start) begin
+        clamp_q <= 1'b1;
+      end
+
       // Step through the measurement and preload
       if (!measure) begin
         step_q  <= StepCapture;
@@ -335,12 +349,13 @@ module qd_seq
             step_q    <= StepRef;
           end
           StepRef: begin
-            // Send no duty over a prebias above the goal. In diode emulation at light load any
-            // pulse lifts the output further, and the load alone must bring it down.
-            if (state_q == SeqPrebias && start_above) product_q <= '0;
+            // Send no duty over a prebias above the goal, or over an overshoot in soft start.
+            // In diode emulation at light load any pulse lifts the output further, and the load
+            // alone must bring it down.
+            if ((state_q == SeqPrebias && start_above) || clamp_q) product_q <= '0;
 
             // Leave a compensator that already holds the continuous duty alone in the handover
-            preload_skip_q <= state_q == SeqSoftStart &&
+            preload_skip_q <= state_q == SeqSoftStart && handover_q &&
                 duty_last_q >= product_q[ProductW-1:ProductW-DutyW];
             step_q <= StepScale;
           end
@@ -400,7 +415,8 @@ module qd_seq
   `QD_ASSERT_IMPL(SeqRearmOnce_A, ctrl_o.rearm, state_q == SeqSoftStart && $past(state_q)
                   == SeqPrebias)
   `QD_ASSERT_IMPL(SeqPreloadPrebias_A, preload_o.valid,
-                  state_q == SeqPrebias || (state_q == SeqSoftStart && handover_q))
+                  state_q == SeqPrebias || (state_q == SeqSoftStart && (handover_q || clamp_q)))
+  `QD_ASSERT_IMPL(SeqClampAlone_A, clamp_q, !handover_q && state_q == SeqSoftStart)
   `QD_ASSERT_NEXT(SeqLatchedFollows_A, fault_i.latched, state_q == SeqLatched)
   `QD_ASSERT_NEXT(SeqHiccupFollows_A, fault_i.hiccup && !fault_i.restart && state_q != SeqOff,
                   state_q inside {SeqHiccupWait, SeqLatched})
@@ -415,6 +431,7 @@ module qd_seq
   `QD_ASSERT_KNOWN(SeqKnown_A, {ctrl_o, preload_o})
 
   `QD_COVER(SeqRestartCover_C, state_q == SeqPrebias && state_d == SeqSoftStart)
+  `QD_COVER(SeqClampCover_C, clamp_start)
   `QD_COVER(SeqRegulateCover_C, state_q == SeqSoftStart && state_d == SeqRegulate)
   `QD_COVER(SeqStopCover_C, state_q == SeqSoftStop && state_d == SeqOff)
   `QD_COVER(SeqStopReturnCover_C, state_q == SeqSoftStop && state_d == SeqSoftStart)

@@ -17,9 +17,11 @@ module qd_seq_pgood
     input  logic              master_start_i,
     input  logic              regulate_i,
     input  logic              regulate_next_i,
+    input  logic              soft_start_i,
     input  logic              fault_i,
     output logic              below_o,
     output logic              near_o,
+    output logic              over_o,
     output logic              pgood_o
 );
 
@@ -27,6 +29,7 @@ module qd_seq_pgood
   localparam int unsigned DelayW = 16;
   localparam int unsigned BoundW = RefW + 2;
   localparam int unsigned NearShift = 7;
+  localparam int unsigned OverShift = 5;
 
   logic signed [     BoundW-1:0] low_q;
   logic signed [     BoundW-1:0] high_q;
@@ -34,6 +37,8 @@ module qd_seq_pgood
   logic                          below_q;
   ref_t                          close_bound_q;
   logic                          close_q;
+  logic        [         RefW:0] over_bound_q;
+  logic                          over_q;
   logic        [PgoodCountW-1:0] count_q;
   logic                          pgood_q;
 
@@ -61,6 +66,8 @@ module qd_seq_pgood
       below_q  <= 1'b0;
       close_bound_q   <= '0;
       close_q  <= 1'b0;
+      over_bound_q <= '0;
+      over_q   <= 1'b0;
       count_q  <= '0;
       pgood_q  <= 1'b0;
     end else begin
@@ -68,12 +75,20 @@ module qd_seq_pgood
       low_q <= $signed({2'b00, vref_i}) - window_scaled;
       high_q <= $signed({2'b00, vref_i}) + window_scaled;
       close_bound_q <= vref_i - (vref_i >> NearShift);
+      over_bound_q <= {1'b0, vref_i} + {1'b0, vref_i >> OverShift};
 
       // Check every clean sample
       if (sample_valid_i) begin
         inside_q <= code_scaled >= low_q && code_scaled <= high_q;
         below_q  <= code_scaled <= $signed({2'b00, vref_i});
         close_q  <= code_scaled >= $signed({2'b00, close_bound_q});
+      end
+
+      // Flag an overshoot only for samples taken in soft start
+      if (!soft_start_i) begin
+        over_q <= 1'b0;
+      end else if (sample_valid_i) begin
+        over_q <= code_scaled > $signed({1'b0, over_bound_q});
       end
 
       // Count master periods inside the window while regulating
@@ -89,6 +104,7 @@ module qd_seq_pgood
 
   assign below_o = below_q;
   assign near_o  = close_q;
+  assign over_o  = over_q;
   assign pgood_o = pgood_q;
 
   `QD_ASSERT_NEXT(SeqPgoodNeedsRegulate_A, !regulate_next_i, !pgood_q)
