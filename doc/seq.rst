@@ -343,20 +343,25 @@ The preload duty of a prebias below goal is the duty of continuous conduction. A
 converter runs discontinuous in diode emulation, and that duty lifts the output faster than the
 compensator, tuned for continuous conduction, can pull the duty down. From a 12 V prebias at 10 A
 and 48 V in, the output would reach the overvoltage threshold (13.2 V) in about 70 us. The
-sequencer therefore clamps an overshoot in soft start. A clean sample is over the reference when::
+sequencer therefore clamps an overshoot in soft start. A clean sample with its valid in
+``SeqSoftStart`` is over the reference when::
 
     256 * code > vref_p + floor(vref_p / 32)
 
 with vref_p the vref of the clock before its valid. The limit is 375 mV above a 12 V reference,
-well below the overvoltage threshold and above the undershoot of a start at heavy load. In a
-clock of ``SeqSoftStart`` outside the handover, with no clamp running and the ramp not done, the
-newest clean sample over the reference starts a clamp in the next clock. The clamp runs the
-steps of `Prebias`_ from step a with a preload duty of 0, and level and vref are not loaded. The
-preload error is formed as in the handover. The clamp ends in the clock w in which the duty word
+well below the overvoltage threshold and above the output of a start at heavy load. In a clock
+of ``SeqSoftStart`` outside the handover, with no clamp running and the ramp not done, a newest
+clean sample over the reference starts a clamp in the next clock. The flag of the newest sample
+is cleared outside ``SeqSoftStart``, so a sample from an earlier state never starts a clamp.
+The clamp runs the steps of `Prebias`_ from step a with a preload duty of 0, and level and vref
+are not loaded. The preload error is formed as in the handover. The clamp ends in the clock w in which the duty word
 count reaches ``PreloadWords``, and the next clamp can start from clock w + 1 if the newest
 sample is still over the reference. With a duty of 0 the converter delivers nothing, and the load
 brings the output down. The compensator then raises the duty from 0, so the output approaches
-the reference from below, as it does in a start from a prebias above goal.
+the reference from below, as it does in a start from a prebias above goal. Because the loop gain
+is low in discontinuous conduction, the output can fall well below the reference before the duty
+catches up (to 9.53 V from a 11.3 V start at 10 A), and the ramp is done only when it is back
+within 1/128 of the reference.
 
 Handover to regulation
 ----------------------
