@@ -125,12 +125,13 @@ Missed targets:
 
 Open cases, all kept in `dv/known_issues.txt`:
 
-- Sequencing at light load: the prebias preload of Vout over Vin lifts the output in diode
-  emulation (13.1 V at 16.5 V input and 5 A), a start from 12 V at 10 A latches on overvoltage,
-  a fast soft start from 3 V trips overcurrent, and a fast soft stop at 5 A trips overcurrent
-  (`seq_cold_start`, `seq_stop_restart`, `seq_track_margin`, `hiccup_retry_latch`,
-  `hiccup_clamp_restart`). The handover from soft start to regulation works in every case that
-  reaches it.
+- Sequencing at light load: an overshoot in diode emulation is clamped to duty 0, after which
+  the output falls well below the reference (9.53 V from a start at 11.3 V and 10 A) and the ramp
+  ends later than the 600 us the hiccup cases allow. A fast soft start from 3 V and a fast soft
+  stop at 5 A trip overcurrent, and margining at 10 A misses its band by 4 mV and is followed by
+  an overcurrent hiccup (`seq_cold_start`, `seq_stop_restart`, `seq_track_margin`,
+  `hiccup_retry_latch`, `hiccup_clamp_restart`). The handover from soft start to regulation works
+  in every case that reaches it.
 - The Vout stuck rule trips on a regulated output whose duty moves for a lost phase or a Vin dip
   (`fault_faulted_phase`, `fault_vin_dip`), so a faulted phase in the coupled array ends latched
   instead of regulating on five phases. Behind it, the Vin dip case also shows a current ADC stuck
