@@ -360,7 +360,7 @@ sample is still over the reference. With a duty of 0 the converter delivers noth
 brings the output down. The compensator then raises the duty from 0, so the output approaches
 the reference from below, as it does in a start from a prebias above goal. Because the loop gain
 is low in discontinuous conduction, the output can fall well below the reference before the duty
-catches up (to 9.53 V from a 11.3 V start at 10 A), and the ramp is done only when it is back
+catches up (to about 9.5 V from a start at 11.3 V and 10 A), and the ramp is done only when it is back
 within 1/128 of the reference.
 
 Handover to regulation

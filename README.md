@@ -126,7 +126,7 @@ Missed targets:
 Open cases, all kept in `dv/known_issues.txt`:
 
 - Sequencing at light load: an overshoot in diode emulation is clamped to duty 0, after which
-  the output falls well below the reference (9.53 V from a start at 11.3 V and 10 A) and the ramp
+  the output falls well below the reference (about 9.5 V from a start at 11.3 V and 10 A) and the ramp
   ends later than the 600 us the hiccup cases allow. A fast soft start from 3 V and a fast soft
   stop at 5 A trip overcurrent, and margining at 10 A misses its band by 4 mV and is followed by
   an overcurrent hiccup (`seq_cold_start`, `seq_stop_restart`, `seq_track_margin`,
