@@ -72,10 +72,12 @@ the known-issues list below names them.
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make elab` | Yosys elaboration of `qd_top`, failing on latches, loops and bad nets |
 | `make ripple-check` | Ripple-estimate check against the plant's brute-force minimum |
-| `make synth` | Synthesis in the OpenROAD flow and timing at both corners |
+| `make coverage` | Line, branch and cover-point coverage of the RTL over the runs of the last `make test` |
+| `make synth` | Synthesis in the OpenROAD flow with the units kept, per-unit figures and timing at both corners |
+| `make pnr` | Layout unit by unit (`PNR_UNIT=<name>` for one), with routing and two-corner slack checks |
 
 `bash .ci/run` installs what the checks need and runs lint, elab, formal and the simulation builds
-side by side, then the mutants beside `make test`.
+side by side, then the mutants beside `make test`, then `make coverage`.
 NumPy and SciPy come from PyPI into `build/venv`.
 
 ## Documents
@@ -88,6 +90,7 @@ NumPy and SciPy come from PyPI into `build/venv`.
 | `doc/plant.rst` | Plant parameters used by the closed-loop tests |
 | `doc/verification.rst` | Test plan, proofs and results |
 | `doc/design_review.rst` | Review findings and the tests that cover them |
+| `doc/synthesis.rst` | Synthesis, constraints, per-unit results and the layout plan |
 | `sw/qd_regs.h` | C register header |
 
 ## Measured results
@@ -102,77 +105,75 @@ requirements.
 | 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | Vout 11.986 to 12.011 V (largest deviation 0.11%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
 | Real 15% overvoltage during spikes trips within 2 us | safe state 0.014 us after the onset, also with an inverter strobe at the same time | `make test` (top_fault_spike) |
 | Steady-state duty within 2 LSB of the floating-point model | every duty latched over 120 master periods within 0.557 LSB (48 V, 45 A), 0.425 LSB (36 V) and 0.340 LSB (60 V) of the floating-point compensator fed with the same samples and preloads. Not measured at 10 A and 60 A, where the integrated design trips in the start (known issue) | `make test` (top_float_*) |
-| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | not measured on the integrated design. The step cases now start the converter through enable, soft start and power good, and in their last run phase 1 latched an overcurrent in the soft start (known issue). Before the sequencer joined the top level, 104.7 mV and never outside 1% at 48 V, 178.0 mV and 58.5 us at 40 V | `make test` (top_trn_step) |
+| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.8 mV at 48 V, 115.5 mV at 36 V, 116.1 mV at 60 V and 118.0 mV at 40 V with the slowest Vout conversion, Vout never outside 1%. The 50 A to 10 A release (no target): 237.4 mV and 33.4 us at 48 V, 215.5 mV and 21.9 us at 36 V, 191.8 mV and 25.8 us at 60 V | `make test` (top_trn_step) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 3.496 A, 1.467 times the minimum. Five phases 1.525 times (missed), three phases within the limit, four phases at 30% duty 1.123 times (missed) | `make test` (top_ripple) |
-| 480 MHz at the slow ASAP7 corner | 190,309 cells, 31,016 um2; setup slack +376 ps at the slow corner and +1,106 ps at the fast corner, before placement with an ideal clock (hold -69 ps, not yet meaningful) | `make synth` |
+| 480 MHz at the slow ASAP7 corner | 206,391 cells with the units kept, 33,021.5 um2 with the three bank macros; setup slack +547.3 ps at the slow corner and +1,112.0 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -19.7 ps and -61.5 ps, not meaningful before the clock tree). Per-unit table in `doc/synthesis.rst` | `make synth` |
+| Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | `qd_phase` only: 3,535 cells, 0 routing violations, setup +74.8 ps (slow) and +651.2 ps (fast), hold +16.8 ps and +3.1 ps. The other units were not laid out | `make pnr PNR_UNIT=phase` |
 
 ## Known issues
 
 Missed targets:
 
-- The load-step target is not measured on the integrated design. The step cases
-  (`trn_step_10_50`, `trn_step_36v`, `trn_step_60v`, `trn_step_40v_slow_adc`) now start the
-  converter through the sequencer, drawing the start load in proportion to Vout. In all four,
-  phase 1 trips overcurrent in the soft start at about 21 A and 5.5 V, three hiccup restarts trip
-  the same way and the fourth latches, so no step is measured. The handback duty now follows the
-  new load (see the transient document), which is not measured either.
 - The shed-to-four ripple target is missed in closed loop on the RTL (1.467 times), and so are the
   five-phase case and the four-phase case at 30% duty. The descent steps at most 1/64 period and
   each trial takes about 11 periods, so 300 periods are too few to reach the minimum. The
   estimate rule itself meets the target on the plant model (`make ripple-check`, 1.013 times),
   where the estimate of the plan reached 1.531 times.
+- Coverage: COVERAGE_LINE
+- The layout has run for `qd_phase` alone. Its slow-corner setup slack after routing, +74.8 ps,
+  is below a tenth of the period. The path runs from the configuration through the phase count,
+  threshold select, hysteresis and the six-slot ranking, and can be registered, because the
+  decision is taken only at a master boundary.
 
 Open cases, all kept in `dv/known_issues.txt`:
 
-- Sequencing at light load: the prebias preload of Vout over Vin lifts the output in diode
-  emulation (13.1 V at 16.5 V input and 5 A), a start from 12 V at 10 A latches on overvoltage,
-  a fast soft start from 3 V trips overcurrent, and a fast soft stop at 5 A trips overcurrent
-  (`seq_cold_start`, `seq_stop_restart`, `seq_track_margin`, `hiccup_retry_latch`,
-  `hiccup_clamp_restart`). The handover from soft start to regulation works in every case that
+- Sequencing: a start into a 12 V prebias at 10 A latches on overvoltage in the soft start, and at
+  16.5 V input the prebias preload lifts the output in diode emulation so that the ramp never
+  ends (`seq_track_margin`, `hiccup_retry_latch`, `hiccup_clamp_restart`, and the 10 A and 60 A
+  points of the floating-point comparison, `float_light`, `float_full`, `loop_float`). A fast soft
+  start from 3 V at 5 A and a fast soft stop trip overcurrent (`seq_stop_restart`,
+  `seq_cold_start`). The handover from soft start to regulation works in every case that
   reaches it.
-- The Vout stuck rule now judges a steady code only outside a band around the reference, and no
-  longer trips on a regulated output. Behind it, the faulted phase case shows an overcurrent
-  cascade on the other five phases after the phase-off (`fault_faulted_phase`), and the Vin dip
-  case an output collapse during the fall to 16.5 V with the duty below its clamp
-  (`fault_vin_dip`).
-- The saturation cases now program the coefficients through the offset store with the optimizer
-  off and raise the current sampling lead. The rows trip, but the latch, phase-off and hiccup rows
-  timed their safe-state wait from before the slope measurement (fixed, not run again), and
-  `fault_saturation` sees no trip from the saturating winding at a ratio of 1.25.
-- Balancing: nothing holds the common mode of the trims, and at the top level the trims of three
-  phases run to the limit while the imbalance grows (`balance_natural`, `matrix_loop`).
-- Diode emulation at light load was last run before the current sampling lead was raised
-  (`diode_emulation_light`).
-- With the reset value of `SMP_LEAD.IPH_LEAD` (8) every valley sample is tainted, so balancing,
-  phase management, the optimizer and the current telemetry see no clean current. Set it to 11 or
-  more.
+- Load transients: the 50 A to 10 A release at 48 V settles in 33.4 us and at 40 V with the
+  slowest conversion in 38.3 us, against the 30 us the cases also ask of the release. A source
+  step from 48 V to 40 V hands back a duty that does not follow Vout over Vin, so power good
+  drops (`trn_step_10_50`, `trn_step_40v_slow_adc`). `qd_transient` enters once in the handover
+  to regulation at 48 V and 5 A, before any step (`xient_handback`, `xient_commit`), re-arms only
+  inside its exit window so that steps 10 us apart give two entries (`xient_repeat`), and at 36 V
+  the handover leaves Vout at 11.64 V so that the unit never arms (`xient_vin_low`). A step in
+  soft start trips overcurrent (`xient_soft_start`), and the shed case sees no change of the
+  active mask while it watches (`xient_shed`).
+- Protection: the Vout stuck rule judges a steady code only outside a band around the reference
+  and no longer trips on a regulated output. Behind it, the faulted-phase case shows an
+  overcurrent cascade on the other five phases after the phase-off (`fault_faulted_phase`,
+  `phase_fault_excluded`), and the Vin dip case an output collapse during the fall to 16.5 V
+  (`fault_vin_dip`). The saturation rows trip, but three of them timed their safe-state wait from
+  before the slope measurement (fixed in the case, not run again), and `fault_saturation` sees
+  no trip from the saturating winding at a ratio of 1.25.
+- Balancing: the trims now keep a zero sum and `matrix_loop` passes every set, but at the top
+  level the plant currents spread from 0.346 A with balancing off to 0.728 A with it on
+  (`balance_natural`). Diode emulation at light load engages with no negative current beyond the
+  comparator delay, but the return to 10 A drops Vout to 0.66 V (`diode_emulation_light`).
 - The loop checks that compare each duty with the plant's exact operating point (`loop_steady`,
   the largest-duty check of `loopsteady` and the settled duty of `loopcheck`) sit up to 13.65 LSB
-  away, because the dead band lets the loop rest anywhere within half a code and a code change
-  moves the duty word through the proportional path. They compare with a point the design is not
-  meant to reach. `loop_settled` and the settled checks of `loopcheck` and `loopsteady` judge the
-  band instead and pass, as does `loop_reference_step` 1.2 ms after each step, and the 2 LSB
-  target is measured against the floating-point compensator.
-- At 10 A and 60 A the floating-point comparison (`top_float_light`, `top_float_full`) finds
-  `fault_o` raised in the start and the converter off, so it compares no duty there.
-- `qd_fault` re-trips a present hiccup fault in the restart clock and starts the next wait, as its
-  document says, while `qd_seq` asserts that hiccup is low in the clock after a restart. The
-  hiccup cases check the fault manager's side of that contract and pass it, and fail only on the
-  sequencer's assertion (`fault_ot_hiccup`, `fault_otwarn_hiccup`, `fault_adciph_hiccup`).
-- The `DwellRespected_A` assertion of `qd_phase` fires in the random simulation of its formal
-  wrapper, and whether the assertion or the dwell count is wrong is not settled.
-- The step from a shed state and a fault or bank commit during a transient are not tested.
+  away, because the dead band lets the loop rest anywhere within half a code. They compare with a
+  point the design is not meant to reach. `loop_settled`, `loop_reference_step` and the settled
+  checks of `loopcheck` and `loopsteady` judge the band instead and pass, and the 2 LSB target is
+  measured against the floating-point compensator.
+- The restart cases of the fault table (`fault_ot_hiccup`, `fault_otwarn_hiccup`,
+  `fault_adciph_hiccup`) RESTART_LINE
 
 Not done:
 
-- Coverage is not measured and not in CI.
-- `make pnr` has not been run. At 190,309 cells the design is far above the 40,000-cell limit
-  for one layout, so the layout is to run unit by unit from one configuration and SDC. The
-  per-unit cell, flop and area table and the worst path per unit are not produced yet, because
-  `make synth` flattens the design.
-- The mutant table has its 30 rows. `make mutants` runs the rows of `qd_dpwm`, `qd_regs`,
-  `qd_comp`, `qd_sample`, `qd_telem`, `qd_matrix` and `qd_offset`. The rows of `qd_fault`,
-  `qd_seq`, `qd_phase` and `qd_transient` are drawn but not run yet, because those units still
-  have failing cases of their own. Rows 16 and 30 are waived as equivalent by argument, not by
-  an eqy proof (row 30 changes a signal that feeds only a cover point).
+- MUTANT_LINE
+- The layout of every unit but `qd_phase` has not been run (`make pnr`). The block's 206,391
+  cells are past the 40,000-cell limit for one layout, so it runs unit by unit from one
+  configuration and SDC; `qd_dpwm` and `qd_offset` are past the limit themselves and are laid out
+  by their submodules. The descent logic of `qd_offset` itself is in no layout unit until
+  `qd_offset_check` (72 parallel 17-bit subtractions, 27,773 cells) is made smaller. The netlist
+  has not been simulated (one top-level test and the Icarus start from X).
+- The trim step-share multiply of `qd_matrix` ends in a 51-bit add inside `qd_mul_2s`, longer
+  than the 32-bit carry rule, and has not been timed since it was added.
+- Rows 16 and 30 of the mutant table are waived as equivalent by argument, not by an eqy proof
+  (row 30 changes a signal that feeds only a cover point).
