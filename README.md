@@ -120,7 +120,6 @@ Missed targets:
   each trial takes about 11 periods, so 300 periods are too few to reach the minimum. The
   estimate rule itself meets the target on the plant model (`make ripple-check`, 1.013 times),
   where the estimate of the plan reached 1.531 times.
-- Coverage: COVERAGE_LINE
 - The layout has run for `qd_phase` alone. Its slow-corner setup slack after routing, +74.8 ps,
   is below a tenth of the period. The path runs from the configuration through the phase count,
   threshold select, hysteresis and the six-slot ranking, and can be registered, because the
@@ -162,11 +161,17 @@ Open cases, all kept in `dv/known_issues.txt`:
   checks of `loopcheck` and `loopsteady` judge the band instead and pass, and the 2 LSB target is
   measured against the floating-point compensator.
 - The restart cases of the fault table (`fault_ot_hiccup`, `fault_otwarn_hiccup`,
-  `fault_adciph_hiccup`) RESTART_LINE
+  `fault_adciph_hiccup`) now expect a present fault to trip again at the end of each wait, as
+  the fault manager and the sequencer documents both say. They stay listed until a full run
+  shows them passing.
 
 Not done:
 
-- MUTANT_LINE
+- The mutant table has 30 rows. `make mutants` runs the rows of `qd_dpwm`, `qd_regs`,
+  `qd_comp`, `qd_sample`, `qd_telem`, `qd_matrix` and `qd_offset`. The rows of `qd_fault`,
+  `qd_seq`, `qd_phase` and `qd_transient` are not in the CI run yet, because those units still
+  have failing cases of their own. In a run outside CI, row 25 (the saturation limit compare of
+  `qd_fault`) survived `top_fault`, because `fault_saturation` does not trip yet.
 - The layout of every unit but `qd_phase` has not been run (`make pnr`). The block's 206,391
   cells are past the 40,000-cell limit for one layout, so it runs unit by unit from one
   configuration and SDC; `qd_dpwm` and `qd_offset` are past the limit themselves and are laid out
