@@ -102,12 +102,13 @@ requirements.
 |---|---|---|
 | Vout sample to next-duty register, at most 48 clocks | 15 clocks on every sample | `make test` (top_latency) |
 | No missed update in fault-free tests | 0 in every fault-free top-level case | `make test` (top_*) |
-| 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | Vout 11.986 to 12.011 V (largest deviation 0.11%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
+| 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | Vout 11.986 to 12.011 V (largest deviation 0.12%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
 | Real 15% overvoltage during spikes trips within 2 us | safe state 0.014 us after the onset, also with an inverter strobe at the same time | `make test` (top_fault_spike) |
-| Steady-state duty within 2 LSB of the floating-point model | every duty latched over 120 master periods within 0.557 LSB (48 V, 45 A), 0.425 LSB (36 V) and 0.340 LSB (60 V) of the floating-point compensator fed with the same samples and preloads. Not measured at 10 A and 60 A, where the integrated design trips in the start (known issue) | `make test` (top_float_*) |
+| Steady-state duty within 2 LSB of the floating-point model | every duty latched over 120 master periods within 0.571 LSB (48 V, 10 A), 0.559 LSB (48 V, 45 A), 0.421 LSB (36 V, 45 A) and 0.396 LSB (60 V, 45 A) of the floating-point compensator fed with the same samples and preloads. Not measured at 60 A, where the integrated design trips in the start (known issue) | `make test` (top_float_*) |
 | 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.8 mV at 48 V, 115.6 mV at 36 V, 116.1 mV at 60 V and 118.3 mV at 40 V with the slowest Vout conversion, Vout never outside 1%. The 50 A to 10 A release (no target): 237.4 mV and 33.4 us at 48 V, 214.7 mV and 21.8 us at 36 V, 227.3 mV and 33.4 us at 60 V, 246.5 mV and 38.7 us at 40 V | `make test` (top_trn_step) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
-| Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 3.496 A, 1.467 times the minimum. Five phases 1.525 times (missed), three phases within the limit, four phases at 30% duty 1.123 times (missed) | `make test` (top_ripple) |
+| Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 3.591 A, 1.506 times the minimum. Five phases 1.545 times (missed), three phases 0.999 times, four phases at 40 V 1.120 times (missed) | `make test` (top_ripple) |
+| Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.3% (4,353 of 4,429), branches 97.3% (7,519 of 7,724), 21 of 22 cover points hit (`SeqStopCover_C` missed, known issue) | `make coverage` after `make test` |
 | 480 MHz at the slow ASAP7 corner | 206,391 cells with the units kept, 33,021.5 um2 with the three bank macros; setup slack +547.3 ps at the slow corner and +1,112.0 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -19.7 ps and -61.5 ps, not meaningful before the clock tree). Per-unit table in `doc/synthesis.rst` | `make synth` |
 | Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | `qd_phase` only: 3,535 cells, 0 routing violations, setup +74.8 ps (slow) and +651.2 ps (fast), hold +16.8 ps and +3.1 ps. The other units were not laid out | `make pnr PNR_UNIT=phase` |
 
@@ -115,11 +116,13 @@ requirements.
 
 Missed targets:
 
-- The shed-to-four ripple target is missed in closed loop on the RTL (1.467 times), and so are the
-  five-phase case and the four-phase case at 30% duty. The descent steps at most 1/64 period and
+- The shed-to-four ripple target is missed in closed loop on the RTL (1.506 times), and so are the
+  five-phase case and the four-phase case at 40 V. The descent steps at most 1/64 period and
   each trial takes about 11 periods, so 300 periods are too few to reach the minimum. The
   estimate rule itself meets the target on the plant model (`make ripple-check`, 1.013 times),
   where the estimate of the plan reached 1.531 times.
+- Coverage: `SeqStopCover_C`, a soft stop that ramps down to off, is never hit, because no case
+  completes a soft stop (see sequencing below).
 - The layout has run for `qd_phase` alone. Its slow-corner setup slack after routing, +74.8 ps,
   is below a tenth of the period. The path runs from the configuration through the phase count,
   threshold select, hysteresis and the six-slot ranking, and can be registered, because the
@@ -129,8 +132,10 @@ Open cases, all kept in `dv/known_issues.txt`:
 
 - Sequencing: a start into a 12 V prebias at 10 A latches on overvoltage in the soft start, and at
   16.5 V input the prebias preload lifts the output in diode emulation so that the ramp never
-  ends (`seq_track_margin`, `hiccup_retry_latch`, `hiccup_clamp_restart`, and the 10 A and 60 A
-  points of the floating-point comparison, `float_light`, `float_full`, `loop_float`). A fast soft
+  ends (`seq_track_margin`, `hiccup_retry_latch`, `hiccup_clamp_restart`). An overshoot clamp now
+  starts these cases and the 10 A floating-point point, but after a clamp or a hiccup the
+  compensator raises the duty from 0 slowly in diode emulation, so the restarts miss their 600 us.
+  The 60 A point raises `fault_o` in the start, cause not found (`float_full`, `loop_float`). A fast soft
   start from 3 V at 5 A and a fast soft stop trip overcurrent (`seq_stop_restart`,
   `seq_cold_start`). The handover from soft start to regulation works in every case that
   reaches it.
@@ -147,8 +152,7 @@ Open cases, all kept in `dv/known_issues.txt`:
   and no longer trips on a regulated output. Behind it, the faulted-phase case shows an
   overcurrent cascade on the other five phases after the phase-off (`fault_faulted_phase`,
   `phase_fault_excluded`), and the Vin dip case an output collapse during the fall to 16.5 V
-  (`fault_vin_dip`). The saturation rows trip, but three of them timed their safe-state wait from
-  before the slope measurement (fixed in the case, not run again), and `fault_saturation` sees
+  (`fault_vin_dip`). The saturation rows trip with every response, but `fault_saturation` sees
   no trip from the saturating winding at a ratio of 1.25.
 - Balancing: the trims now keep a zero sum and `matrix_loop` passes every set, but at the top
   level the plant currents spread from 0.346 A with balancing off to 0.728 A with it on
@@ -160,11 +164,6 @@ Open cases, all kept in `dv/known_issues.txt`:
   point the design is not meant to reach. `loop_settled`, `loop_reference_step` and the settled
   checks of `loopcheck` and `loopsteady` judge the band instead and pass, and the 2 LSB target is
   measured against the floating-point compensator.
-- The restart cases of the fault table (`fault_ot_hiccup`, `fault_otwarn_hiccup`,
-  `fault_adciph_hiccup`) now expect a present fault to trip again at the end of each wait, as
-  the fault manager and the sequencer documents both say. They stay listed until a full run
-  shows them passing.
-
 Not done:
 
 - The mutant table has 30 rows. `make mutants` runs the rows of `qd_dpwm`, `qd_regs`,
