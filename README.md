@@ -130,13 +130,12 @@ Missed targets:
 
 Open cases, all kept in `dv/known_issues.txt`:
 
-- Sequencing: a start into a 12 V prebias at 10 A latches on overvoltage in the soft start, and at
-  16.5 V input the prebias preload lifts the output in diode emulation so that the ramp never
-  ends (`seq_track_margin`, `hiccup_retry_latch`, `hiccup_clamp_restart`). An overshoot clamp now
-  starts these cases and the 10 A floating-point point, but after a clamp or a hiccup the
-  compensator raises the duty from 0 slowly in diode emulation, so the restarts miss their 600 us.
-  The 60 A point raises `fault_o` in the start, cause not found (`float_full`, `loop_float`). A fast soft
-  start from 3 V at 5 A and a fast soft stop trip overcurrent (`seq_stop_restart`,
+- Sequencing: a start into a 12 V prebias at light load, or at 16.5 V input, now meets an
+  overshoot clamp that drops the preload to 0, but the compensator then raises the duty from 0
+  slowly in diode emulation, so the restarts miss their 600 us (`hiccup_retry_latch`,
+  `hiccup_clamp_restart`), and `seq_track_margin` misses its band at margin -30 and then trips
+  overcurrent. The 60 A start raises `fault_o`, cause not found (`float_full`, `loop_float`). A
+  fast soft start from 3 V at 5 A and a fast soft stop trip overcurrent (`seq_stop_restart`,
   `seq_cold_start`). The handover from soft start to regulation works in every case that
   reaches it.
 - Load transients: the 50 A to 10 A release settles in 33.4 us at 48 V and at 60 V and in
@@ -164,6 +163,7 @@ Open cases, all kept in `dv/known_issues.txt`:
   point the design is not meant to reach. `loop_settled`, `loop_reference_step` and the settled
   checks of `loopcheck` and `loopsteady` judge the band instead and pass, and the 2 LSB target is
   measured against the floating-point compensator.
+
 Not done:
 
 - The mutant table has 30 rows. `make mutants` runs the rows of `qd_dpwm`, `qd_regs`,
