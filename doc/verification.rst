@@ -161,7 +161,11 @@ carry no ``-O`` of their own, because one there would override these levels for 
 
 The figures below were measured on the eight-core build machine while other builds shared it
 (load average 15 to 31), so the wall times are several times those of an idle machine. The CPU
-times are those of the process itself. The whole of ``.ci/run`` was not run with these changes.
+times are those of the process itself. A whole run of ``.ci/run`` on a clean clone took 3,867 s
+with the machine otherwise idle: the builds 1,095 s in stage one, ``make test`` 2,097 s beside the
+mutants in stage two, and coverage 6 s. That is over the half hour that the requirements aim at.
+The mutant copies compile their own top level with an empty cache, about 10 to 14 minutes for
+each top-level row.
 
 ==============================================  ==========================  =========================
 Step                                            Before                      After
