@@ -16,21 +16,27 @@ class ReportError(Exception):
     pass
 
 
-def sequential_cells(liberty_path):
-    """Return the flop and latch cell names of a liberty file."""
-    flops = set()
-    latches = set()
+def liberty_lines(liberty_path):
+    """Yield each line of a liberty file with the name of the cell it belongs to."""
     cell = None
     with open(liberty_path) as handle:
         for line in handle:
             match = re.match(r"\s*cell\s*\(\s*\"?([A-Za-z0-9_]+)\"?\s*\)", line)
             if match:
                 cell = match.group(1)
-                continue
-            if cell and re.match(r"\s*ff\s*\(", line):
-                flops.add(cell)
-            elif cell and re.match(r"\s*latch\s*\(", line):
-                latches.add(cell)
+            elif cell:
+                yield cell, line
+
+
+def sequential_cells(liberty_path):
+    """Return the flop and latch cell names of a liberty file."""
+    flops = set()
+    latches = set()
+    for cell, line in liberty_lines(liberty_path):
+        if re.match(r"\s*ff\s*\(", line):
+            flops.add(cell)
+        elif re.match(r"\s*latch\s*\(", line):
+            latches.add(cell)
     if not flops:
         raise ReportError(f"no flop cells found in {liberty_path}")
     return flops, latches
@@ -39,16 +45,10 @@ def sequential_cells(liberty_path):
 def macro_area_of(liberty_path):
     """Return the area of each cell in a macro liberty file."""
     areas = {}
-    cell = None
-    with open(liberty_path) as handle:
-        for line in handle:
-            match = re.match(r"\s*cell\s*\(\s*\"?([A-Za-z0-9_]+)\"?\s*\)", line)
-            if match:
-                cell = match.group(1)
-                continue
-            match = re.match(r"\s*area\s*:\s*([\d.]+)", line)
-            if match and cell:
-                areas[cell] = float(match.group(1))
+    for cell, line in liberty_lines(liberty_path):
+        match = re.match(r"\s*area\s*:\s*([\d.]+)", line)
+        if match:
+            areas[cell] = float(match.group(1))
     if not areas:
         raise ReportError(f"no cell area found in {liberty_path}")
     return areas
