@@ -7,6 +7,7 @@ rtl/sample/qd_sample_gridpick.sv
 rtl/sample/qd_sample_grid.sv
 rtl/sample/qd_sample_vfilter.sv
 rtl/sample/qd_sample_vcheck.sv
+rtl/sample/qd_sample_track.sv
 rtl/sample/qd_sample_vout.sv
 rtl/sample/qd_sample_sched.sv
 rtl/sample/qd_sample_iph.sv

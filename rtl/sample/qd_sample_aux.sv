@@ -22,19 +22,15 @@ module qd_sample_aux
     output logic              stuck_o
 );
 
-  localparam int unsigned AgeW = 6;
-  localparam logic [AgeW-1:0] AgeMissing = AgeW'(AdcLatencyMax + 1);
   localparam int unsigned CountW = 8;
   localparam int unsigned NumChans = 2;
   localparam logic [AuxCodeW-1:0] CodeMax = '1;
 
-  logic                                   wait_q;
-  logic        [    AgeW-1:0]             age_q;
-  aux_chan_e                              chan_q;
-  logic                                   taint_q;
-  logic                                   late_hit;
   logic                                   take;
   logic                                   lost;
+  logic                                   tainted;
+  logic                                   busy;
+  logic                                   chan_tag;
 
   aux_sample_t                            sample_1q;
   logic                                   lost_1q;
@@ -44,31 +40,25 @@ module qd_sample_aux
   logic        [NumChans-1:0][CountW-1:0] rail_count_q;
   logic        [NumChans-1:0]             rail_flag_q;
 
-  // Wait for the valid of the outstanding request
-  assign late_hit = inv_rise_i && ({2'b00, age_q} <= inv_late_i);
-  assign take     = wait_q && aux_valid_i && (age_q <= AgeW'(AdcLatencyMax));
-  assign lost     = wait_q && (age_q == AgeMissing);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_q  <= 1'b0;
-      age_q   <= '0;
-      chan_q  <= AuxVin;
-      taint_q <= 1'b0;
-    end else begin
-      if (req_i) begin
-        wait_q  <= 1'b1;
-        age_q   <= AgeW'(1);
-        chan_q  <= chan_i;
-        taint_q <= own_i || inv_recent_i;
-      end else if (take || lost) begin
-        wait_q <= 1'b0;
-      end else if (wait_q) begin
-        age_q   <= age_q + AgeW'(1);
-        taint_q <= taint_q || late_hit;
-      end
-    end
-  end
+  // Track the outstanding request
+  qd_sample_track #(
+      .TrackTagW(1)
+  ) u_track (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .inv_late_i  (inv_late_i),
+      .req_i       (req_i),
+      .tag_i       (chan_i),
+      .own_i       (own_i),
+      .inv_recent_i(inv_recent_i),
+      .inv_rise_i  (inv_rise_i),
+      .data_valid_i(aux_valid_i),
+      .busy_o      (busy),
+      .tag_o       (chan_tag),
+      .take_o      (take),
+      .lost_o      (lost),
+      .tainted_o   (tainted)
+  );
 
   // Register the sample
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -78,9 +68,9 @@ module qd_sample_aux
     end else begin
       sample_1q <= '{
           valid: take,
-          chan: chan_q,
+          chan: aux_chan_e'(chan_tag),
           code: take ? aux_data_i : '0,
-          tainted: take && (taint_q || late_hit)
+          tainted: take && tainted
       };
       lost_1q <= lost;
     end
@@ -118,7 +108,7 @@ module qd_sample_aux
   assign missing_o = missing_q;
   assign stuck_o   = |rail_flag_q;
 
-  `QD_ASSERT(SingleOutstanding_A, req_i |-> !wait_q)
+  `QD_ASSERT(SingleOutstanding_A, req_i |-> !busy)
   `QD_ASSERT_KNOWN(SampleValidKnown_A, sample_o.valid)
 
 endmodule

@@ -35,49 +35,38 @@ module qd_sample_vout
     output logic                taint_run_o
 );
 
-  localparam int unsigned AgeW = 6;
-  localparam logic [AgeW-1:0] AgeMissing = AgeW'(AdcLatencyMax + 1);
+  logic       busy;
+  tag_t       track_tag;
+  logic       take;
+  logic       lost;
+  logic       tainted;
 
-  logic                  wait_q;
-  logic       [AgeW-1:0] age_q;
-  tag_t                  tag_q;
-  logic                  taint_q;
-  logic                  late_hit;
-  logic                  take;
-  logic                  lost;
+  logic       valid_1q;
+  vout_code_t code_1q;
+  tag_t       tag_1q;
+  logic       tainted_1q;
+  logic       missing_1q;
+  logic       raw_valid_1q;
 
-  logic                  valid_1q;
-  vout_code_t            code_1q;
-  tag_t                  tag_1q;
-  logic                  tainted_1q;
-  logic                  missing_1q;
-  logic                  raw_valid_1q;
-
-  // Wait for the valid of the outstanding request
-  assign late_hit = inv_rise_i && ({2'b00, age_q} <= inv_late_i);
-  assign take     = wait_q && vout_valid_i && (age_q <= AgeW'(AdcLatencyMax));
-  assign lost     = wait_q && (age_q == AgeMissing);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_q  <= 1'b0;
-      age_q   <= '0;
-      tag_q   <= '0;
-      taint_q <= 1'b0;
-    end else begin
-      if (req_i) begin
-        wait_q  <= 1'b1;
-        age_q   <= AgeW'(1);
-        tag_q   <= tag_i;
-        taint_q <= own_i || inv_recent_i;
-      end else if (take || lost) begin
-        wait_q <= 1'b0;
-      end else if (wait_q) begin
-        age_q   <= age_q + AgeW'(1);
-        taint_q <= taint_q || late_hit;
-      end
-    end
-  end
+  // Track the outstanding request
+  qd_sample_track #(
+      .TrackTagW(TagW)
+  ) u_track (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .inv_late_i  (inv_late_i),
+      .req_i       (req_i),
+      .tag_i       (tag_i),
+      .own_i       (own_i),
+      .inv_recent_i(inv_recent_i),
+      .inv_rise_i  (inv_rise_i),
+      .data_valid_i(vout_valid_i),
+      .busy_o      (busy),
+      .tag_o       (track_tag),
+      .take_o      (take),
+      .lost_o      (lost),
+      .tainted_o   (tainted)
+  );
 
   // Register the sample
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -91,10 +80,10 @@ module qd_sample_vout
     end else begin
       valid_1q     <= take || lost;
       code_1q      <= take ? vout_data_i : '0;
-      tag_1q       <= tag_q;
-      tainted_1q   <= take && (taint_q || late_hit);
+      tag_1q       <= track_tag;
+      tainted_1q   <= take && tainted;
       missing_1q   <= lost;
-      raw_valid_1q <= take && !(taint_q || late_hit);
+      raw_valid_1q <= take && !tainted;
     end
   end
 
@@ -117,7 +106,7 @@ module qd_sample_vout
       .missing_i   (missing_1q),
       .active_i    (active_i),
       .point_drop_i(point_drop_i),
-      .busy_i      (wait_q),
+      .busy_i      (busy),
       .slew_limit_i(slew_limit_i),
       .escape_run_i(escape_run_i),
       .sample_o    (sample_o),
@@ -144,7 +133,7 @@ module qd_sample_vout
       .taint_run_o     (taint_run_o)
   );
 
-  `QD_ASSERT(SingleOutstanding_A, req_i |-> !wait_q)
+  `QD_ASSERT(SingleOutstanding_A, req_i |-> !busy)
   `QD_ASSERT(RawUntainted_A, raw_o.valid |-> (valid_1q && !tainted_1q && !missing_1q))
   `QD_ASSERT_KNOWN(RawValidKnown_A, raw_o.valid)
 
