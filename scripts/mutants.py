@@ -143,8 +143,8 @@ def make_env(work, build_root):
     """Give each copy its own build folder and one compiler cache for all of them."""
     env = dict(os.environ, BUILD=os.path.abspath(os.path.join(work, "build")))
     env.setdefault("CCACHE_DIR", os.path.join(os.path.dirname(build_root), "ccache"))
-    # Every copy lies at the same depth under the root, so the cache sees equal relative paths
-    env["CCACHE_BASEDIR"] = os.path.abspath(build_root)
+    # Make each copy its own base, as the main tree is, so the cache sees the same relative paths
+    env["CCACHE_BASEDIR"] = os.path.abspath(work)
     return env
 
 
