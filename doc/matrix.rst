@@ -218,6 +218,10 @@ i + 19          Clamp with ``L`` seen in this clock, write-back of every trim of
 i + 20          New trims on ``trim_o``
 ==============  ==================================================================================
 
+The step enters the share multiply and the write-back saturated to 22 bits (-2^21 to 2^21 - 1).
+This changes no result. With one phase ``q_k`` equals ``p_k`` and the two cancel, and with two or
+more phases a step of that size drives every trim of the set to the same limit, saturated or not.
+
 A row accepted in clock t and issued at once therefore changes ``trim_o`` in clock t + 21. The
 previous row writes back in clock i + 13 at the latest, so ``T`` always holds its result.
 When rows of several phases are accepted together they issue six clocks apart, in phase order.

@@ -46,14 +46,15 @@ module qd_matrix_row
   localparam logic signed [RowSumW-1:0] RowHalf = RowSumW'(1) <<< (RowShift - 1);
   localparam int unsigned GainSignedW = 17;
   localparam int unsigned StepProductW = RowW + GainSignedW;
-  localparam int unsigned NewTrimW = StepProductW + 1;
+  localparam int unsigned StepSatW = 22;
+  localparam int unsigned NewTrimW = StepSatW + 2;
   localparam int unsigned ColumnW = 3;
   localparam int unsigned TrimPairW = TrimW + 1;
   localparam int unsigned TrimTotalW = TrimW + 3;
   localparam int unsigned MeanProductW = TrimTotalW + RecipSignedW;
   localparam int unsigned MeanShift = 16;
   localparam int unsigned MeanW = TrimW + 1;
-  localparam int unsigned ShareProductW = StepProductW + RecipSignedW;
+  localparam int unsigned ShareProductW = StepSatW + RecipSignedW;
 
   typedef logic [PhaseIdxW-1:0] phase_idx_t;
   typedef logic [ColumnW-1:0] column_t;
@@ -411,6 +412,18 @@ module qd_matrix_row
     end
   end
 
+  // Saturate the step to 22 bits ahead of the share multiply, which keeps that multiply's final
+  // add within one carry chain. A step this large drives every trim of the set to the same limit
+  // with or without the saturation, and with one phase the share cancels the step exactly.
+  logic                       step_over;
+  logic signed [StepSatW-1:0] step_sat;
+
+  assign step_over = delta_q[StepProductW-1:StepSatW-1] != {(StepProductW - StepSatW + 1) {
+    delta_q[StepProductW-1]
+  }};
+  assign step_sat = step_over ? {delta_q[StepProductW-1], {(StepSatW - 1) {~delta_q[StepProductW-1]}}} :
+      delta_q[StepSatW-1:0];
+
   // Mean of the trims, floor(T * R_N / 2^16), and share of the step, floor(p * R_N / 2^16)
   logic        [       CountW-1:0] set_count;
   logic        [       RecipW-1:0] set_recip;
@@ -419,7 +432,7 @@ module qd_matrix_row
   logic signed [        MeanW-1:0] mean;
   logic signed [ShareProductW-1:0] share_product;
   logic                            share_valid;
-  logic signed [ StepProductW-1:0] share;
+  logic signed [     StepSatW-1:0] share;
 
   assign set_count = CountW'($countones(delta_tag_q.mask));
   assign set_recip = Reciprocal[set_count];
@@ -439,21 +452,21 @@ module qd_matrix_row
   );
 
   qd_mul_2s #(
-      .AWidth      (StepProductW),
+      .AWidth      (StepSatW),
       .BWidth      (RecipSignedW),
       .ProductWidth(ShareProductW)
   ) u_share_mul (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .valid_i  (delta_tag_q.valid),
-      .a_i      (delta_q),
+      .a_i      (step_sat),
       .b_i      ($signed({1'b0, set_recip})),
       .valid_o  (share_valid),
       .product_o(share_product)
   );
 
   assign mean  = mean_product[MeanShift+:MeanW];
-  assign share = share_product[MeanShift+:StepProductW];
+  assign share = share_product[MeanShift+:StepSatW];
 
   // The floor drops the fraction bits, and the sign bits above are checked below
   logic unused_mean_bits;
@@ -461,14 +474,14 @@ module qd_matrix_row
     mean_product[MeanShift-1:0],
     mean_product[MeanProductW-1:MeanShift+MeanW],
     share_product[MeanShift-1:0],
-    share_product[ShareProductW-1:MeanShift+StepProductW]
+    share_product[ShareProductW-1:MeanShift+StepSatW]
   };
 
   // Hold the step while the products form
-  logic signed [StepProductW-1:0] step_hold1_q;
-  logic signed [StepProductW-1:0] step_hold2_q;
-  row_tag_t                       hold1_tag_q;
-  row_tag_t                       hold2_tag_q;
+  logic signed [StepSatW-1:0] step_hold1_q;
+  logic signed [StepSatW-1:0] step_hold2_q;
+  row_tag_t                   hold1_tag_q;
+  row_tag_t                   hold2_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -480,7 +493,7 @@ module qd_matrix_row
       hold1_tag_q <= keep_row(delta_tag_q, keep_i);
       hold2_tag_q <= keep_row(hold1_tag_q, keep_i);
       if (delta_tag_q.valid) begin
-        step_hold1_q <= delta_q;
+        step_hold1_q <= step_sat;
       end
       if (hold1_tag_q.valid) begin
         step_hold2_q <= step_hold1_q;
