@@ -4,11 +4,20 @@ Balancing matrix
 ``qd_matrix`` balances the phase currents of the coupled array. On a coupled array a duty trim on
 one phase moves the current of every other phase, so each trim is driven by one row of a
 decoupling matrix times the whole current-error vector rather than by the phase's own error. Each
-phase current is the mean of its latest peak and valley samples, and the error of an active phase
-is its current minus the mean of the active phases. When the peak sample of phase k arrives, row k
-of the working bank is multiplied by the error vector in six multiply-accumulates and the result
-is integrated into trim k with a programmable gain and clamp. Every active phase therefore gets a
-new trim once per period. The trims go to ``qd_dpwm``, which adds them to the common duty.
+phase current is the mean of that phase's codes over every cluster sample of its last period, and
+the error of an active phase is its current minus the mean of the active phases. When the peak
+sample of phase k closes its period, row k of the working bank is multiplied by the error vector
+in six multiply-accumulates and the result is integrated into trim k with a programmable gain and
+clamp. Every active phase therefore gets a new trim once per period. The trims go to ``qd_dpwm``,
+which adds them to the common duty.
+
+The midpoint of a phase's own valley and peak is not its average current on this array, because
+the phase current changes slope at every edge of the other phases. On the plant of the
+specification at 45 A the midpoints of the six phases lie between 0.91 A below and 0.50 A above
+their average currents, and balancing the midpoints spreads the average currents by about 1.4 A.
+``qd_sample`` converts every active current ADC at every edge cluster of the period, and the mean
+of one phase's codes over those samples lies within 0.02 A of its average current in every active
+set of the plant.
 
 Only the differences between the trims move current from one phase to another, because the
 compensator sets the common duty. A step of one trim also moves the mean of the trims, and with
@@ -43,6 +52,8 @@ Port                Dir  Type or width           Description
 ``timing_i``        in   ``phase_timing_t`` x6   Timing bus of ``qd_dpwm``, ``update`` used
 ``active_i``        in   ``phase_mask_t``        Active phases, from ``qd_phase``
 ``current_i``       in   ``phase_current_t`` x6  Peak and valley per phase, from ``qd_sample``
+``codes_i``         in   ``cluster_codes_t``     Codes of every current ADC at each cluster
+                                                 sample, from ``qd_sample``
 ``load_i``          in   ``bank_load_t``         Bank load request from ``qd_phase``
 ``reload_i``        in   1                       Reload of the requested bank (``cfg_commit``)
 ``pause_i``         in   1                       Balancing paused
@@ -69,7 +80,7 @@ and every sum and product below is exact.
 ======================  ==========  =============================================================
 Quantity                Format      Meaning
 ======================  ==========  =============================================================
-``s_k``                 11 bits     Unsigned sum ``peak + valley`` of phase k, in half codes
+``s_k``                 11 bits     Unsigned window mean of phase k, in half codes
 ``N``                   3 bits      Number of phases in the row's active mask
 ``S``                   14 bits     Unsigned sum of ``s_k`` over the row's active mask
 ``R_N``                 17 bits     Reciprocal table, ``round(2^16 / N)``
@@ -131,7 +142,10 @@ The rounding bounds how far a step can lie from the exact value ``G / 2^sh`` tim
 ``1/2 + (|x_j| + 1) / 32768`` of ``x_j``, where the second term comes from the reciprocal table.
 ``u_k`` adds one half and the step adds one half, so a step lies within
 ``(sum_j |M[k][j]| * (1/2 + (|x_j| + 1) / 32768) / 2^15 + 1/2) * G / 2^sh + 1/2`` LSB of the
-exact value. The top-level balancing case checks every step against this bound.
+exact value. Against the exact window means, each ``s_j`` adds up to 5/8 of a half code (the
+rounding and the table of ``W_c``), so ``x_j`` moves by up to 5/4 and the term 1/2 in the sum
+becomes 7/4. The top-level balancing case checks every step against this wider bound, with
+``x_j`` taken from the exact means of the windows.
 
 Choosing the gain
 -----------------
@@ -149,13 +163,28 @@ Because the step is rounded, a row result whose step is below one half LSB
 (``|u_k| * G < 2^(sh - 1)``) leaves the trim unchanged, so the gain also sets a dead band around
 the balanced point.
 
-Current sums
+Window means
 ------------
 
-``s_k`` is 0 after reset. When ``current_i[k].valid`` is seen in clock t with ``valley_tainted``
-and ``peak_tainted`` both clear (a clean sample), ``s_k`` holds ``peak + valley`` of that sample
-from clock t + 1. A tainted or missing sample leaves ``s_k`` unchanged. The sums are kept for
-every phase, active or not, and whatever the enable and pause inputs.
+Each phase keeps a window total (14 bits), a window count (4 bits) and a spoiled flag. After reset
+every window is spoiled. A cluster sample is a clock in which ``codes_i.valid`` is 1 and
+``codes_i.after_edge`` is 0. In a cluster sample, phase k adds ``codes_i.code[k]`` to its total and
+1 to its count when ``codes_i.clean[k]`` is 1 and the count is below 15, and otherwise its window
+becomes spoiled. The peak of phase k (``current_i[k].valid``) closes its window, its own cluster
+sample of that clock included, and starts an empty, unspoiled one. The taint flags of
+``current_i`` are not used, since the window already holds the valley and peak samples.
+
+A window that closes in clock t unspoiled with a count c of at least 1 gives
+``s_k = floor((total * W_c + 2^14) / 2^15)``, where ``W_c = round(2^16 / c)`` for c = 1 to 15
+(65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192, 7282, 6554, 5958, 5461, 5041, 4681, 4369).
+The product runs in a two-stage multiplier from clock t + 1, and ``s_k`` holds the new value
+from clock t + 4. Clock t + 3 is the window-mean clock of phase k. A spoiled window leaves ``s_k``
+unchanged and requests no row. ``s_k`` is 0 after reset. The windows are kept for every phase,
+active or not, and whatever the enable and pause inputs.
+
+In normal operation a window holds one before-sample of every edge cluster of the period, 2N or
+fewer. A window of an inactive phase is spoiled by the first cluster sample, because its ADC is
+not requested, so the first window after a phase becomes active is never used.
 
 Rows
 ----
@@ -163,11 +192,11 @@ Rows
 Acceptance
 ~~~~~~~~~~
 
-A clean sample of phase k seen in clock t requests row k. The row is accepted when, in clock t,
+The window-mean clock t of phase k requests row k. The row is accepted when, in clock t,
 ``cfg_i.enable`` is 1, ``pause_i`` is 0 and ``active_i[k]`` is 1. An accepted row takes a
-snapshot of the six sums as they are in clock t + 1 (so every clean sample seen in clock t,
+snapshot of the six window means as they are in clock t + 1 (so every window mean of clock t,
 including its own, is in it) and of ``active_i`` seen in clock t, which is the mask A of the row.
-Rows of several phases accepted in one clock share the same sums.
+Rows of several phases accepted in one clock share the same window means.
 
 An accepted row is pending from clock t + 1 until it issues. If row k is accepted again while it
 is still pending, the new snapshot replaces the old one and only one row is computed. If row k is
@@ -250,9 +279,10 @@ the clock in which it is discarded. When ``timing_i[k].update`` is seen in clock
 outstanding, ``late_o[k]`` is high in clock u + 1 for one clock. The row is still written back,
 because the trim serves every later duty write. ``qd_top`` counts the pulse as a missed update.
 
-With a row latency of 21 clocks and one row every six clocks, all six rows of a period are written
-back within 51 clocks of their peak samples. A late row can only occur when a peak sample arrives
-less than about 52 clocks before its own phase's update point.
+With three clocks from the peak to the window mean, a row latency of 21 clocks and one row every
+six clocks, all six rows of a period are written back within 54 clocks of their peak samples. A
+late row can only occur when a peak sample arrives less than about 55 clocks before its own
+phase's update point.
 
 Bank loads
 ----------
@@ -308,11 +338,11 @@ Same-clock rules
 =================================================  ==================================================
 Meeting in one clock                               Outcome
 =================================================  ==================================================
-Clean samples of several phases                    Every row is accepted with the same sums and they
+Window means of several phases                     Every row is accepted with the same sums and they
                                                    issue in phase order, six clocks apart
 Acceptance of row k and write-back of row k        The new row waits for the write-back and uses the
                                                    trim it wrote
-Sample of phase k and a pending row k              The snapshot is replaced
+Window mean of phase k and a pending row k         The snapshot is replaced
 ``load_i`` and ``reload_i``                        One load, of the bank of ``load_i``
 ``load_i`` and a load starting                     The starting load keeps its bank, the new request
                                                    waits for it to end
@@ -328,7 +358,8 @@ APB store access and a load request                The load port is served and t
 Reset
 -----
 
-In reset every output is 0. The sums, the trims and the working bank are 0, no row is pending or
+In reset every output is 0. The sums, the window totals and counts, the trims and the working
+bank are 0, every window is spoiled, no row is pending or
 in the pipeline, no bank has been requested and the working bank is not valid, so ``ready_o``
 stays low until the first load has completed.
 

@@ -46,6 +46,7 @@ Port                 Dir  Type or width           Description
 ``vout_raw_o``       out  ``vout_sample_t``       Untainted raw Vout stream for protection
 ``phase_current_o``  out  ``phase_current_t`` x6  Valley and peak per phase
 ``cluster_sum_o``    out  ``cluster_sum_t``       Sum of the active currents per cluster sample
+``cluster_codes_o``  out  ``cluster_codes_t``     Code of every current ADC per cluster sample
 ``aux_sample_o``     out  ``aux_sample_t``        Vin and temperature samples
 ``adc_fault_o``      out  ``adc_fault_t``         Stuck and missing flags
 ``event_o``          out  ``sample_event_t``      One-clock pulses for the counters
@@ -305,6 +306,9 @@ request that leaves in clock L are valid in clock L + 2.
   ``edge_time`` of the edge that bounds the sample. For a before-sample this is the earliest fine time
   among the edges whose instants opened the cluster. For an after-sample it is the latest fine
   time among the edges whose instants fall on the latest instant clock of the cluster.
+* ``cluster_codes_o`` is valid with ``cluster_sum_o`` and carries the same ``after_edge`` bit,
+  the code of every ADC as it enters the sum (0 for an ADC not requested), and ``clean[k]`` set
+  for each requested ADC k that was not missing, when the sample was not tainted.
 * ``phase_current_o[k]`` is valid for each requested phase k whose peak instant joined a
   before-sample. It carries that peak and the valley from the latest before-sample that held k's
   valley instant and requested ADC k (the same sample when both joined one cluster). A taint flag is set when its

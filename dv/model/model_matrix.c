@@ -7,6 +7,11 @@
 
 static const int64_t reciprocal[QD_PHASES + 1] = {0, 65536, 32768, 21845, 16384, 13107, 10923};
 
+#define WINDOW_COUNT_MAX 15
+
+static const int64_t window_reciprocal[WINDOW_COUNT_MAX + 1] = {
+    0, 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192, 7282, 6554, 5958, 5461, 5041, 4681, 4369};
+
 /* Half of one step after a shift, 0 for no shift */
 static int64_t round_half(int shift) { return shift > 0 ? (1LL << (shift - 1)) : 0; }
 
@@ -87,11 +92,9 @@ void qd_matrix_load_word(qd_matrix_t *state, int row, int pair, uint32_t word) {
   state->coef[row][2 * pair + 1] = (int)qd_sign_extend(word >> 16, 16);
 }
 
-int qd_matrix_current(qd_matrix_t *state, int phase, int valley, int peak, int valley_tainted,
-                      int peak_tainted) {
-  if (valley_tainted || peak_tainted) return 0;
-  state->sum[phase] = (valley & QD_IPH_MAX) + (peak & QD_IPH_MAX);
-  return 1;
+int qd_matrix_window_mean(int total, int count) {
+  /* rounded, halves upward */
+  return (int)(((int64_t)total * window_reciprocal[count] + (1 << 14)) >> 15);
 }
 
 int qd_matrix_update(qd_matrix_t *state, const qd_matrix_cfg_t *cfg, int active, int phase) {
@@ -133,8 +136,11 @@ void qd_matrix_clear_inactive(qd_matrix_t *state, int active) {
 #define LOAD_VALID 21
 
 void qd_mtx_reset(qd_mtx_t *state) {
+  int k;
+
   memset(state, 0, sizeof(*state));
   state->last_issue = -1000;
+  for (k = 0; k < QD_PHASES; k++) state->window_spoiled[k] = 1;
 }
 
 /* A row of phase k in the pipeline, or ending in this clock */
@@ -170,6 +176,7 @@ void qd_mtx_clock(qd_mtx_t *state, const qd_mtx_in_t *in) {
   int next_sum[QD_PHASES];
   int next_trim[QD_PHASES];
   int next_pending[QD_PHASES];
+  int fresh[QD_PHASES];
   int late = 0;
   int issue = -1;
   int loading_now;
@@ -273,13 +280,42 @@ void qd_mtx_clock(qd_mtx_t *state, const qd_mtx_in_t *in) {
     if (!((in->active >> k) & 1) || !in->enable) next_trim[k] = 0;
   }
 
-  /* Current sums and row acceptance */
+  /* Windows of before-samples, closed at each peak; the mean follows after the multiply */
   for (k = 0; k < QD_PHASES; k++) {
-    clean = in->current_valid[k] && !in->valley_tainted[k] && !in->peak_tainted[k];
-    if (clean) next_sum[k] = (in->valley[k] & QD_IPH_MAX) + (in->peak[k] & QD_IPH_MAX);
+    int total = state->window_total[k];
+    int count = state->window_count[k];
+    int spoiled = state->window_spoiled[k];
+    int d;
+
+    if (in->codes_valid && !in->codes_after) {
+      if (((in->codes_clean >> k) & 1) && count < WINDOW_COUNT_MAX) {
+        total += in->code[k] & QD_IPH_MAX;
+        count++;
+      } else {
+        spoiled = 1;
+      }
+    }
+    fresh[k] = state->mean_valid[QD_MTX_MEAN_DELAY - 1][k];
+    if (fresh[k]) next_sum[k] = state->mean_value[QD_MTX_MEAN_DELAY - 1][k];
+    for (d = QD_MTX_MEAN_DELAY - 1; d > 0; d--) {
+      state->mean_valid[d][k] = state->mean_valid[d - 1][k];
+      state->mean_value[d][k] = state->mean_value[d - 1][k];
+    }
+    state->mean_valid[0][k] = in->current_valid[k] && !spoiled && count > 0;
+    if (state->mean_valid[0][k]) state->mean_value[0][k] = qd_matrix_window_mean(total, count);
+    if (in->current_valid[k]) {
+      total = 0;
+      count = 0;
+      spoiled = 0;
+    }
+    state->window_total[k] = total;
+    state->window_count[k] = count;
+    state->window_spoiled[k] = spoiled;
   }
+
+  /* Row acceptance */
   for (k = 0; k < QD_PHASES; k++) {
-    clean = in->current_valid[k] && !in->valley_tainted[k] && !in->peak_tainted[k];
+    clean = fresh[k];
     ok = in->enable && !in->pause && ((in->active >> k) & 1);
     if (!clean || !ok) continue;
     if (next_pending[k]) state->count_replaced++;
@@ -357,6 +393,21 @@ void qd_dpi_mtx_current(int instance, int phase, int valid, int valley, int peak
   in->peak[phase] = peak;
   in->valley_tainted[phase] = valley_tainted;
   in->peak_tainted[phase] = peak_tainted;
+}
+
+void qd_dpi_mtx_codes(int instance, int valid, int after, int clean, int c0, int c1, int c2,
+                      int c3, int c4, int c5) {
+  qd_mtx_in_t *in = &mtx_in[instance];
+
+  in->codes_valid = valid;
+  in->codes_after = after;
+  in->codes_clean = clean;
+  in->code[0] = c0;
+  in->code[1] = c1;
+  in->code[2] = c2;
+  in->code[3] = c3;
+  in->code[4] = c4;
+  in->code[5] = c5;
 }
 
 void qd_dpi_mtx_clock(int instance, int enable, int gain, int gain_shift, int trim_limit,

@@ -504,7 +504,8 @@ typedef struct {
   int trim_limit;
 } qd_matrix_cfg_t;
 
-/* Transaction-level state: sums of peak and valley in half codes, trims, working bank */
+/* Transaction-level state: twice the window mean of each phase in half codes, trims, working
+   bank */
 typedef struct {
   int sum[QD_PHASES];
   int trim[QD_PHASES];
@@ -529,9 +530,9 @@ void qd_matrix_write_set(int trim[QD_PHASES], const int before[QD_PHASES], int a
 
 void qd_matrix_reset(qd_matrix_t *state);
 void qd_matrix_load_word(qd_matrix_t *state, int row, int pair, uint32_t word);
-/* Takes the sum when both taints are clear; returns 1 if taken */
-int qd_matrix_current(qd_matrix_t *state, int phase, int valley, int peak, int valley_tainted,
-                      int peak_tainted);
+/* Twice the mean of a window of count codes summing to total, in half codes, rounded through
+   the table round(2^16 / count) */
+int qd_matrix_window_mean(int total, int count);
 /* One integration step of a phase; returns its new trim */
 int qd_matrix_update(qd_matrix_t *state, const qd_matrix_cfg_t *cfg, int active, int phase);
 void qd_matrix_clear_inactive(qd_matrix_t *state, int active);
@@ -555,6 +556,10 @@ typedef struct {
   int peak[QD_PHASES];
   int valley_tainted[QD_PHASES];
   int peak_tainted[QD_PHASES];
+  int codes_valid;
+  int codes_after;
+  int codes_clean;
+  int code[QD_PHASES];
 } qd_mtx_in_t;
 
 /* Outputs of one clock */
@@ -583,8 +588,15 @@ typedef struct {
   int trim_before[QD_PHASES];
 } qd_mtx_row_t;
 
+#define QD_MTX_MEAN_DELAY 3
+
 typedef struct {
   long long clock;
+  int window_total[QD_PHASES];
+  int window_count[QD_PHASES];
+  int window_spoiled[QD_PHASES];
+  int mean_valid[QD_MTX_MEAN_DELAY][QD_PHASES];
+  int mean_value[QD_MTX_MEAN_DELAY][QD_PHASES];
   int sum[QD_PHASES];
   int trim[QD_PHASES];
   int pending[QD_PHASES];
@@ -889,6 +901,8 @@ long long qd_dpi_comp_rewrite_output(long long b0, long long b1, long long b2, l
 void qd_dpi_mtx_reset(int instance);
 void qd_dpi_mtx_current(int instance, int phase, int valid, int valley, int peak,
                         int valley_tainted, int peak_tainted);
+void qd_dpi_mtx_codes(int instance, int valid, int after, int clean, int c0, int c1, int c2,
+                      int c3, int c4, int c5);
 void qd_dpi_mtx_clock(int instance, int enable, int gain, int gain_shift, int trim_limit,
                       int pause, int active, int update, int reload, int load_valid,
                       int load_bank, int store_valid, long long store_data);

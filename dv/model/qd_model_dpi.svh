@@ -214,6 +214,18 @@ import "DPI-C" function void qd_dpi_mtx_current(
   input int valley_tainted,
   input int peak_tainted
 );
+import "DPI-C" function void qd_dpi_mtx_codes(
+  input int model_id,
+  input int valid,
+  input int after,
+  input int clean,
+  input int c0,
+  input int c1,
+  input int c2,
+  input int c3,
+  input int c4,
+  input int c5
+);
 import "DPI-C" function void qd_dpi_mtx_clock(
   input int model_id,
   input int enable,

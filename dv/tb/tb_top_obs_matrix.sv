@@ -15,6 +15,7 @@ module tb_top_obs_matrix
     input store_rsp_t                       store_i,
     input logic                             ready_o,
     input phase_current_t [NumPhases-1:0]   current_i,
+    input cluster_codes_t                   codes_i,
     input trim_t          [NumPhases-1:0]   trim_o,
     input phase_mask_t                      late_o,
     input logic                             row_write_i,
@@ -32,8 +33,8 @@ module tb_top_obs_matrix
   };
   localparam real NormNh = 2500.0;
 
-  int  sums    [NumPhases];
-  int  snapshot[NumPhases][NumPhases];
+  real sums    [NumPhases];
+  real snapshot[NumPhases][NumPhases];
   int  snapshot_mask[NumPhases];
 
   // Floating-point step of a row from a snapshot of the sums, and the rounding bound of the
@@ -68,13 +69,21 @@ module tb_top_obs_matrix
         if (weight < 0.0) weight = -weight;
         row += InductanceNh[phase][j] / NormNh * error;
         if (error < 0.0) error = -error;
-        // Error rounding and reciprocal, then the Q1.15 rounding of the coefficient
-        spread += weight * (0.5 + (error + 1.0) / 32768.0) + error / 65536.0;
+        // Window mean rounding and its table, error rounding and reciprocal, then the Q1.15
+        // rounding of the coefficient
+        spread += weight * (1.25 + 0.5 + (error + 1.0) / 32768.0) + error / 65536.0;
       end
     end
     step  = row * scale;
     bound = (spread + 0.5) * scale + 0.5;
   endfunction
+
+  // Window of every clean before-sample of each phase from the sample after its last peak
+  // through its next peak, as real means
+  real window_total[NumPhases];
+  int  window_count[NumPhases];
+  bit  window_spoiled[NumPhases];
+  bit  took[NumPhases];
 
   // Row written in the clock before, with the trims before it
   logic  written_q = 1'b0;
@@ -85,7 +94,8 @@ module tb_top_obs_matrix
   // Compare every written row with the floating-point step and check the sum of its set
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      foreach (sums[k]) sums[k] = 0;
+      foreach (sums[k]) sums[k] = 0.0;
+      foreach (window_spoiled[k]) window_spoiled[k] = 1'b1;
       written_q = 1'b0;
     end else begin
       if (written_q) begin
@@ -136,12 +146,37 @@ module tb_top_obs_matrix
       foreach (trim_before[k]) trim_before[k] = trim_o[k];
       foreach (matrix_trim[k]) matrix_trim[k] = trim_o[k];
       for (int k = 0; k < NumPhases; k++) begin
-        if (current_i[k].valid && !current_i[k].valley_tainted && !current_i[k].peak_tainted)
-          sums[k] = int'(current_i[k].valley) + int'(current_i[k].peak);
+        if (codes_i.valid && !codes_i.after_edge) begin
+          if (codes_i.clean[k]) begin
+            window_total[k] += real'(codes_i.code[k]);
+            window_count[k]++;
+          end else begin
+            window_spoiled[k] = 1'b1;
+          end
+        end
+      end
+      foreach (took[k]) took[k] = 1'b0;
+      for (int k = 0; k < NumPhases; k++) begin
+        if (current_i[k].valid) begin
+          if (!window_spoiled[k] && window_count[k] > 0) begin
+            took[k] = 1'b1;
+            sums[k] = 2.0 * window_total[k] / real'(window_count[k]);
+            matrix_windows++;
+            if (matrix_mean_watch && !current_i[k].valley_tainted &&
+                !current_i[k].peak_tainted) begin
+              matrix_window_mean_sum[k] += sums[k] / 2.0;
+              matrix_midpoint_sum[k] +=
+                  (real'(current_i[k].valley) + real'(current_i[k].peak)) / 2.0;
+              matrix_mean_count[k]++;
+            end
+          end
+          window_total[k] = 0.0;
+          window_count[k] = 0;
+          window_spoiled[k] = 1'b0;
+        end
       end
       for (int k = 0; k < NumPhases; k++) begin
-        if (current_i[k].valid && !current_i[k].valley_tainted && !current_i[k].peak_tainted &&
-            active_i[k]) begin
+        if (took[k] && active_i[k]) begin
           foreach (sums[j]) snapshot[k][j] = sums[j];
           snapshot_mask[k] = int'(active_i);
         end

@@ -34,6 +34,12 @@ package tb_top_phase_pkg;
   longint      matrix_pause_clocks = 0;
   longint      matrix_enable_clocks = 0;
   longint      matrix_clean = 0;
+  longint      matrix_windows = 0;
+  // Sampled currents in codes over a window: the window means and the midpoints of valley and peak
+  bit          matrix_mean_watch = 1'b0;
+  real         matrix_window_mean_sum[NumPhases];
+  real         matrix_midpoint_sum[NumPhases];
+  longint      matrix_mean_count[NumPhases];
 endpackage
 
 module tb_top_obs_offset

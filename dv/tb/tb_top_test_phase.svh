@@ -34,6 +34,7 @@ bind qd_matrix tb_top_obs_matrix u_obs_matrix (
     .store_i  (store_i),
     .ready_o  (ready_o),
     .current_i(current_i),
+    .codes_i  (codes_i),
     .trim_o     (trim_o),
     .late_o     (late_o),
     .row_write_i(row_write),
@@ -270,6 +271,35 @@ task automatic phase_imbalance(longint length, string what, output real worst);
            phase_mean[5], worst);
 endtask
 
+// Start and print the sampled currents beside the plant's: the window means that qd_matrix
+// balances and the midpoints of valley and peak
+function automatic void sampled_start();
+  foreach (matrix_mean_count[k]) begin
+    matrix_window_mean_sum[k] = 0.0;
+    matrix_midpoint_sum[k] = 0.0;
+    matrix_mean_count[k] = 0;
+  end
+  matrix_mean_watch = 1'b1;
+endfunction
+
+function automatic void sampled_print(string what);
+  real window_amps[6];
+  real midpoint_amps[6];
+  matrix_mean_watch = 1'b0;
+  foreach (window_amps[k]) begin
+    window_amps[k] = 0.0;
+    midpoint_amps[k] = 0.0;
+    if (matrix_mean_count[k] == 0) continue;
+    window_amps[k] = (matrix_window_mean_sum[k] / real'(matrix_mean_count[k]) - 512.0) * 0.0625;
+    midpoint_amps[k] = (matrix_midpoint_sum[k] / real'(matrix_mean_count[k]) - 512.0) * 0.0625;
+  end
+  $display("  %s: window means %.3f, %.3f, %.3f, %.3f, %.3f, %.3f A", what, window_amps[0],
+           window_amps[1], window_amps[2], window_amps[3], window_amps[4], window_amps[5]);
+  $display("  %s: valley and peak midpoints %.3f, %.3f, %.3f, %.3f, %.3f, %.3f A", what,
+           midpoint_amps[0], midpoint_amps[1], midpoint_amps[2], midpoint_amps[3],
+           midpoint_amps[4], midpoint_amps[5]);
+endfunction
+
 task automatic matrix_bank_write(int bank);
   logic [31:0] words[MatrixWords];
   string path;
@@ -289,7 +319,9 @@ task automatic balance_natural();
   coupled_start(LoadNominal);
   check(matrix_observers == 1, $sformatf("matrix observers bound: %0d", matrix_observers));
   clocks(settle_us * ClocksPerUs);
+  sampled_start();
   phase_imbalance(200 * ClocksPerUs, "balancing off", imbalance_off);
+  sampled_print("balancing off");
 
   // Design bank of six phases, then balancing on; the commit reloads the bank
   matrix_bank_write(63);
@@ -303,7 +335,9 @@ task automatic balance_natural();
   matrix_sum_outside = 0;
   matrix_sum_worst = 0;
   foreach (matrix_drift[k]) matrix_drift[k] = 0.0;
+  sampled_start();
   phase_imbalance(400 * ClocksPerUs, "balancing on", imbalance_on);
+  sampled_print("balancing on");
   $display("  trims %0d, %0d, %0d, %0d, %0d, %0d duty LSB", matrix_trim[0], matrix_trim[1],
            matrix_trim[2], matrix_trim[3], matrix_trim[4], matrix_trim[5]);
   $display("  %0d trim steps against the floating-point rows: largest difference %.2f LSB, summed %.1f, %.1f, %.1f, %.1f, %.1f, %.1f LSB",

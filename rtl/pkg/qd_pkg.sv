@@ -377,6 +377,13 @@ package qd_pkg;
   } cluster_sum_t;
 
   typedef struct packed {
+    logic                      valid;
+    logic                      after_edge;
+    phase_mask_t               clean;
+    iph_code_t [NumPhases-1:0] code;
+  } cluster_codes_t;
+
+  typedef struct packed {
     logic      valid;
     aux_chan_e chan;
     aux_code_t code;

@@ -29,6 +29,7 @@ module qd_sample
     output vout_sample_t                   vout_raw_o,
     output phase_current_t [NumPhases-1:0] phase_current_o,
     output cluster_sum_t                   cluster_sum_o,
+    output cluster_codes_t                 cluster_codes_o,
     output aux_sample_t                    aux_sample_o,
     output adc_fault_t                     adc_fault_o,
     output sample_event_t                  event_o,
@@ -199,6 +200,7 @@ module qd_sample
       .iph_valid_i (iph_valid_i),
       .current_o   (phase_current_o),
       .sum_o       (cluster_sum_o),
+      .codes_o     (cluster_codes_o),
       .reject_o    (iph_reject),
       .missing_o   (iph_missing),
       .stuck_o     (iph_stuck)
@@ -259,6 +261,7 @@ module qd_sample
   `QD_ASSERT_KNOWN(VoutRawKnown_A, vout_raw_o)
   `QD_ASSERT_KNOWN(CurrentKnown_A, phase_current_o)
   `QD_ASSERT_KNOWN(ClusterKnown_A, cluster_sum_o)
+  `QD_ASSERT_KNOWN(CodesKnown_A, cluster_codes_o)
   `QD_ASSERT_KNOWN(AuxSampleKnown_A, aux_sample_o)
   `QD_ASSERT_KNOWN(FaultKnown_A, adc_fault_o)
   `QD_ASSERT_KNOWN(EventKnown_A, event_o)

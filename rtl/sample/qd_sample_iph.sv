@@ -26,6 +26,7 @@ module qd_sample_iph
     input  phase_mask_t                    iph_valid_i,
     output phase_current_t [NumPhases-1:0] current_o,
     output cluster_sum_t                   sum_o,
+    output cluster_codes_t                 codes_o,
     output logic                           reject_o,
     output phase_mask_t                    missing_o,
     output phase_mask_t                    stuck_o
@@ -95,6 +96,7 @@ module qd_sample_iph
 
   phase_current_t [  NumPhases-1:0]             current_q;
   cluster_sum_t                                 sum_q;
+  cluster_codes_t                               codes_q;
   logic                                         reject_q;
   phase_mask_t                                  missing_q;
 
@@ -229,6 +231,7 @@ module qd_sample_iph
       valley_taint_q <= '0;
       current_q      <= '0;
       sum_q          <= '0;
+      codes_q        <= '0;
       reject_q       <= 1'b0;
       missing_q      <= '0;
     end else begin
@@ -251,6 +254,12 @@ module qd_sample_iph
           tainted: leave_q.tainted || ((leave_q.missing & leave_q.mask) != '0),
           at: leave_q.at,
           edge_time: leave_q.edge_time
+      };
+      codes_q <= '{
+          valid: leave_q.valid,
+          after_edge: leave_q.after,
+          clean: leave_q.mask & ~leave_q.missing & {NumPhases{!leave_q.tainted}},
+          code: leave_q.code
       };
       reject_q <= leave_q.valid && leave_q.tainted;
       missing_q <= leave_q.valid ? (leave_q.missing & leave_q.mask) : '0;
@@ -332,6 +341,7 @@ module qd_sample_iph
 
   assign current_o = current_q;
   assign sum_o     = sum_q;
+  assign codes_o   = codes_q;
   assign reject_o  = reject_q;
   assign missing_o = missing_q;
   assign stuck_o   = rail_flag_q | flat_flag_q;

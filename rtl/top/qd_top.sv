@@ -76,6 +76,7 @@ module qd_top
   vout_sample_t                   vout_raw;
   phase_current_t [NumPhases-1:0] phase_current;
   cluster_sum_t                   cluster_sum;
+  cluster_codes_t                 cluster_codes;
   aux_sample_t                    aux_sample;
   adc_fault_t                     adc_fault;
   sample_event_t                  sample_event;
@@ -320,6 +321,7 @@ module qd_top
       .vout_raw_o     (vout_raw),
       .phase_current_o(phase_current),
       .cluster_sum_o  (cluster_sum),
+      .cluster_codes_o(cluster_codes),
       .aux_sample_o   (aux_sample),
       .adc_fault_o    (adc_fault),
       .event_o        (sample_event),
@@ -391,6 +393,7 @@ module qd_top
       .timing_i    (timing),
       .active_i    (active_mask),
       .current_i   (phase_current),
+      .codes_i     (cluster_codes),
       .load_i      (bank_load),
       .reload_i    (cfg_commit),
       .pause_i     (balance_pause),

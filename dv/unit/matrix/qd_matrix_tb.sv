@@ -16,6 +16,7 @@ module qd_matrix_tb;
   phase_timing_t [NumPhases-1:0] timing;
   phase_mask_t active;
   phase_current_t [NumPhases-1:0] current;
+  cluster_codes_t codes;
   bank_load_t load;
   logic reload;
   logic pause;
@@ -33,6 +34,7 @@ module qd_matrix_tb;
       .timing_i    (timing),
       .active_i    (active),
       .current_i   (current),
+      .codes_i     (codes),
       .load_i      (load),
       .reload_i    (reload),
       .pause_i     (pause),
@@ -170,6 +172,9 @@ module qd_matrix_tb;
                            int'(current[k].peak), int'(current[k].valley_tainted),
                            int'(current[k].peak_tainted));
       end
+      qd_dpi_mtx_codes(0, int'(codes.valid), int'(codes.after_edge), int'(codes.clean),
+                       int'(codes.code[0]), int'(codes.code[1]), int'(codes.code[2]),
+                       int'(codes.code[3]), int'(codes.code[4]), int'(codes.code[5]));
       qd_dpi_mtx_clock(0, int'(cfg.enable), int'(cfg.gain), int'(cfg.gain_shift), int'(trim_limit),
                        int'(pause), int'(active), int'({
                        timing[5].update,
@@ -225,6 +230,22 @@ module qd_matrix_tb;
     return sample;
   endfunction
 
+  // One cluster sample of every converter around the levels, with the ADCs of the active phases
+  // requested and some of them tainted
+  function automatic cluster_codes_t draw_codes(bit after_edge = 1'b0);
+    cluster_codes_t sample;
+    sample.valid = 1'b1;
+    sample.after_edge = after_edge;
+    for (int k = 0; k < 6; k++) begin
+      int value;
+      value = level[k] + random_range(-drift_codes, drift_codes) +
+          random_range(-ripple_codes / 2, ripple_codes / 2);
+      sample.code[k]  = iph_code_t'((value < 0) ? 0 : (value > 1023) ? 1023 : value);
+      sample.clean[k] = active[k] && (random_range(0, 99) >= taint_percent);
+    end
+    return sample;
+  endfunction
+
   // Schedule: evenly spaced phases, peak at 30% of the phase period, update 40 clocks before
   // the next period start
   function automatic void even_schedule(int peak_fraction_clocks = 360, int update_lead = 40);
@@ -240,18 +261,30 @@ module qd_matrix_tb;
       current[k] <= '0;
       timing[k].update <= 1'b0;
     end
+    codes <= '0;
+
+    // Each peak comes with its cluster sample, and a valley cluster opens each phase period
     if (schedule_on) begin
       for (int k = 0; k < 6; k++) begin
-        if (int'(period_clock) == peak_at[k]) current[k] <= draw_sample(k);
+        if (int'(period_clock) == peak_at[k]) begin
+          current[k] <= draw_sample(k);
+          codes <= draw_codes();
+        end
+        if (int'(period_clock) == k * Period / 6) codes <= draw_codes();
+        if (int'(period_clock) == k * Period / 6 + 40) codes <= draw_codes(1'b1);
         if (int'(period_clock) == update_at[k]) timing[k].update <= 1'b1;
       end
       period_clock <= (period_clock + 1) % longint'(Period);
     end
     if (random_events) begin
       for (int k = 0; k < 6; k++) begin
-        if (random_range(0, 199) == 0) current[k] <= draw_sample(k);
+        if (random_range(0, 199) == 0) begin
+          current[k] <= draw_sample(k);
+          codes <= draw_codes();
+        end
         if (random_range(0, 299) == 0) timing[k].update <= 1'b1;
       end
+      if (random_range(0, 99) == 0) codes <= draw_codes(random_range(0, 3) == 0);
     end
   end
 

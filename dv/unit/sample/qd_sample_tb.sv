@@ -82,6 +82,7 @@ module qd_sample_tb;
   vout_sample_t vout_raw;
   phase_current_t [NumPhases-1:0] phase_current;
   cluster_sum_t cluster_sum;
+  cluster_codes_t cluster_codes;
   aux_sample_t aux_sample;
   adc_fault_t adc_fault;
   sample_event_t sample_event;
@@ -112,6 +113,7 @@ module qd_sample_tb;
       .vout_raw_o     (vout_raw),
       .phase_current_o(phase_current),
       .cluster_sum_o  (cluster_sum),
+      .cluster_codes_o(cluster_codes),
       .aux_sample_o   (aux_sample),
       .adc_fault_o    (adc_fault),
       .event_o        (sample_event),
@@ -208,6 +210,24 @@ module qd_sample_tb;
   function automatic int random_range(int low, int high);
     return low + int'($urandom % (high - low + 1));
   endfunction
+
+  // Cluster codes against the cluster sum, which the model checks
+  always @(posedge clk_i) begin
+    if (rst_ni && (cluster_codes.valid || cluster_sum.valid)) begin
+      int total;
+      total = 0;
+      for (int k = 0; k < 6; k++) if (cluster_sum.mask[k]) total += int'(cluster_codes.code[k]);
+      check(cluster_codes.valid == cluster_sum.valid &&
+                cluster_codes.after_edge == cluster_sum.after_edge, "cluster codes out of step");
+      check(total == int'(cluster_sum.sum), $sformatf("cluster codes sum to %0d, sum %0d", total,
+                                                      cluster_sum.sum));
+      check((cluster_codes.clean & ~cluster_sum.mask) == '0 &&
+                (cluster_sum.tainted ? cluster_codes.clean != cluster_sum.mask :
+                 cluster_codes.clean == cluster_sum.mask), $sformatf(
+            "clean codes %06b with mask %06b, tainted %0b", cluster_codes.clean, cluster_sum.mask,
+            cluster_sum.tainted));
+    end
+  end
 
   function automatic bit chance(int percent);
     return int'($urandom % 100) < percent;
