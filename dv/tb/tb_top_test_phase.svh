@@ -676,6 +676,31 @@ localparam real ZeroCrossClocks = 6.0;
 real current_floor[6];
 bit  floor_watch = 1'b0;
 
+// Trace of Vout, the phase currents and the manager every 50 us while the case runs
+bit  de_trace = 1'b0;
+int  de_trace_clock = 0;
+real de_trace_low;
+real de_trace_high;
+real de_trace_iph_low[6];
+
+always @(posedge clk) begin
+  if (de_trace) begin
+    if (de_trace_clock == 0 || vout_volts < de_trace_low) de_trace_low = vout_volts;
+    if (de_trace_clock == 0 || vout_volts > de_trace_high) de_trace_high = vout_volts;
+    foreach (de_trace_iph_low[k])
+      if (de_trace_clock == 0 || iph_amps[k] < de_trace_iph_low[k]) de_trace_iph_low[k] = iph_amps[k];
+    de_trace_clock++;
+    if (de_trace_clock == 50 * ClocksPerUs) begin
+      $display("  [%0d us] load %.2f A, Vout %.3f to %.3f V, active %b, diode emulation %0b, duty %0d, lowest currents %.2f %.2f %.2f %.2f %.2f %.2f A, fault %0b",
+               cycle / ClocksPerUs, tb_plant_iload(), de_trace_low, de_trace_high,
+               u_dut.phase_ctrl.active, u_dut.phase_ctrl.de_on, u_dut.common_duty.duty,
+               de_trace_iph_low[0], de_trace_iph_low[1], de_trace_iph_low[2], de_trace_iph_low[3],
+               de_trace_iph_low[4], de_trace_iph_low[5], fault);
+      de_trace_clock = 0;
+    end
+  end
+end
+
 always @(posedge clk) begin
   if (floor_watch) begin
     foreach (current_floor[k])
@@ -704,6 +729,9 @@ task automatic diode_emulation_light();
   write_config(config_index("PH_DE"), pair_word(4.0, 1.0));
   write_config(config_index("PH_CTRL"), 32'h0000_1003);
   commit_and_wait("phase management and diode emulation on");
+  fault_events.delete();
+  de_trace_clock = 0;
+  de_trace = 1'b1;
   tb_plant_load(1.5, 0.05);
   clocks(1500 * ClocksPerUs);
   foreach (current_floor[k]) current_floor[k] = 1.0e9;
@@ -736,6 +764,11 @@ task automatic diode_emulation_light();
   diode_emulation_read(de_on);
   $display("  %b active at 10 A, diode emulation %0b, Vout %.4f to %.4f V", offset_active, de_on,
            vout_min, vout_max);
+  de_trace = 1'b0;
+  foreach (fault_events[i])
+    $display("  fault event %0d: %s phase %0d response %s in clock %0d", i,
+             fault_events[i].code.name(), fault_events[i].phase, fault_events[i].response.name(),
+             fault_events[i].at);
   check(!de_on, "diode emulation still on at 10 A");
   foreach (pulses_before[k])
     if (offset_active[k])
