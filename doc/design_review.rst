@@ -285,8 +285,8 @@ proofs and the review of the code.
        active set and takes the mean of the trims out of every trim of the set, so the sum of
        the trims stays within N LSB of zero.
      - ``matrix_s1``, ``matrix_s2`` (bit-exact), ``matrix_loop`` (headroom and balance of every
-       set) and ``balance_natural`` (sum of the set after every row, known issue for the
-       imbalance of the plant currents).
+       set) and ``balance_natural`` (sum of the set after every row, plant currents within
+       0.125 A of their mean).
    * - 27
      - The handback duty is the duty of the old load. On this stage the dead time before the
        high-side turn-on raises the effective duty by 327 LSB where the valley current is below

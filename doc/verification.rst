@@ -572,7 +572,7 @@ hiccup_retry_latch     A fault that stays: three restarts, then the latch,     H
 The coupled-phase cases run with the offset observer, which runs the offset model beside
 ``qd_offset`` and compares every output in every clock, and with the matrix observer, which
 compares every trim step with the floating-point row of the plant's inductance matrix over
-2500 nH fed with the same samples. The ripple is the peak-to-peak total inductor current of the
+2500 nH fed with the exact means of the same sample windows. The ripple is the peak-to-peak total inductor current of the
 plant over each window of 1,200 clocks. ``dv/tb/tb_ripple_check.py`` then runs the brute-force
 sweep of ``offset_sweep.py`` at the duty and Vin that each case measured, and it also evaluates
 the plant model at the offsets that the block reached, as a check of the measurement.
@@ -833,8 +833,9 @@ what the same cases take on an idle machine.
 =======================  ==========================================================  ======  =========
 Case                     Figure                                                      Result  Wall time
 =======================  ==========================================================  ======  =========
-matrix_s1, matrix_s2     11 cases each, every output clock-exact against the model,  pass    14 s each
-                         8.3 million checks, 96 late rows in late_rows, 63 banks
+matrix_s1, matrix_s2     11 cases each, every output clock-exact against the model   pass    14 s each
+                         with the window means and the saturated step, 8.3
+                         million checks, 114 late rows in late_rows, 63 banks
                          loaded in active_sets, largest trim 32,767 in corners
 offset_s1, offset_s2     12 cases each, every output clock-exact against the model,  pass    64 s each
                          about 32 million checks, the descent over 300 periods
@@ -861,10 +862,13 @@ shed_to_three_ripple     6.67 A at period 300 against 6.60 A at duty 0.2508 (1.0
                          times), plant model 7.14 A at the offsets reached
 shed_to_four_ripple_40v  4.89 A at period 300 against 4.28 A at 40 V, duty 0.3006    fail    82 s
                          (1.14 times), plant model 4.80 A at the offsets reached
-balance_natural          SMP_LEAD.IPH_LEAD 12: 0.381 A largest distance from the     fail    200 s
-                         mean with balancing off, 0.825 A with it on; trims
-                         -280, 2048, 456, -1432, -2048, 2048; 614 steps, up to
-                         12.56 LSB from the floating-point row; 0 late rows
+balance_natural          Window means: 0.345 A largest distance from the mean with   pass    766 s
+                         balancing off, 0.091 A with it on (plant 7.409 to
+                         7.560 A); window means within 0.026 A of the plant's
+                         mean currents, valley and peak midpoints up to 0.94 A
+                         from them; trims -332 to 345; 960 steps, up to 1.45
+                         LSB from the floating-point row, none outside the
+                         bound; largest sum of the set 6 LSB; 0 late rows
 phase_load_ramp          SMP_LEAD.IPH_LEAD 12: six to one phase between 35.8 A and   pass    254 s
                          3.2 A, back to six at 39.0 A, one change per count each
                          way, Vout 11.862 to 12.120 V, 0 missed updates

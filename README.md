@@ -48,7 +48,8 @@ the known-issues list below names them.
   banks, bumpless swap, preload and anti-windup.
 - Six-channel DPWM with trailing, leading and dual-edge modulation, dead times, minimum on and off
   times, spread-spectrum dither and 1/16-clock edge placement.
-- Current balancing through a 6x6 Q1.15 decoupling matrix with one bank per active phase set.
+- Current balancing through a 6x6 Q1.15 decoupling matrix with one bank per active phase set, on
+  each phase's mean over every edge-cluster sample of its period.
 - Ripple-cancelling phase offsets by bounded coordinate descent on the peak-to-peak total current
   measured at the edge clusters.
 - Load-step response that forces every phase on or off and hands back to the compensator by
@@ -153,10 +154,8 @@ Open cases, all kept in `dv/known_issues.txt`:
   `phase_fault_excluded`), and the Vin dip case an output collapse during the fall to 16.5 V
   (`fault_vin_dip`). The saturation rows trip with every response, but `fault_saturation` sees
   no trip from the saturating winding at a ratio of 1.25.
-- Balancing: the trims now keep a zero sum and `matrix_loop` passes every set, but at the top
-  level the plant currents spread from 0.346 A with balancing off to 0.728 A with it on
-  (`balance_natural`). Diode emulation at light load engages with no negative current beyond the
-  comparator delay, but the return to 10 A drops Vout to 0.66 V (`diode_emulation_light`).
+- Diode emulation at light load engages with no negative current beyond the comparator delay,
+  but the return to 10 A drops Vout to 0.66 V (`diode_emulation_light`).
 - The loop checks that compare each duty with the plant's exact operating point (`loop_steady`,
   the largest-duty check of `loopsteady` and the settled duty of `loopcheck`) sit up to 13.65 LSB
   away, because the dead band lets the loop rest anywhere within half a code. They compare with a
@@ -177,7 +176,8 @@ Not done:
   by their submodules. The descent logic of `qd_offset` itself is in no layout unit until
   `qd_offset_check` (72 parallel 17-bit subtractions, 27,773 cells) is made smaller. The netlist
   has not been simulated (one top-level test and the Icarus start from X).
-- The trim step-share multiply of `qd_matrix` ends in a 51-bit add inside `qd_mul_2s`, longer
-  than the 32-bit carry rule, and has not been timed since it was added.
+- The trim step of `qd_matrix` is saturated to 22 bits ahead of its share multiply, so the final
+  add inside `qd_mul_2s` spans 31 bits instead of 51. The unit has not been synthesized or timed
+  again since.
 - Rows 16 and 30 of the mutant table are waived as equivalent by argument, not by an eqy proof
   (row 30 changes a signal that feeds only a cover point).
