@@ -37,7 +37,6 @@ Port                   Dir  Type or width           Description
 ``enable_i``           in   1                       The converter regulates
 ``transient_add_i``    in   1                       Add every allowed phase at once
 ``zcd_i``              in   ``phase_mask_t``        Synchronized zero-cross comparators
-``hs_i``               in   ``phase_mask_t``        High-side gates (``hs_o``)
 ``matrix_ready_i``     in   1                       ``qd_matrix`` holds the requested bank
 ``offset_ready_i``     in   1                       ``qd_offset`` holds the requested bank
 ``ctrl_o``             out  ``phase_ctrl_t``        Active mask, diode-emulation mask and flag
@@ -46,9 +45,8 @@ Port                   Dir  Type or width           Description
 =====================  ===  ======================  ============================================
 
 ``ctrl_o.active`` drives ``qd_dpwm``, ``qd_sample``, ``qd_matrix``, ``qd_telem`` and
-``STATUS.ACTIVE``. ``ctrl_o.diode_emulation`` is ``ctrl_o.active`` while ``ctrl_o.de_on`` is 1,
-and after that it keeps the phases that have not yet started a high-side pulse (see `Diode
-emulation`_). ``ctrl_o.de_on`` drives ``STATUS.DIODE_EMU`` and pauses ``qd_matrix``.
+``STATUS.ACTIVE``. ``ctrl_o.diode_emulation`` is ``ctrl_o.active`` while ``ctrl_o.de_on`` is 1
+and 0 otherwise. ``ctrl_o.de_on`` drives ``STATUS.DIODE_EMU`` and pauses ``qd_matrix``.
 ``load_o`` is a register. ``ctrl_o.active`` is the AND of a register with ``phase_en_i`` and
 ``allowed_i``, so a phase that is removed from either leaves the active mask in the same clock.
 
@@ -207,14 +205,6 @@ becomes 0 in the clock after one in which phase management is off, ``de_enable``
 ``enable_i`` is low or ``transient_add_i`` is high. In diode emulation ``qd_dpwm`` turns the low
 side of each active phase off at its zero-cross flag until the next high-side pulse.
 
-When diode emulation ends in clock e (``ctrl_o.de_on`` high in clock e and low in clock e + 1),
-every phase that is active and whose ``hs_i`` is low in clock e stays in
-``ctrl_o.diode_emulation`` from clock e + 1 until the clock after the first clock in which its
-``hs_i`` is high or it is no longer active. A phase whose current has reached zero therefore does
-not turn its low side on in the idle rest of its period, which would pull the current negative.
-The held phases are dropped at once in the clock after one in which phase management is off,
-``enable_i`` is low, or diode emulation turns on again.
-
 Transparent mode
 ----------------
 
@@ -261,5 +251,5 @@ The unit carries these concurrent assertions, which are also the properties for 
   after a transient add, or by losing phases that left the candidates,
 * two changes of the phase count are applied at least ``dwell_periods`` boundaries apart,
   unless a transient add lies between them,
-* ``ctrl_o.diode_emulation`` holds no phase other than the held ones while ``ctrl_o.de_on`` is 0,
-  no phase is held while ``ctrl_o.de_on`` is 1, and it never holds an inactive phase.
+* ``ctrl_o.diode_emulation`` is 0 whenever ``ctrl_o.de_on`` is 0 and never holds an inactive
+  phase.

@@ -17,7 +17,6 @@ module qd_phase_formal
     input logic                           enable_i,
     input logic                           transient_add_i,
     input phase_mask_t                    zcd_i,
-    input phase_mask_t                    hs_i,
     input logic                           matrix_ready_i,
     input logic                           offset_ready_i
 );
@@ -38,7 +37,6 @@ module qd_phase_formal
       .enable_i       (enable_i),
       .transient_add_i(transient_add_i),
       .zcd_i          (zcd_i),
-      .hs_i           (hs_i),
       .matrix_ready_i (matrix_ready_i),
       .offset_ready_i (offset_ready_i),
       .ctrl_o         (ctrl),

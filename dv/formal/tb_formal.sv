@@ -258,7 +258,6 @@ module tb_formal
   logic                           enable;
   logic                           transient_add;
   phase_mask_t                    zcd;
-  phase_mask_t                    hs;
   logic                           matrix_ready;
   logic                           offset_ready;
 
@@ -273,7 +272,6 @@ module tb_formal
       .enable_i       (enable),
       .transient_add_i(transient_add),
       .zcd_i          (zcd),
-      .hs_i           (hs),
       .matrix_ready_i (matrix_ready),
       .offset_ready_i (offset_ready)
   );
@@ -296,7 +294,6 @@ module tb_formal
     if (chance(1000)) enable = !enable;
     transient_add = chance(400);
     zcd = phase_mask_t'($urandom());
-    hs = phase_mask_t'($urandom());
     matrix_ready = !chance(4);
     offset_ready = !chance(4);
   endtask

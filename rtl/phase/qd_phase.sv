@@ -17,7 +17,6 @@ module qd_phase
     input  logic                           enable_i,
     input  logic                           transient_add_i,
     input  phase_mask_t                    zcd_i,
-    input  phase_mask_t                    hs_i,
     input  logic                           matrix_ready_i,
     input  logic                           offset_ready_i,
     output phase_ctrl_t                    ctrl_o,
@@ -268,47 +267,22 @@ module qd_phase
     end
   end
 
-  logic de_d;
-
-  always_comb begin
-    de_d = de_q;
-    if (!de_allowed) begin
-      de_d = 1'b0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      de_q <= 1'b0;
+    end else if (!de_allowed) begin
+      de_q <= 1'b0;
     end else if (boundary) begin
       if (!de_q && total_level < de_enter && zero_cross_q) begin
-        de_d = 1'b1;
+        de_q <= 1'b1;
       end else if (de_q && total_level > de_exit) begin
-        de_d = 1'b0;
+        de_q <= 1'b0;
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      de_q <= 1'b0;
-    end else begin
-      de_q <= de_d;
-    end
-  end
-
-  // Hold each phase in diode emulation past the end until its next high-side pulse. Released at
-  // once, a low side would turn on in the idle part of the period and pull the current negative.
-  phase_mask_t de_release_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      de_release_q <= '0;
-    end else if (de_d || !managed || !enable_i) begin
-      de_release_q <= '0;
-    end else if (de_q) begin
-      de_release_q <= active & ~hs_i;
-    end else begin
-      de_release_q <= de_release_q & active & ~hs_i;
-    end
-  end
-
   assign ctrl_o.active          = active;
-  assign ctrl_o.diode_emulation = (de_q ? active : '0) | de_release_q;
+  assign ctrl_o.diode_emulation = de_q ? active : '0;
   assign ctrl_o.de_on           = de_q;
 
   // Properties
@@ -344,8 +318,7 @@ module qd_phase
 
   `QD_ASSERT(ActiveAllowed_A, (ctrl_o.active & ~(allowed_i & phase_en_i)) == '0)
   `QD_ASSERT(DiodeEmulationActive_A, (ctrl_o.diode_emulation & ~ctrl_o.active) == '0)
-  `QD_ASSERT(DiodeEmulationOff_A, ctrl_o.de_on || (ctrl_o.diode_emulation & ~de_release_q) == '0)
-  `QD_ASSERT(DiodeReleaseAfterEnd_A, !ctrl_o.de_on || de_release_q == '0)
+  `QD_ASSERT(DiodeEmulationOff_A, ctrl_o.de_on || ctrl_o.diode_emulation == '0)
   `QD_ASSERT_IMPL(
       PhaseAddLoaded_A, managed && past_managed_q && !past_transient_q && (ctrl_o.active & ~$past
       (ctrl_o.active)) != '0, $past(boundary && matrix_ready_i && offset_ready_i && !load_q.valid)

@@ -378,7 +378,6 @@ module qd_top
       .enable_i       (seq_ctrl.regulate),
       .transient_add_i(transient.add_all),
       .zcd_i          (zcd_sync),
-      .hs_i           (hs_o),
       .matrix_ready_i (matrix_ready),
       .offset_ready_i (offset_ready),
       .ctrl_o         (phase_ctrl),
