@@ -872,8 +872,12 @@ balance_natural          Window means: 0.345 A largest distance from the mean wi
 phase_load_ramp          SMP_LEAD.IPH_LEAD 12: six to one phase between 35.8 A and   pass    254 s
                          3.2 A, back to six at 39.0 A, one change per count each
                          way, Vout 11.862 to 12.120 V, 0 missed updates
-diode_emulation_light    run only with the reset lead of 8: six phases active at     fail    772 s
-                         1.5 A, lowest phase current -6.01 A (limit -0.075 A)
+diode_emulation_light    SMP_LEAD.IPH_LEAD 12: lowest phase current -0.062 A (limit  fail    749 s
+                         -0.075 A); diode emulation from 2.5 A on two phases at
+                         duty 16072, Vout up to 13.12 V, 12.21 to 12.99 V in the
+                         window; on the return to 10 A the duty climbs from 2236,
+                         Vout falls to 10.66 V and an undervoltage hiccup
+                         collapses it to 0.66 V
 =======================  ==========================================================  ======  =========
 
 The three closed-loop cases regulate Vout and fail only the 2 LSB duty target. The compensator

@@ -155,7 +155,10 @@ Open cases, all kept in `dv/known_issues.txt`:
   (`fault_vin_dip`). The saturation rows trip with every response, but `fault_saturation` sees
   no trip from the saturating winding at a ratio of 1.25.
 - Diode emulation at light load engages with no negative current beyond the comparator delay,
-  but the return to 10 A drops Vout to 0.66 V (`diode_emulation_light`).
+  but it starts at the continuous-conduction duty, which the compensator lowers by only about
+  14 LSB per us, so Vout rises to 13.12 V and then falls only at the load current. The duty winds
+  down to 2236, and on the return to 10 A an undervoltage hiccup drops Vout to 0.66 V
+  (`diode_emulation_light`).
 - The loop checks that compare each duty with the plant's exact operating point (`loop_steady`,
   the largest-duty check of `loopsteady` and the settled duty of `loopcheck`) sit up to 13.65 LSB
   away, because the dead band lets the loop rest anywhere within half a code. They compare with a
