@@ -34,6 +34,7 @@ bind qd_matrix tb_top_obs_matrix u_obs_matrix (
     .store_i  (store_i),
     .ready_o  (ready_o),
     .current_i(current_i),
+    .codes_i  (codes_i),
     .trim_o     (trim_o),
     .late_o     (late_o),
     .row_write_i(row_write),
@@ -270,6 +271,35 @@ task automatic phase_imbalance(longint length, string what, output real worst);
            phase_mean[5], worst);
 endtask
 
+// Start and print the sampled currents beside the plant's: the window means that qd_matrix
+// balances and the midpoints of valley and peak
+function automatic void sampled_start();
+  foreach (matrix_mean_count[k]) begin
+    matrix_window_mean_sum[k] = 0.0;
+    matrix_midpoint_sum[k] = 0.0;
+    matrix_mean_count[k] = 0;
+  end
+  matrix_mean_watch = 1'b1;
+endfunction
+
+function automatic void sampled_print(string what);
+  real window_amps[6];
+  real midpoint_amps[6];
+  matrix_mean_watch = 1'b0;
+  foreach (window_amps[k]) begin
+    window_amps[k] = 0.0;
+    midpoint_amps[k] = 0.0;
+    if (matrix_mean_count[k] == 0) continue;
+    window_amps[k] = (matrix_window_mean_sum[k] / real'(matrix_mean_count[k]) - 512.0) * 0.0625;
+    midpoint_amps[k] = (matrix_midpoint_sum[k] / real'(matrix_mean_count[k]) - 512.0) * 0.0625;
+  end
+  $display("  %s: window means %.3f, %.3f, %.3f, %.3f, %.3f, %.3f A", what, window_amps[0],
+           window_amps[1], window_amps[2], window_amps[3], window_amps[4], window_amps[5]);
+  $display("  %s: valley and peak midpoints %.3f, %.3f, %.3f, %.3f, %.3f, %.3f A", what,
+           midpoint_amps[0], midpoint_amps[1], midpoint_amps[2], midpoint_amps[3],
+           midpoint_amps[4], midpoint_amps[5]);
+endfunction
+
 task automatic matrix_bank_write(int bank);
   logic [31:0] words[MatrixWords];
   string path;
@@ -289,7 +319,9 @@ task automatic balance_natural();
   coupled_start(LoadNominal);
   check(matrix_observers == 1, $sformatf("matrix observers bound: %0d", matrix_observers));
   clocks(settle_us * ClocksPerUs);
+  sampled_start();
   phase_imbalance(200 * ClocksPerUs, "balancing off", imbalance_off);
+  sampled_print("balancing off");
 
   // Design bank of six phases, then balancing on; the commit reloads the bank
   matrix_bank_write(63);
@@ -303,7 +335,9 @@ task automatic balance_natural();
   matrix_sum_outside = 0;
   matrix_sum_worst = 0;
   foreach (matrix_drift[k]) matrix_drift[k] = 0.0;
+  sampled_start();
   phase_imbalance(400 * ClocksPerUs, "balancing on", imbalance_on);
+  sampled_print("balancing on");
   $display("  trims %0d, %0d, %0d, %0d, %0d, %0d duty LSB", matrix_trim[0], matrix_trim[1],
            matrix_trim[2], matrix_trim[3], matrix_trim[4], matrix_trim[5]);
   $display("  %0d trim steps against the floating-point rows: largest difference %.2f LSB, summed %.1f, %.1f, %.1f, %.1f, %.1f, %.1f LSB",
@@ -642,6 +676,31 @@ localparam real ZeroCrossClocks = 6.0;
 real current_floor[6];
 bit  floor_watch = 1'b0;
 
+// Trace of Vout, the phase currents and the manager every 50 us while the case runs
+bit  de_trace = 1'b0;
+int  de_trace_clock = 0;
+real de_trace_low;
+real de_trace_high;
+real de_trace_iph_low[6];
+
+always @(posedge clk) begin
+  if (de_trace) begin
+    if (de_trace_clock == 0 || vout_volts < de_trace_low) de_trace_low = vout_volts;
+    if (de_trace_clock == 0 || vout_volts > de_trace_high) de_trace_high = vout_volts;
+    foreach (de_trace_iph_low[k])
+      if (de_trace_clock == 0 || iph_amps[k] < de_trace_iph_low[k]) de_trace_iph_low[k] = iph_amps[k];
+    de_trace_clock++;
+    if (de_trace_clock == 50 * ClocksPerUs) begin
+      $display("  [%0d us] load %.2f A, Vout %.3f to %.3f V, active %b, diode emulation %0b, duty %0d, lowest currents %.2f %.2f %.2f %.2f %.2f %.2f A, fault %0b",
+               cycle / ClocksPerUs, tb_plant_iload(), de_trace_low, de_trace_high,
+               u_dut.phase_ctrl.active, u_dut.phase_ctrl.de_on, u_dut.common_duty.duty,
+               de_trace_iph_low[0], de_trace_iph_low[1], de_trace_iph_low[2], de_trace_iph_low[3],
+               de_trace_iph_low[4], de_trace_iph_low[5], fault);
+      de_trace_clock = 0;
+    end
+  end
+end
+
 always @(posedge clk) begin
   if (floor_watch) begin
     foreach (current_floor[k])
@@ -670,6 +729,9 @@ task automatic diode_emulation_light();
   write_config(config_index("PH_DE"), pair_word(4.0, 1.0));
   write_config(config_index("PH_CTRL"), 32'h0000_1003);
   commit_and_wait("phase management and diode emulation on");
+  fault_events.delete();
+  de_trace_clock = 0;
+  de_trace = 1'b1;
   tb_plant_load(1.5, 0.05);
   clocks(1500 * ClocksPerUs);
   foreach (current_floor[k]) current_floor[k] = 1.0e9;
@@ -702,6 +764,11 @@ task automatic diode_emulation_light();
   diode_emulation_read(de_on);
   $display("  %b active at 10 A, diode emulation %0b, Vout %.4f to %.4f V", offset_active, de_on,
            vout_min, vout_max);
+  de_trace = 1'b0;
+  foreach (fault_events[i])
+    $display("  fault event %0d: %s phase %0d response %s in clock %0d", i,
+             fault_events[i].code.name(), fault_events[i].phase, fault_events[i].response.name(),
+             fault_events[i].at);
   check(!de_on, "diode emulation still on at 10 A");
   foreach (pulses_before[k])
     if (offset_active[k])
