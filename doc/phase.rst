@@ -101,8 +101,10 @@ Phase count decisions
 
 With phase management on and ``enable_i`` high, the unit decides at every boundary clock b at
 which it has no change in progress (see `Bank-load handshake`_). It uses the values seen in
-clock b: the total ``T``, the number n of phases in ``ctrl_o.active``, the number of candidates,
-``C``, the configuration and the dwell count D.
+clock b: the total ``T``, the count n of the mask in use, the number of candidates ``C``, the
+configuration and the dwell count D. The count n is the number of phases in ``ctrl_o.active`` plus
+those that a fault has removed since the last change, and never more than C (see `Faulted
+phases`_).
 
 =====  ===============================  =================================================
 n      Add one phase when               Shed one phase when
@@ -173,8 +175,11 @@ Faulted phases
 
 A phase that leaves ``allowed_i`` or ``phase_en_i`` leaves ``ctrl_o.active`` in the same clock,
 at any time, and leaves the mask in use from the next clock. Its banks are reloaded for the
-remaining set at once. The next boundary then decides with the smaller count, and the load may
-add a phase again in the normal way. A phase that returns to the candidates does not join until a
+remaining set at once. The count n stays as it was, because the load has not changed, so the next
+boundary takes the next candidate in the shedding order in place of the lost phase. That change
+runs through the bank-load handshake like any other and does not wait for the dwell. Where no
+candidate is left, n falls to C. A change in progress whose target has lost a phase is dropped,
+and the next boundary decides again. A phase that returns to the candidates does not join until a
 decision selects it.
 
 Transient add
@@ -251,5 +256,6 @@ The unit carries these concurrent assertions, which are also the properties for 
   after a transient add, or by losing phases that left the candidates,
 * two changes of the phase count are applied at least ``dwell_periods`` boundaries apart,
   unless a transient add lies between them,
+* the count n is never below the number of phases in the mask in use,
 * ``ctrl_o.diode_emulation`` is 0 whenever ``ctrl_o.de_on`` is 0 and never holds an inactive
   phase.

@@ -105,10 +105,14 @@ module qd_phase
   logic                     decide;
   logic                     start_change;
 
+  // Keep the count of the mask in use when a fault removes one of its phases, so that the next
+  // boundary puts the next phase of the shedding order in its place without waiting for the dwell
+  count_t                   held_q;
+
   assign boundary        = timebase_i.master_start;
   assign total_level     = level_t'(total_q);
-  assign count           = count_t'($countones(active));
   assign candidate_count = count_t'($countones(candidates));
+  assign count           = (held_q > candidate_count) ? candidate_count : held_q;
 
   always_comb begin
     unique case (count)
@@ -191,20 +195,27 @@ module qd_phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       applied_q  <= '0;
+      held_q     <= '0;
       changing_q <= 1'b0;
       target_q   <= '0;
     end else if (!managed) begin
       applied_q  <= candidates;
+      held_q     <= candidate_count;
       changing_q <= 1'b0;
     end else if (transient_add_i) begin
       applied_q  <= candidates;
+      held_q     <= candidate_count;
       changing_q <= 1'b0;
     end else if (apply) begin
       applied_q  <= target_q & candidates;
+      held_q     <= count_t'($countones(target_q & candidates));
       changing_q <= 1'b0;
     end else begin
       applied_q <= applied_q & candidates;
-      if (!enable_i) begin
+      held_q    <= count;
+
+      // Drop a change whose target has lost a phase, so the next boundary decides again
+      if (!enable_i || (changing_q && ((target_q & ~candidates) != '0))) begin
         changing_q <= 1'b0;
       end else if (start_change) begin
         changing_q <= 1'b1;
@@ -317,6 +328,7 @@ module qd_phase
   end
 
   `QD_ASSERT(ActiveAllowed_A, (ctrl_o.active & ~(allowed_i & phase_en_i)) == '0)
+  `QD_ASSERT(HeldCountCovers_A, count_t'($countones(applied_q)) <= held_q)
   `QD_ASSERT(DiodeEmulationActive_A, (ctrl_o.diode_emulation & ~ctrl_o.active) == '0)
   `QD_ASSERT(DiodeEmulationOff_A, ctrl_o.de_on || ctrl_o.diode_emulation == '0)
   `QD_ASSERT_IMPL(
