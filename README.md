@@ -147,12 +147,16 @@ Open cases, all kept in `dv/known_issues.txt`:
   the handover leaves Vout at 11.64 V so that the unit never arms (`xient_vin_low`). A step in
   soft start trips overcurrent (`xient_soft_start`), and the shed case sees no change of the
   active mask while it watches (`xient_shed`).
-- Protection: the Vout stuck rule judges a steady code only outside a band around the reference
-  and no longer trips on a regulated output. Behind it, the faulted-phase case shows an
-  overcurrent cascade on the other five phases after the phase-off (`fault_faulted_phase`,
-  `phase_fault_excluded`), and the Vin dip case an output collapse during the fall to 16.5 V
-  (`fault_vin_dip`). The saturation rows trip with every response, but `fault_saturation` sees
-  no trip from the saturating winding at a ratio of 1.25.
+- Protection: after the phase-off of a shorted phase, the Vout stuck rule of `qd_sample` still
+  latches while the duty falls and Vout sits outside its band (`fault_faulted_phase`). The
+  shorted winding reaches about -60 A at its valley before the phase-off, so the other phases run
+  at the 18 A threshold and truncate in the first periods after it. With phase management on,
+  the phase manager now keeps its count across a phase-off and puts the next phase in its place,
+  which has not yet been run at the top level (`phase_fault_excluded`). The Vin dip to 16.5 V in
+  20 us outruns the loop, which has no Vin feed-forward: the inductor currents reverse past the
+  current ADC range and its rail rule latches (`fault_vin_dip`). The saturation check trips at
+  four phases, but at six phases and 60 A the winding only passes its knee at the top of its rise
+  and the sampled rise stays below the ratio of 1.25 (`fault_saturation`).
 - Balancing: the trims now keep a zero sum and `matrix_loop` passes every set, but at the top
   level the plant currents spread from 0.346 A with balancing off to 0.728 A with it on
   (`balance_natural`). Diode emulation at light load engages with no negative current beyond the
@@ -170,7 +174,8 @@ Not done:
   `qd_comp`, `qd_sample`, `qd_telem`, `qd_matrix` and `qd_offset`. The rows of `qd_fault`,
   `qd_seq`, `qd_phase` and `qd_transient` are not in the CI run yet, because those units still
   have failing cases of their own. In a run outside CI, row 25 (the saturation limit compare of
-  `qd_fault`) survived `top_fault`, because `fault_saturation` does not trip yet.
+  `qd_fault`) survived `top_fault`. It differs from the design only where the measured rise
+  equals the limit exactly, which `fault_saturation` does not reach.
 - The layout of every unit but `qd_phase` has not been run (`make pnr`). The block's 206,391
   cells are past the 40,000-cell limit for one layout, so it runs unit by unit from one
   configuration and SDC; `qd_dpwm` and `qd_offset` are past the limit themselves and are laid out
