@@ -480,6 +480,7 @@ module tb_top;
   `include "tb_top_test_seq.svh"
   `include "tb_top_test_phase.svh"
   `include "tb_top_test_xient.svh"
+  `include "tb_top_test_audit.svh"
 `endif
 
   // Run the selected test
@@ -517,6 +518,7 @@ module tb_top;
       "balance": test_balance();
       "phase": test_phase();
       "xient": test_xient();
+      "audit": test_audit();
 `endif
       default: begin
         case_begin(test);

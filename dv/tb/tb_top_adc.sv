@@ -43,6 +43,12 @@ module tb_top_adc #(
   int          drop_permille = 0;
   bit          spacing_fatal = 1'b1;
 
+  // Valids with no request, driven in every free clock from stray_from to stray_to
+  longint      stray_from = -1;
+  longint      stray_to = -1;
+  int          stray_code = 0;
+  longint      strays = 0;
+
   // Statistics
   longint      requests = 0;
   longint      returned = 0;
@@ -80,6 +86,9 @@ module tb_top_adc #(
     spikes = 0;
     spacing_errors = 0;
     min_spacing = 0;
+    stray_from = -1;
+    stray_to = -1;
+    strays = 0;
   endfunction
 
   // Forget the request history, as across a reset of the block
@@ -146,6 +155,10 @@ module tb_top_adc #(
       valid_o <= 1'b1;
       returned++;
       void'(pending.pop_front());
+    end else if (stray_from >= 0 && cycle_i + 1 >= stray_from && cycle_i + 1 <= stray_to) begin
+      data_o  <= Width'(stray_code);
+      valid_o <= 1'b1;
+      strays++;
     end
   end
 
