@@ -18,6 +18,49 @@ task automatic audit_xient_uv_sample();
   audit_xient_sample_fault("audit_xient_uv_sample", FaultUv);
 endtask
 
+// Alternate the code of every Vout conversion between two values
+bit audit_alternate = 1'b0;
+bit audit_second = 1'b0;
+int audit_codes[2];
+
+always @(negedge clk) begin
+  if (audit_alternate && vout_req === 1'b1) begin
+    audit_second = !audit_second;
+    u_vout_adc.stuck_code = audit_codes[int'(audit_second)];
+  end
+end
+
+// Feed Vout codes beyond a threshold until a run of untainted ones reaches its length, and
+// return the valid clock of the sample that completes the run
+task automatic audit_code_run(int code, bit above, int run_length, output longint faulting_valid);
+  int     run;
+  longint limit;
+  audit_codes[0] = code;
+  audit_codes[1] = above ? code + 4 : code - 4;
+  vout_received.delete();
+  vout_received_log = 1'b1;
+  u_vout_adc.stuck_code = code;
+  u_vout_adc.stuck_en = 1'b1;
+  audit_alternate = 1'b1;
+  run = 0;
+  faulting_valid = -1;
+  limit = cycle + 60 * 100;
+  while (faulting_valid < 0 && cycle < limit) begin
+    @(negedge clk);
+    while (vout_received.size() > 0) begin
+      vout_received_t sample;
+      sample = vout_received.pop_front();
+      if (sample.tainted) continue;
+      if (above ? sample.code >= code : sample.code <= code) run++;
+      else run = 0;
+      if (run >= run_length && faulting_valid < 0) faulting_valid = sample.valid_at;
+    end
+  end
+  audit_alternate = 1'b0;
+  u_vout_adc.stuck_en = 1'b0;
+  vout_received_log = 1'b0;
+endtask
+
 // A Vout sample fault while qd_transient drives the gates. The budget of the safe-state table
 // counts from the vout_valid_i of the sample that completes the run, and the force-on of the
 // transient must not hold a gate past it.
@@ -66,8 +109,9 @@ task automatic audit_xient_sample_fault(string name, fault_code_e code);
     check(xient_active_q, "no transient entry within 20 us of the step");
     entry_at = cycle;
 
-    // Hold the Vout code past its threshold until the run is complete
-    vout_code_run(stuck_code, code == FaultOv, run_length, faulting_valid);
+    // Hold the Vout codes past the threshold until the run is complete. The codes alternate,
+    // because a code that stays put while the transient moves the duty is a stuck ADC.
+    audit_code_run(stuck_code, code == FaultOv, run_length, faulting_valid);
     check(faulting_valid >= 0, "no run of untainted samples completed");
     exited = 1'b0;
     foreach (xient_exits[i])
