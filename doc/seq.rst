@@ -197,8 +197,8 @@ vref follows level one clock later. In the clock m + 1 after each master period 
 the state in clock m + 1 is ``SeqSoftStart``, ``SeqRegulate`` or ``SeqSoftStop``::
 
     vref(m + 2) = min(level(m + 1), cap)
-    cap = 256 * track_code   if tracking is active
-          vref(m + 1) + S    otherwise
+    cap = toward(vref(m + 1), 256 * track_code, S)   if tracking is active
+          vref(m + 1) + S                          otherwise
 
 Tracking is active when ``SEQ_MARGIN.TRACK_EN`` is 1 and ``track_valid_i`` is 1, both sampled in
 clock m together with ``track_code_i``. S is that of clock m. At every other clock vref keeps its
@@ -206,9 +206,13 @@ value, apart from the prebias measurement and the clearing above.
 
 Without tracking, vref therefore equals level one clock later. With tracking, vref is the lower
 of the ramped target and the tracking code, updated once per master period, and it follows the
-tracking code both up and down. When ``track_valid_i`` drops or ``TRACK_EN`` is cleared, vref
-does not step to level. It rises toward level by S per master period, the soft-start rate, and
-joins level again.
+tracking code up and down by at most S per master period. A step of the tracking code is
+therefore ramped like a margin step. Without this limit, a step would kick the duty by b0 times
+the step, and with the output outside its band the Vout span rule of ``qd_sample`` would take the
+unchanged code for a stuck converter (a step of 10 codes kicks the duty by about 1,800 against a
+span of 1,024 with the coefficients of the top-level testbench). When ``track_valid_i`` drops or
+``TRACK_EN`` is cleared, vref does not step to level either. It rises toward level by S per master
+period and joins level again.
 
 Margining and target changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -239,9 +243,8 @@ Clock      Step
 =========  =====================================================================================
 a          W16 and the Vin code V are captured, and the reciprocal ``R(V)`` is looked up
 a + 1      The product ``W16 * R(V)`` is formed, level is loaded with ``min(16 * W16, goal)``
-a + 2      vref is loaded with the level, limited by the tracking code (below), and the product
-           is cleared if ``16 * W16`` was above goal in clock a + 1
-a + 3      12 * vref is formed
+a + 2      vref is loaded with the level, limited by the tracking code (below)
+a + 3      12 * vref is formed, and the product is cleared if ``16 * W16`` is above vref
 a + 4      The preload error is formed from W12 as it is in clock a + 4
 a + 5      ``preload_o.valid`` is high with the preload duty and error
 after      ``duty_i.valid`` is counted in every clock after a + 5
@@ -253,7 +256,8 @@ the rest of the state.
 
 The ramp start is the mean of the 16 codes, ``16 * W16`` in vref units, which is exact. If the
 prebias is above goal, level and vref start at goal, the preload duty is 0, and the output falls
-to it in soft start.
+to it in soft start. A tracking code below the prebias gives the same start, with vref at the
+tracking code and level at the prebias.
 
 Preload duty and error
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -276,8 +280,8 @@ example, 16 codes of 3000 (12 V) and a Vin code of 3000 (48 V, i = 187, R = 2237
 saturate at 65535, where D is far above any duty limit.
 D fits in 16 bits without a clamp, and ``qd_comp`` clamps its output to the duty limits.
 
-When ``16 * W16`` is above goal in clock a + 1 (goal of that clock), the preload duty is 0
-instead of D. In diode emulation at light load the conversion ratio is above the duty, so a
+When ``16 * W16`` is above vref in clock a + 3, that is above goal or above the tracking code,
+the preload duty is 0 instead of D. In diode emulation at light load the conversion ratio is above the duty, so a
 preload of the prebias over Vin lifts the output further and can reach the overvoltage
 threshold. With a duty of 0 the converter delivers nothing and never sinks current, and the
 load brings the output down to the reference, where the compensator takes over from its lower
@@ -354,14 +358,25 @@ of ``SeqSoftStart`` outside the handover, with no clamp running and the ramp not
 clean sample over the reference starts a clamp in the next clock. The flag of the newest sample
 is cleared outside ``SeqSoftStart``, so a sample from an earlier state never starts a clamp.
 The clamp runs the steps of `Prebias`_ from step a with a preload duty of 0, and level and vref
-are not loaded. The preload error is formed as in the handover. The clamp ends in the clock w in which the duty word
-count reaches ``PreloadWords``, and the next clamp can start from clock w + 1 if the newest
-sample is still over the reference. With a duty of 0 the converter delivers nothing, and the load
-brings the output down. The compensator then raises the duty from 0, so the output approaches
-the reference from below, as it does in a start from a prebias above goal. Because the loop gain
-is low in discontinuous conduction, the output can fall well below the reference before the duty
-catches up (to about 9.5 V from a start at 11.3 V and 10 A), and the ramp is done only when it is back
-within 1/128 of the reference.
+are not loaded. The preload error is formed as in the handover. The clamp ends in the clock w in
+which the duty word count reaches ``PreloadWords``, and the next clamp can start from clock w + 1
+if the newest sample is still over the reference. With a duty of 0 the converter delivers
+nothing, and the load brings the output down.
+
+A clamp leaves a restore pending. The compensator would raise the duty from 0 only slowly,
+because the loop gain is low in discontinuous conduction, and the output would fall well below
+the reference before the duty caught up (to about 9.5 V from a start at 11.3 V and 10 A). In a
+clock of ``SeqSoftStart`` outside the handover, with a restore pending, no clamp running and the
+ramp not done, a newest clean sample at or below the reference (as in the ramp-done rule) starts
+a restore in the next clock. The restore runs the same steps as a clamp with the preload duty
+``D = floor(W16 * R(V) / 2^16)`` of `Prebias`_, so the compensator continues from the duty of
+the measured output. It ends like a clamp, and it clears the pending restore. A sample over the
+reference starts a clamp first, and a ramp that is done starts the handover instead, which
+clears the pending restore too.
+
+While level is still below goal, the output can therefore swing between the reference and the
+overshoot limit. The ramp is done at the first sample within 1/128 below the reference once level
+has reached goal and no clamp or restore is running.
 
 Handover to regulation
 ----------------------
@@ -514,6 +529,7 @@ Commit of ``CMP_VREF`` or ``MARGIN`` in soft start         The ramp heads for th
                                                            the ramp is done when level reaches it.
                                                            A handover under way goes on
 ``track_valid_i`` falls                                    vref rises to level at S per period
+Tracking code steps                                        vref follows at S per period
 Sample outside the window and a master period start        The count is 0
 =========================================================  ========================================
 
@@ -552,6 +568,7 @@ Assertion                      Property
 ``SeqLevelNoUndershoot_A``     The same from above
 ``SeqLevelStepUp_A``           level never rises by more than S in one clock, apart from the
                                prebias load
+``SeqVrefStepUp_A``            vref never rises by more than S at a master period update
 ``SeqWordsBound_A``            The preload word count never exceeds ``PreloadWords``
 ``SeqFillBound_A``             The fill count of the window never exceeds ``FillSamples``
 ``SeqSumOrder_A``              W12 is never above W16
@@ -562,10 +579,10 @@ Assertion                      Property
 =============================  ====================================================================
 
 The unit also has cover points for a restart into soft start (``SeqRestartCover_C``), the end of
-soft start (``SeqRegulateCover_C``), an overshoot clamp (``SeqClampCover_C``), the end of soft stop (``SeqStopCover_C``), a return from soft
-stop to soft start (``SeqStopReturnCover_C``), a restart after a hiccup
-(``SeqHiccupRestartCover_C``) and after a latch release (``SeqLatchReleaseCover_C``), and power
-good (``SeqPgoodCover_C``).
+soft start (``SeqRegulateCover_C``), an overshoot clamp (``SeqClampCover_C``), a restore after it
+(``SeqRestoreCover_C``), the end of soft stop (``SeqStopCover_C``), a return from soft stop to soft
+start (``SeqStopReturnCover_C``), a restart after a hiccup (``SeqHiccupRestartCover_C``) and after
+a latch release (``SeqLatchReleaseCover_C``), and power good (``SeqPgoodCover_C``).
 
 ``qd_top`` adds ``SeqGatesOff_A``: while ``run`` has been low for two clocks, both gates of every
 phase are low.

@@ -114,7 +114,6 @@ module tb_formal
   longint      sum16_at     [History];
   longint      sum12_at     [History];
   longint      vref_at      [History];
-  longint      goal_at      [History];
   int unsigned vin_at       [History];
   int unsigned vin_newest;
   longint      preloads = 0;
@@ -131,12 +130,11 @@ module tb_formal
     longint sum12;
     longint error;
     longint duty_expect;
-    longint goal;
     if (!rst_n) begin
       codes = {};
       for (int i = 0; i < 16; i++) codes.push_back(0);
       vin_newest = 0;
-      over_seen = 1'b0;
+      over_seen  = 1'b0;
     end else begin
       sum16 = 0;
       sum12 = 0;
@@ -144,20 +142,15 @@ module tb_formal
         sum16 += codes[i];
         if (i < 12) sum12 += codes[i];
       end
-      goal = longint'(target) + 256 * longint'(seq_cfg.margin);
-      if (goal < 0) goal = 0;
-      if (goal > (1 << RefW) - 1) goal = (1 << RefW) - 1;
       for (int i = History - 1; i > 0; i--) begin
         sum16_at[i] = sum16_at[i-1];
         sum12_at[i] = sum12_at[i-1];
         vref_at[i]  = vref_at[i-1];
-        goal_at[i]  = goal_at[i-1];
         vin_at[i]   = vin_at[i-1];
       end
       sum16_at[0] = sum16;
       sum12_at[0] = sum12;
       vref_at[0]  = longint'(u_formal.ctrl.vref);
-      goal_at[0]  = goal;
       vin_at[0]   = vin_newest;
 
       if (u_formal.preload.valid) begin
@@ -176,7 +169,7 @@ module tb_formal
           );
         if (!(longint'(u_formal.preload.duty) == duty_expect ||
               (u_formal.preload.duty == '0 && u_formal.ctrl.state == SeqPrebias &&
-               16 * sum16_at[5] > goal_at[5]) ||
+               16 * sum16_at[5] > vref_at[2]) ||
               (u_formal.preload.duty == '0 && u_formal.ctrl.state == SeqSoftStart && over_seen)))
           $error(
               "tb_formal: assertion SeqPreloadDuty_A failed, duty %0d, expected %0d",

@@ -78,6 +78,8 @@ module qd_seq
   logic                                      regulate_q;
   logic                                      handover_q;
   logic                                      clamp_q;
+  logic                                      clamp_zero_q;
+  logic                                      restore_q;
   seq_sum_t                                  start_sum_q;
   logic          [               RecipW-1:0] recip_q;
   logic          [             ProductW-1:0] product_q;
@@ -95,7 +97,6 @@ module qd_seq
   ref_t                                      vref;
   logic                                      at_goal;
   logic                                      at_zero;
-  logic                                      start_above;
   logic                                      below;
   logic                                      near;
   logic                                      over;
@@ -110,6 +111,7 @@ module qd_seq
   logic                                      words_done;
   logic                                      ramp_done;
   logic                                      clamp_start;
+  logic                                      clamp_over;
   logic                                      measure;
   logic                                      release_start;
   logic                                      release_clear;
@@ -163,8 +165,7 @@ module qd_seq
       .ref_update_i  (run_now),
       .vref_o        (vref),
       .at_goal_o     (at_goal),
-      .at_zero_o     (at_zero),
-      .start_above_o (start_above)
+      .at_zero_o     (at_zero)
   );
 
   qd_seq_pgood #(
@@ -208,7 +209,9 @@ module qd_seq
   assign captured = filled && vin_valid;
   assign words_done = step_q == StepWords && duty_i.valid && words_q == WordsW'(PreloadWords - 1);
   assign ramp_done = at_goal && ramp_go_q && below && near && !clamp_q;
-  assign clamp_start = state_q == SeqSoftStart && !handover_q && !clamp_q && over && !ramp_done;
+  assign clamp_over = over || (restore_q && below);
+  assign clamp_start = state_q == SeqSoftStart && !handover_q && !clamp_q && clamp_over &&
+      !ramp_done;
   assign measure = (state_q == SeqPrebias && state_d == SeqPrebias) ||
       (state_q == SeqSoftStart && state_d == SeqSoftStart && (handover_q || clamp_q));
   assign release_start = state_q == SeqSoftStart && handover_q && words_done;
@@ -293,6 +296,8 @@ module qd_seq
       regulate_q      <= 1'b0;
       handover_q      <= 1'b0;
       clamp_q         <= 1'b0;
+      clamp_zero_q    <= 1'b0;
+      restore_q       <= 1'b0;
       start_sum_q     <= '0;
       recip_q         <= '0;
       product_q       <= '0;
@@ -324,11 +329,20 @@ module qd_seq
         handover_q <= 1'b1;
       end
 
-      // Drop the duty to 0 while the output overshoots in diode emulation
+      // Clamp an overshoot in diode emulation, or restore the duty at the reference
       if (state_d != SeqSoftStart || (clamp_q && words_done)) begin
         clamp_q <= 1'b0;
       end else if (clamp_start) begin
         clamp_q <= 1'b1;
+      end
+      if (clamp_start) clamp_zero_q <= over;
+
+      // Owe the output its measured duty after a zero clamp. The compensator alone climbs from 0
+      // too slowly in discontinuous conduction, and the output would sag far below the ramp.
+      if (state_d != SeqSoftStart || handover_q) begin
+        restore_q <= 1'b0;
+      end else if (clamp_start) begin
+        restore_q <= over;
       end
 
       // Step through the measurement and preload
@@ -349,10 +363,9 @@ module qd_seq
             step_q    <= StepRef;
           end
           StepRef: begin
-            // Send no duty over a prebias above the goal, or over an overshoot in soft start.
-            // In diode emulation at light load any pulse lifts the output further, and the load
-            // alone must bring it down.
-            if ((state_q == SeqPrebias && start_above) || clamp_q) product_q <= '0;
+            // Send no duty over an overshoot in soft start. In diode emulation at light load any
+            // pulse lifts the output further, and the load alone must bring it down.
+            if (clamp_q && clamp_zero_q) product_q <= '0;
 
             // Leave a compensator that already holds the continuous duty alone in the handover
             preload_skip_q <= state_q == SeqSoftStart && handover_q &&
@@ -361,7 +374,13 @@ module qd_seq
           end
           StepScale: begin
             scaled_ref_q <= {1'b0, vref, 3'b000} + {2'b00, vref, 2'b00};
-            step_q       <= StepError;
+
+            // Send no duty either over a prebias above the reference, which the goal or the
+            // tracking code has limited
+            if (state_q == SeqPrebias && {start_sum_q, {StartShift{1'b0}}} > vref) begin
+              product_q <= '0;
+            end
+            step_q <= StepError;
           end
           StepError: begin
             error_q <= error_sat;
@@ -432,6 +451,7 @@ module qd_seq
 
   `QD_COVER(SeqRestartCover_C, state_q == SeqPrebias && state_d == SeqSoftStart)
   `QD_COVER(SeqClampCover_C, clamp_start)
+  `QD_COVER(SeqRestoreCover_C, clamp_start && !over)
   `QD_COVER(SeqRegulateCover_C, state_q == SeqSoftStart && state_d == SeqRegulate)
   `QD_COVER(SeqStopCover_C, state_q == SeqSoftStop && state_d == SeqOff)
   `QD_COVER(SeqStopReturnCover_C, state_q == SeqSoftStop && state_d == SeqSoftStart)

@@ -24,8 +24,7 @@ module qd_seq_ramp
     input  logic               ref_update_i,
     output ref_t               vref_o,
     output logic               at_goal_o,
-    output logic               at_zero_o,
-    output logic               start_above_o
+    output logic               at_zero_o
 );
 
   localparam int unsigned MarginW = 12;
@@ -41,10 +40,10 @@ module qd_seq_ramp
   logic signed [   DownW-1:0] level_down_q;
   logic signed [   DownW-1:0] level_stop_q;
   logic        [     UpW-1:0] vref_up_q;
+  logic signed [   DownW-1:0] vref_down_q;
   ref_t                       track_q;
   logic                       track_on_q;
   logic                       master_q;
-  logic                       start_above_q;
 
   logic signed [GoalSumW-1:0] goal_sum;
   logic signed [GoalSumW-1:0] margin_scaled;
@@ -54,8 +53,14 @@ module qd_seq_ramp
   ref_t                       level_toward;
   ref_t                       level_stopped;
   ref_t                       start_level;
-  logic        [     UpW-1:0] vref_cap;
   ref_t                       vref_tracked;
+  logic                       track_up;
+  logic                       track_down;
+  logic                       up_below;
+  logic                       down_below;
+  logic                       track_below;
+  ref_t                       track_toward;
+  logic                       toward_below;
 
   // Target with margin, clamped to the reference range
   assign margin_scaled = {
@@ -102,7 +107,28 @@ module qd_seq_ramp
 
   // Reference: level limited by tracking, or rising back to level at the soft-start step
   assign vref_tracked = (track_on_q && track_q < level_q) ? track_q : level_q;
-  assign vref_cap = track_on_q ? UpW'(track_q) : vref_up_q;
+
+  // Follow the tracking code at most one step per period. A step of the code would otherwise
+  // kick the duty by b0 times the step, which the Vout span rule of qd_sample takes for a stuck
+  // converter when the output is outside its band.
+  assign track_up = vref_up_q < UpW'(track_q);
+  assign track_down = vref_down_q > $signed(DownW'(track_q));
+  assign up_below = vref_up_q < UpW'(level_q);
+  assign down_below = vref_down_q < $signed(DownW'(level_q));
+  assign track_below = track_q < level_q;
+
+  always_comb begin
+    if (track_up) begin
+      track_toward = vref_up_q[RefW-1:0];
+      toward_below = up_below;
+    end else if (track_down) begin
+      track_toward = vref_down_q[RefW-1:0];
+      toward_below = down_below;
+    end else begin
+      track_toward = track_q;
+      toward_below = track_below;
+    end
+  end
 
   always_comb begin
     vref_d = vref_q;
@@ -110,24 +136,26 @@ module qd_seq_ramp
       vref_d = '0;
     end else if (ref_load_i) begin
       vref_d = vref_tracked;
+    end else if (master_q && ref_update_i && track_on_q) begin
+      vref_d = toward_below ? track_toward : level_q;
     end else if (master_q && ref_update_i) begin
-      vref_d = (vref_cap < UpW'(level_q)) ? vref_cap[RefW-1:0] : level_q;
+      vref_d = up_below ? vref_up_q[RefW-1:0] : level_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      goal_q        <= '0;
-      level_q       <= '0;
-      vref_q        <= '0;
-      level_up_q    <= '0;
-      level_down_q  <= '0;
-      level_stop_q  <= '0;
-      vref_up_q     <= '0;
-      track_q       <= '0;
-      track_on_q    <= 1'b0;
-      master_q      <= 1'b0;
-      start_above_q <= 1'b0;
+      goal_q       <= '0;
+      level_q      <= '0;
+      vref_q       <= '0;
+      level_up_q   <= '0;
+      level_down_q <= '0;
+      level_stop_q <= '0;
+      vref_up_q    <= '0;
+      vref_down_q  <= '0;
+      track_q      <= '0;
+      track_on_q   <= 1'b0;
+      master_q     <= 1'b0;
     end else begin
       goal_q       <= goal_d;
       level_q      <= level_d;
@@ -138,23 +166,16 @@ module qd_seq_ramp
       level_down_q <= $signed(DownW'(level_q)) - $signed(DownW'(ss_step_i));
       level_stop_q <= $signed(DownW'(level_q)) - $signed(DownW'(stop_step_i));
       vref_up_q    <= UpW'(vref_q) + UpW'(ss_step_i);
+      vref_down_q  <= $signed(DownW'(vref_q)) - $signed(DownW'(ss_step_i));
 
       // Sample the tracking input
       track_q      <= {track_code_i, {RefFracW{1'b0}}};
       track_on_q   <= track_en_i && track_valid_i;
       master_q     <= master_start_i;
-
-      // Note a prebias above the goal at the ramp start
-      if (clear_i) begin
-        start_above_q <= 1'b0;
-      end else if (start_load_i) begin
-        start_above_q <= start_i > goal_q;
-      end
     end
   end
 
   assign vref_o    = vref_q;
-  assign start_above_o = start_above_q;
   assign at_goal_o = level_q == goal_q;
   assign at_zero_o = level_q == '0;
 
@@ -169,6 +190,8 @@ module qd_seq_ramp
       SeqLevelNoUndershoot_A,
       master_start_i && slew_run_i && !slew_stop_i && !clear_i && !start_load_i && level_q >= goal_q,
       level_q >= $past(goal_q))
+  `QD_ASSERT_NEXT(SeqVrefStepUp_A, master_q && ref_update_i && !clear_i && !ref_load_i,
+                  UpW'(vref_q) <= $past(vref_up_q))
   // The step is precomputed, so it is the one of the clock before the master start
   `QD_ASSERT_NEXT(SeqLevelStepUp_A, !clear_i && !start_load_i && !$past(clear_i) && !$past
                   (start_load_i), UpW'(level_q) <= UpW'($past(level_q)) + UpW'($past(ss_step_i, 2)))
