@@ -46,6 +46,8 @@ module tb_top_seq_expect
   longint     empty_at = -1;
   longint     compared_q = 0;
   longint     vref_prev = 0;
+  bit         track_start_on = 1'b0;
+  longint     track_start = 0;
 
   // Record one deviation
   function automatic void fail(string text);
@@ -148,18 +150,24 @@ module tb_top_seq_expect
         if (!legal(state_q, state)) fail($sformatf("%s to %s", state_q.name(), state.name()));
         if (state == SeqSoftStart && state_q == SeqPrebias) begin
           longint sum;
+          longint start_ref;
           sum = 0;
           foreach (clean_codes[i]) sum += clean_codes[i];
           prebias_level = clean_codes.size() == 16 ? (16 * sum < goal ? 16 * sum : goal) : -1;
+
+          // Limit the ramp start by the tracking code, as the prebias load does
+          start_ref = prebias_level;
+          if (prebias_level >= 0 && track_start_on && track_start < prebias_level)
+            start_ref = track_start;
           start_level = vref;
-          level = vref;
+          level = start_ref != prebias_level ? prebias_level : vref;
           softstart_at = c;
           armed_seen = 1'b0;
-          if (prebias_level >= 0 && (vref > prebias_level + 512 || vref < prebias_level - 512))
+          if (prebias_level >= 0 && (vref > start_ref + 512 || vref < start_ref - 512))
             fail($sformatf(
-                 "soft start from reference %0d, the mean of the last 16 clean codes gives %0d",
+                 "soft start from reference %0d, the mean of the last 16 clean codes and the tracking code give %0d",
                  vref,
-                 prebias_level
+                 start_ref
                  ));
         end
         if (state == SeqRegulate) begin
@@ -194,7 +202,8 @@ module tb_top_seq_expect
           level = toward(level, goal, longint'(regs_cfg.seq.ss_step));
         else if (state == SeqSoftStop)
           level = level > longint'(regs_cfg.seq.stop_step) ? level - longint'(regs_cfg.seq.stop_step) : 0;
-        cap = (regs_cfg.seq.track_en && track_valid_i) ? 256 * longint'(track_code_i) :
+        cap = (regs_cfg.seq.track_en && track_valid_i) ?
+            toward(vref, 256 * longint'(track_code_i), longint'(regs_cfg.seq.ss_step)) :
             vref + longint'(regs_cfg.seq.ss_step);
         vref_expect = level < cap ? level : cap;
         vref_due = c + 2;
@@ -241,6 +250,13 @@ module tb_top_seq_expect
 
       if (state == SeqSoftStart && master && level_before != goal) softstart_periods++;
       if (state == SeqSoftStop && master) softstop_periods++;
+
+      // Tracking as the prebias load samples it
+      if (state == SeqPrebias) begin
+        track_start_on = regs_cfg.seq.track_en && track_valid_i;
+        track_start = 256 * longint'(track_code_i);
+      end
+
       state_q   = state;
       vref_prev = vref;
     end
