@@ -361,21 +361,43 @@ module tb_top;
 
   import "DPI-C" function real tb_plant_iload();
 
-  // Print the loop state every 250 us in the closed-loop cases, every 50 us with +PROGRESS
+  // Print the loop state every 250 us in the closed-loop cases, every 50 us with +PROGRESS, or
+  // every N us with +PROGRESS_US=N
   longint progress_every = 250 * 480;
   bit     progress_on = 1'b0;
 
+  real    progress_sum               [6];
+  real    progress_peak              [6];
+  longint progress_clocks = 0;
+
   always @(posedge clk) begin
-    if (progress_on && cycle % progress_every == 0)
+    if (progress_on) begin
+      foreach (progress_sum[k]) begin
+        progress_sum[k] += iph_amps[k];
+        if (iph_amps[k] > progress_peak[k]) progress_peak[k] = iph_amps[k];
+      end
+      progress_clocks++;
+    end
+    if (progress_on && cycle % progress_every == 0) begin
       $display(
-          "  [%0d us] Vout %.4f V, load %.1f A, duty %0d, clean code %0d, fault %b",
-          cycle / 480,
-          vout_volts,
-          tb_plant_iload(),
-          comp_last_duty,
-          sample_last_code,
-          fault
-      );
+          "  [%0d us] Vout %.4f V, load %.1f A, duty %0d, clean code %0d, fault %b, %s, reference %.2f",
+          cycle / 480, vout_volts, tb_plant_iload(), comp_last_duty, sample_last_code, fault,
+          regs_seq_state.name(), real'(comp_vref) / 256.0);
+
+      // Print the mean and highest phase currents since the last line
+      $display(
+          "    phase currents, mean %.2f %.2f %.2f %.2f %.2f %.2f A, highest %.1f %.1f %.1f %.1f %.1f %.1f A",
+          progress_sum[0] / real'(progress_clocks), progress_sum[1] / real'(progress_clocks),
+          progress_sum[2] / real'(progress_clocks), progress_sum[3] / real'(progress_clocks),
+          progress_sum[4] / real'(progress_clocks), progress_sum[5] / real'(progress_clocks),
+          progress_peak[0], progress_peak[1], progress_peak[2], progress_peak[3], progress_peak[4],
+          progress_peak[5]);
+      foreach (progress_sum[k]) begin
+        progress_sum[k]  = 0.0;
+        progress_peak[k] = -1.0e9;
+      end
+      progress_clocks = 0;
+    end
   end
 
   // Hold the block in reset for a number of clocks, then release it between edges
@@ -487,11 +509,14 @@ module tb_top;
     string test;
     real start;
     longint timeout;
+    int progress_us;
     en          = 1'b0;
     track_code  = '0;
     track_valid = 1'b0;
     if (!$value$plusargs("TEST=%s", test)) test = "models";
     if ($test$plusargs("PROGRESS")) progress_every = 50 * 480;
+    if ($value$plusargs("PROGRESS_US=%d", progress_us))
+      progress_every = longint'(progress_us) * 480;
     start = tb_wall_seconds();
     $display("test %s", test);
     shard_setup();
