@@ -134,12 +134,13 @@ Open cases, all kept in `dv/known_issues.txt`:
   and then restores the measured duty once the output is back at the reference, so the restarts
   regulate about 100 us after the hiccup wait or the latch release. `hiccup_clamp_restart` still
   reads the common duty 2 LSB below its clamp at 16.5 V input before the trip. In
-  `seq_track_margin` the output settles slowly after a margin step (11.924 V 200 us after
-  margining down to 11.88 V), and phase 2 then trips cycle-by-cycle overcurrent at 11.88 V and
-  10 A, cause not found. The 60 A start raises `fault_o`, cause not found (`float_full`,
-  `loop_float`). A fast soft start from 3 V at 5 A and a fast soft stop trip overcurrent
-  (`seq_stop_restart`, `seq_cold_start`). The handover from soft start to regulation works in
-  every case that reaches it.
+  `seq_track_margin` the output settles slowly after every reference move (11.924 V 200 us after
+  margining down to 11.88 V), because the compensator zeros nearly cancel its integrator. Tracking
+  now follows the tracking code at the soft-start step, so a step of the code no longer trips
+  overcurrent or the Vout span rule. The 60 A start raises `fault_o`, cause not found
+  (`float_full`, `loop_float`). A fast soft start from 3 V at 5 A and a fast soft stop trip
+  overcurrent (`seq_stop_restart`, `seq_cold_start`). The handover from soft start to regulation
+  works in every case that reaches it.
 - Load transients: the 50 A to 10 A release settles in 33.4 us at 48 V and at 60 V and in
   38.7 us at 40 V with the slowest conversion, against the 30 us the cases also ask of the
   release. A source step from 48 V to 40 V hands back a duty that does not follow Vout over Vin,
