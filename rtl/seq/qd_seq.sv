@@ -161,6 +161,7 @@ module qd_seq
       .slew_run_i    (slew_run),
       .slew_stop_i   (slew_stop),
       .ref_update_i  (run_now),
+      .sample_i      (vout_i.valid),
       .vref_o        (vref),
       .at_goal_o     (at_goal),
       .at_zero_o     (at_zero),

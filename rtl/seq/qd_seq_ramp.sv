@@ -22,6 +22,7 @@ module qd_seq_ramp
     input  logic               slew_run_i,
     input  logic               slew_stop_i,
     input  logic               ref_update_i,
+    input  logic               sample_i,
     output ref_t               vref_o,
     output logic               at_goal_o,
     output logic               at_zero_o,
@@ -33,6 +34,7 @@ module qd_seq_ramp
   localparam int unsigned UpW = RefW + 1;
   localparam int unsigned DownW = RefW + 2;
   localparam ref_t RefMax = '1;
+  localparam int unsigned StepW = 16;
 
   ref_t                       goal_q;
   ref_t                       level_q;
@@ -41,6 +43,13 @@ module qd_seq_ramp
   logic signed [   DownW-1:0] level_down_q;
   logic signed [   DownW-1:0] level_stop_q;
   logic        [     UpW-1:0] vref_up_q;
+  logic        [   StepW-1:0] rise_part_q;
+  logic        [   StepW-1:0] stop_part_q;
+  logic        [   StepW-1:0] rise_slew_q;
+  logic        [   StepW-1:0] stop_slew_q;
+  logic        [     UpW-1:0] vref_rise_q;
+  logic signed [   DownW-1:0] vref_fall_q;
+  logic                       vref_moved_q;
   ref_t                       track_q;
   logic                       track_on_q;
   logic                       master_q;
@@ -56,6 +65,8 @@ module qd_seq_ramp
   ref_t                       start_level;
   logic        [     UpW-1:0] vref_cap;
   ref_t                       vref_tracked;
+  ref_t                       vref_slewed;
+  logic        [   StepW-1:0] fall_slew;
 
   // Target with margin, clamped to the reference range
   assign margin_scaled = {
@@ -104,14 +115,32 @@ module qd_seq_ramp
   assign vref_tracked = (track_on_q && track_q < level_q) ? track_q : level_q;
   assign vref_cap = track_on_q ? UpW'(track_q) : vref_up_q;
 
+  // Slew of vref per clean sample, (1/16 + 1/64 + 1/128) of the step plus 1, just over a twelfth
+  assign fall_slew = slew_stop_i ? stop_slew_q : rise_slew_q;
+
+  // Move vref toward level by one slew at every clean sample. A whole step at the master
+  // period start would kick the error of one grid sample only, so the phase that takes that
+  // sample would get the extra on-time in every period of the ramp.
+  always_comb begin
+    if (vref_q < level_q) begin
+      vref_slewed = (vref_rise_q >= UpW'(level_q)) ? level_q : vref_rise_q[RefW-1:0];
+    end else if (vref_q > level_q) begin
+      vref_slewed = (vref_fall_q <= $signed(DownW'(level_q))) ? level_q : vref_fall_q[RefW-1:0];
+    end else begin
+      vref_slewed = vref_q;
+    end
+  end
+
   always_comb begin
     vref_d = vref_q;
     if (clear_i) begin
       vref_d = '0;
     end else if (ref_load_i) begin
       vref_d = vref_tracked;
-    end else if (master_q && ref_update_i) begin
+    end else if (track_on_q && master_q && ref_update_i) begin
       vref_d = (vref_cap < UpW'(level_q)) ? vref_cap[RefW-1:0] : level_q;
+    end else if (!track_on_q && !vref_moved_q && sample_i && ref_update_i) begin
+      vref_d = vref_slewed;
     end
   end
 
@@ -124,6 +153,13 @@ module qd_seq_ramp
       level_down_q  <= '0;
       level_stop_q  <= '0;
       vref_up_q     <= '0;
+      rise_part_q   <= '0;
+      stop_part_q   <= '0;
+      rise_slew_q   <= '0;
+      stop_slew_q   <= '0;
+      vref_rise_q   <= '0;
+      vref_fall_q   <= '0;
+      vref_moved_q  <= 1'b0;
       track_q       <= '0;
       track_on_q    <= 1'b0;
       master_q      <= 1'b0;
@@ -138,6 +174,13 @@ module qd_seq_ramp
       level_down_q <= $signed(DownW'(level_q)) - $signed(DownW'(ss_step_i));
       level_stop_q <= $signed(DownW'(level_q)) - $signed(DownW'(stop_step_i));
       vref_up_q    <= UpW'(vref_q) + UpW'(ss_step_i);
+      rise_part_q  <= (ss_step_i >> 4) + (ss_step_i >> 6);
+      stop_part_q  <= (stop_step_i >> 4) + (stop_step_i >> 6);
+      rise_slew_q  <= rise_part_q + (ss_step_i >> 7) + 1'b1;
+      stop_slew_q  <= stop_part_q + (stop_step_i >> 7) + 1'b1;
+      vref_rise_q  <= UpW'(vref_q) + UpW'(rise_slew_q);
+      vref_fall_q  <= $signed(DownW'(vref_q)) - $signed(DownW'(fall_slew));
+      vref_moved_q <= vref_d != vref_q;
 
       // Sample the tracking input
       track_q      <= {track_code_i, {RefFracW{1'b0}}};
@@ -160,7 +203,16 @@ module qd_seq_ramp
 
   `QD_ASSERT_NEXT(SeqLevelStep_A, !(master_start_i || start_load_i || clear_i), level_q == $past
                   (level_q))
-  `QD_ASSERT_NEXT(SeqVrefStep_A, !(master_q || ref_load_i || clear_i), vref_q == $past(vref_q))
+  `QD_ASSERT_NEXT(SeqVrefStep_A, !(master_q || sample_i || ref_load_i || clear_i), vref_q == $past
+                  (vref_q))
+  `QD_ASSERT_NEXT(
+      SeqVrefSlewUp_A,
+      !track_on_q && !vref_moved_q && sample_i && ref_update_i && !clear_i && !ref_load_i && vref_q <= level_q,
+      vref_q <= $past(level_q) && vref_q >= $past(vref_q))
+  `QD_ASSERT_NEXT(
+      SeqVrefSlewDown_A,
+      !track_on_q && !vref_moved_q && sample_i && ref_update_i && !clear_i && !ref_load_i && vref_q >= level_q,
+      vref_q >= $past(level_q) && vref_q <= $past(vref_q))
   `QD_ASSERT_NEXT(
       SeqLevelNoOvershoot_A,
       master_start_i && slew_run_i && !slew_stop_i && !clear_i && !start_load_i && level_q <= goal_q,
