@@ -193,22 +193,38 @@ cases level keeps its value, except in the prebias measurement and the clearing 
 earlier clock of the run states, so the ramp never runs ahead of channels that are still waiting
 for their first duty.
 
-vref follows level one clock later. In the clock m + 1 after each master period start m, while
-the state in clock m + 1 is ``SeqSoftStart``, ``SeqRegulate`` or ``SeqSoftStop``::
+Without tracking, vref follows level in small slews, one at each clean sample. The slew of a
+rise is ``sigma(S)`` and the slew of a fall is ``sigma(P)`` in ``SeqSoftStop`` and ``sigma(S)``
+otherwise, with::
 
-    vref(m + 2) = min(level(m + 1), cap)
-    cap = 256 * track_code   if tracking is active
-          vref(m + 1) + S    otherwise
+    sigma(s) = floor(s / 16) + floor(s / 64) + floor(s / 128) + 1
+
+which is just over s / 12. For every step from 640 up, and for most smaller ones, the 12 grid
+samples of a master period move vref by at least one ramp step, so vref stays less than two steps
+behind level. In a clock t with ``vout_i.valid`` high and
+the state in clock t ``SeqSoftStart``, ``SeqRegulate`` or ``SeqSoftStop``::
+
+    vref(t + 1) = min(vref(t) + sigma, level(t))   if vref(t) < level(t)
+                  max(vref(t) - sigma, level(t))   if vref(t) > level(t)
+
+The slew of clock t is computed from S and P of clocks t - 2 and t - 3. A valid in the clock right
+after any change of vref is skipped, and the next sample makes up for it. A whole ramp step at the
+master period start would instead change the error of one grid sample only, and the phase whose
+update point takes that sample would get the extra on-time in every period of the ramp. At a step
+of 3840 (24 V/ms) that kick is about 2,700 duty LSB, enough to drive one phase of a soft start
+from 3 V at 5 A into the overcurrent limit while the others carry about 3 A.
+
+With tracking active, vref is updated once per master period instead. In the clock m + 1 after
+each master period start m, while the state in clock m + 1 is ``SeqSoftStart``, ``SeqRegulate``
+or ``SeqSoftStop``::
+
+    vref(m + 2) = min(level(m + 1), 256 * track_code)
 
 Tracking is active when ``SEQ_MARGIN.TRACK_EN`` is 1 and ``track_valid_i`` is 1, both sampled in
-clock m together with ``track_code_i``. S is that of clock m. At every other clock vref keeps its
-value, apart from the prebias measurement and the clearing above.
-
-Without tracking, vref therefore equals level one clock later. With tracking, vref is the lower
-of the ramped target and the tracking code, updated once per master period, and it follows the
-tracking code both up and down. When ``track_valid_i`` drops or ``TRACK_EN`` is cleared, vref
-does not step to level. It rises toward level by S per master period, the soft-start rate, and
-joins level again.
+the clock before together with ``track_code_i``. vref is then the lower of the ramped target and
+the tracking code, and it follows the tracking code both up and down. When ``track_valid_i`` drops
+or ``TRACK_EN`` is cleared, vref does not step to level. It slews toward level by ``sigma(S)`` per
+clean sample, about the soft-start rate, and joins level again.
 
 Margining and target changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

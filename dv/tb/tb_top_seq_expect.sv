@@ -46,6 +46,8 @@ module tb_top_seq_expect
   longint     empty_at = -1;
   longint     compared_q = 0;
   longint     vref_prev = 0;
+  longint     vref_gap = 0;
+  bit         track_prev = 1'b0;
 
   // Record one deviation
   function automatic void fail(string text);
@@ -93,6 +95,8 @@ module tb_top_seq_expect
     level = 0;
     vref_expect = 0;
     vref_due = -1;
+    vref_gap = 0;
+    track_prev = 1'b0;
     armed_seen = 1'b0;
     clean_codes.delete();
     last_code = -1;
@@ -117,6 +121,11 @@ module tb_top_seq_expect
     prebias_level = -1;
   endfunction
 
+  // Slew of the reference per clean sample, just over a twelfth of a ramp step
+  function automatic longint slew(longint step);
+    return (step >> 4) + (step >> 6) + (step >> 7) + 1;
+  endfunction
+
   // Follow the published values of the clock that has just ended
   always @(negedge clk_i) begin
     longint     c;
@@ -128,6 +137,8 @@ module tb_top_seq_expect
     longint     window;
     longint     cap;
     longint     level_before;
+    longint     gap;
+    bit         tracking;
     #3;
     c = cycle - 1;
     if (!rst_ni || !enabled) begin
@@ -189,16 +200,34 @@ module tb_top_seq_expect
         if (vref != vref_expect)
           fail($sformatf("reference %0d, expected %0d (level %0d)", vref, vref_expect, level));
       end
+      // Without tracking the reference slews toward level by at most a twelfth of a step per
+      // clock, and the gap to level never grows past two steps
+      tracking = regs_cfg.seq.track_en && track_valid_i;
+      if (run_state(state) && run_state(state_q) && !tracking && !track_prev) begin
+        if (vref > vref_prev + slew(longint'(regs_cfg.seq.ss_step)) ||
+            vref < vref_prev - slew(longint'(state == SeqSoftStop ? regs_cfg.seq.stop_step :
+                                                                      regs_cfg.seq.ss_step)))
+          fail($sformatf("reference moved from %0d to %0d in one clock", vref_prev, vref));
+      end
       if (master && run_state(state)) begin
         if (state == SeqSoftStart && armed_seen || state == SeqRegulate)
           level = toward(level, goal, longint'(regs_cfg.seq.ss_step));
         else if (state == SeqSoftStop)
           level = level > longint'(regs_cfg.seq.stop_step) ? level - longint'(regs_cfg.seq.stop_step) : 0;
-        cap = (regs_cfg.seq.track_en && track_valid_i) ? 256 * longint'(track_code_i) :
-            vref + longint'(regs_cfg.seq.ss_step);
-        vref_expect = level < cap ? level : cap;
-        vref_due = c + 2;
+        if (tracking) begin
+          cap = 256 * longint'(track_code_i);
+          vref_expect = level < cap ? level : cap;
+          vref_due = c + 2;
+        end else begin
+          gap = level_before > vref ? level_before - vref : vref - level_before;
+          vref_checks++;
+          if (gap > vref_gap && gap > 2 * longint'(regs_cfg.seq.ss_step) +
+              2 * longint'(regs_cfg.seq.stop_step))
+            fail($sformatf("reference %0d lags level %0d by %0d", vref, level_before, gap));
+          vref_gap = gap;
+        end
       end
+      track_prev = tracking;
       if (run_state(state) && dpwm_armed != '0) armed_seen = 1'b1;
 
       // Soft start done and soft stop empty, predicted for the next clock
