@@ -477,3 +477,39 @@ task automatic hiccup_retry_latch();
   seq_expect_report();
   case_end();
 endtask
+
+// Debug trace of the sequencer, one line per master period between two clocks
+longint seq_trace_from = -1;
+longint seq_trace_to = -1;
+real    seq_trace_peak[6];
+int     seq_trace_ocp[6];
+
+initial begin
+  void'($value$plusargs("SEQ_TRACE_FROM=%d", seq_trace_from));
+  void'($value$plusargs("SEQ_TRACE_TO=%d", seq_trace_to));
+  foreach (seq_trace_peak[k]) seq_trace_peak[k] = -1.0e9;
+end
+
+always @(posedge clk) begin
+  if (seq_trace_from >= 0 && cycle >= seq_trace_from && cycle <= seq_trace_to) begin
+    foreach (iph_amps[k]) begin
+      if (iph_amps[k] > seq_trace_peak[k]) seq_trace_peak[k] = iph_amps[k];
+      if (ocp_cmp[k]) seq_trace_ocp[k]++;
+    end
+    if (u_dut.timebase.master_start) begin
+      $display(
+          "TRACE %0d st %0d vref %0d vout %.3f cd %0d use %0d %0d %0d %0d %0d %0d pk %.1f %.1f %.1f %.1f %.1f %.1f ocp %0d%0d%0d%0d%0d%0d de %b kill %b arm %b tr %b load %.1f",
+          cycle, u_dut.seq_ctrl.state, u_dut.seq_ctrl.vref, vout_volts, u_dut.common_duty.duty,
+          u_dut.duty_in_use[0], u_dut.duty_in_use[1], u_dut.duty_in_use[2], u_dut.duty_in_use[3],
+          u_dut.duty_in_use[4], u_dut.duty_in_use[5], seq_trace_peak[0], seq_trace_peak[1],
+          seq_trace_peak[2], seq_trace_peak[3], seq_trace_peak[4], seq_trace_peak[5],
+          seq_trace_ocp[0], seq_trace_ocp[1], seq_trace_ocp[2], seq_trace_ocp[3], seq_trace_ocp[4],
+          seq_trace_ocp[5], u_dut.gate_ctrl.diode_emulation, u_dut.gate_ctrl.kill,
+          u_dut.armed, u_dut.transient.active, tb_plant_iload());
+      foreach (seq_trace_peak[k]) begin
+        seq_trace_peak[k] = -1.0e9;
+        seq_trace_ocp[k]  = 0;
+      end
+    end
+  end
+end
