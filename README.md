@@ -138,9 +138,10 @@ Open cases, all kept in `dv/known_issues.txt`:
   measurement, and recharging it at full load holds phases 3 and 4 at the 18 A cycle-by-cycle
   limit until the fault latches (`float_full`, `loop_float`). The reference now slews at every
   clean sample instead of stepping once per master period, which removed the per-phase duty kick
-  that tripped the fast soft start and soft stop. `seq_stop_restart` now regulates without a trip
-  but logs one Vout taint-run warning as the channels start, and the runs of `seq_cold_start`
-  and `xient_soft_start` with the change were not finished. The handover from soft start to
+  that tripped the fast soft start and soft stop. A step to 50 A in soft start now regulates.
+  `seq_stop_restart` regulates without a trip but logs one Vout taint-run warning as the
+  channels start, and the soft stop of `seq_cold_start` reaches off with no fault but leaves
+  Vout at 4.4 V, because the output falls at about 15 V/ms behind a 24 V/ms reference. The handover from soft start to
   regulation works in every case that reaches it.
 - Load transients: the 50 A to 10 A release settles in 33.4 us at 48 V and at 60 V and in
   38.7 us at 40 V with the slowest conversion, against the 30 us the cases also ask of the
@@ -149,7 +150,7 @@ Open cases, all kept in `dv/known_issues.txt`:
   to regulation at 48 V and 5 A, before any step (`xient_handback`, `xient_commit`), re-arms only
   inside its exit window so that steps 10 us apart give two entries (`xient_repeat`), and at 36 V
   the handover leaves Vout at 11.64 V so that the unit never arms (`xient_vin_low`). A step in
-  soft start tripped overcurrent through the same duty kick (`xient_soft_start`), and the shed case sees no change of the
+  soft start no longer trips overcurrent, and the shed case sees no change of the
   active mask while it watches (`xient_shed`).
 - Protection: the Vout stuck rule judges a steady code only outside a band around the reference
   and no longer trips on a regulated output. Behind it, the faulted-phase case shows an
