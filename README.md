@@ -121,8 +121,9 @@ Missed targets:
   each trial takes about 11 periods, so 300 periods are too few to reach the minimum. The
   estimate rule itself meets the target on the plant model (`make ripple-check`, 1.013 times),
   where the estimate of the plan reached 1.531 times.
-- Coverage: `SeqStopCover_C`, a soft stop that ramps down to off, is never hit, because no case
-  completes a soft stop (see sequencing below).
+- Coverage: `SeqStopCover_C`, a soft stop that ramps down to off, was not hit in the last
+  coverage run. The soft stop of `seq_cold_start` now reaches off, but coverage has not been
+  run again since (see sequencing below).
 - The layout has run for `qd_phase` alone. Its slow-corner setup slack after routing, +74.8 ps,
   is below a tenth of the period. The path runs from the configuration through the phase count,
   threshold select, hysteresis and the six-slot ranking, and can be registered, because the
