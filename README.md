@@ -122,8 +122,9 @@ Missed targets:
   each trial takes about 11 periods, so 300 periods are too few to reach the minimum. The
   estimate rule itself meets the target on the plant model (`make ripple-check`, 1.013 times),
   where the estimate of the plan reached 1.531 times.
-- Coverage: `SeqStopCover_C`, a soft stop that ramps down to off, is never hit, because no case
-  completes a soft stop (see sequencing below).
+- Coverage: `SeqStopCover_C`, a soft stop that ramps down to off, was not hit in the last
+  coverage run. The soft stop of `seq_cold_start` now reaches off, but coverage has not been
+  run again since (see sequencing below).
 - The layout has run for `qd_phase` alone. Its slow-corner setup slack after routing, +74.8 ps,
   is below a tenth of the period. The path runs from the configuration through the phase count,
   threshold select, hysteresis and the six-slot ranking, and can be registered, because the
@@ -131,17 +132,20 @@ Missed targets:
 
 Open cases, all kept in `dv/known_issues.txt`:
 
-- Sequencing: a start into a 12 V prebias at light load clamps its overshoot in diode emulation
-  and then restores the measured duty once the output is back at the reference, so the restarts
-  regulate about 100 us after the hiccup wait or the latch release. `hiccup_clamp_restart` still
-  reads the common duty 2 LSB below its clamp at 16.5 V input before the trip. In
-  `seq_track_margin` the output settles slowly after every reference move (11.924 V 200 us after
-  margining down to 11.88 V), because the compensator zeros nearly cancel its integrator. Tracking
-  now follows the tracking code at the soft-start step, so a step of the code no longer trips
-  overcurrent or the Vout span rule. The 60 A start raises `fault_o`, cause not found
-  (`float_full`, `loop_float`). A fast soft start from 3 V at 5 A and a fast soft stop trip
-  overcurrent (`seq_stop_restart`, `seq_cold_start`). The handover from soft start to regulation
-  works in every case that reaches it.
+- Sequencing: the reference slews at every clean sample instead of stepping once per master
+  period, which removed the per-phase duty kick that tripped the fast soft start and soft stop,
+  and a step to 50 A in soft start regulates. A start into a 12 V prebias at light load clamps
+  its overshoot in diode emulation and then restores the measured duty once the output is back
+  at the reference, so the restarts regulate about 100 us after the hiccup wait or the latch
+  release. Tracking follows the tracking code at the soft-start step, so a step of the code no
+  longer trips overcurrent or the Vout span rule. `hiccup_clamp_restart` still reads the common
+  duty 2 LSB below its clamp at 16.5 V input before the trip. In `seq_track_margin` the output
+  settles slowly after every reference move (11.924 V 200 us after margining down to 11.88 V).
+  `seq_stop_restart` logs one Vout taint-run warning as the channels start, and the soft stop of
+  `seq_cold_start` leaves Vout at 4.4 V, because the output falls at about 15 V/ms behind a
+  24 V/ms reference. The 60 A start from a 12 V output droops to 11.70 V during the prebias
+  measurement, and recharging it at full load holds phases 3 and 4 at the 18 A cycle-by-cycle
+  limit until the fault latches (`float_full`, `loop_float`).
 - Load transients: the 50 A to 10 A release settles in 33.4 us at 48 V and at 60 V and in
   38.7 us at 40 V with the slowest conversion, against the 30 us the cases also ask of the
   release. A source step from 48 V to 40 V hands back a duty that does not follow Vout over Vin,
@@ -149,7 +153,7 @@ Open cases, all kept in `dv/known_issues.txt`:
   to regulation at 48 V and 5 A, before any step (`xient_handback`, `xient_commit`), re-arms only
   inside its exit window so that steps 10 us apart give two entries (`xient_repeat`), and at 36 V
   the handover leaves Vout at 11.64 V so that the unit never arms (`xient_vin_low`). A step in
-  soft start trips overcurrent (`xient_soft_start`), and the shed case sees no change of the
+  soft start no longer trips overcurrent, and the shed case sees no change of the
   active mask while it watches (`xient_shed`).
 - Protection: after the phase-off of a shorted phase, the Vout stuck rule of `qd_sample` still
   latches while the duty falls and Vout sits outside its band (`fault_faulted_phase`). The
