@@ -41,6 +41,7 @@ Port                Dir  Type or width              Description
 ``allowed_i``       in   ``phase_mask_t``           Phases that ``qd_phase`` may add
 ``cbc_i``           in   ``phase_mask_t``           Synchronized cycle-by-cycle current limit flags
 ``enable_i``        in   1                          Regulation is running
+``pgood_i``         in   1                          Power good of ``qd_seq``, for the first arm
 ``timebase_i``      in   ``timebase_t``             Master timebase, not used by these rules
 ``ctrl_o``          out  ``transient_ctrl_t``       Active flag, force masks, add-all, swap hold and
                                                     the pinned duty
@@ -65,7 +66,7 @@ In ``qd_top``, ``force_on`` and ``force_off`` drive ``gate_ctrl``, ``hold_swap``
 ``hold_swap_i`` of ``qd_comp``, ``preload_o`` drives ``preload_i`` of ``qd_comp`` after the
 sequencer's preload, and ``active`` drives ``transient_i`` of ``qd_regs`` (``STATUS.TRANSIENT``,
 ``IRQ_STATUS.TRANSIENT``) and of ``qd_telem`` (``CNT_TRANSIENT``). ``vref_i`` is the sequencer's
-reference, ``enable_i`` is its regulate flag, and ``allowed_i`` is ``PWM_MODE.PHASE_EN`` and the
+reference, ``enable_i`` is its regulate flag, ``pgood_i`` is its power good, and ``allowed_i`` is ``PWM_MODE.PHASE_EN`` and the
 allowed mask of ``qd_fault``.
 
 The words of ``qd_comp`` reach ``qd_dpwm`` through a multiplexer in ``qd_top``. In a clock with
@@ -82,7 +83,7 @@ Field                           Reset        Use
 ``TRN_CTRL.EN``                 0            Enables the unit. With EN at 0 the unit never leaves idle
 ``TRN_CTRL.MAX_ON``             2400         Longest forced pulse, fine steps
 ``TRN_ENTER.ENTER_THR``         6400         Entry threshold, 1/256 Vout code (25 codes, 100 mV)
-``TRN_EXIT.EXIT_THR``           3200         Re-arm threshold, 1/256 Vout code (12.5 codes, 50 mV)
+``TRN_EXIT.EXIT_THR``           3200         First-arm threshold, 1/256 Vout code (12.5 codes, 50 mV)
 ``TRN_HANDBACK.DUTY``           16384        Handback duty until two duty blocks have been averaged
 ==============================  ===========  ========================================================
 
@@ -140,10 +141,26 @@ Flag        Condition, thresholds seen in clock c + 1
 ``inside``  ``-EXIT_THR <= err <= EXIT_THR``
 ==========  ==========================================
 
-The unit is armed after reset and while run is 0. An entry disarms it, and a sample seen in idle
-with ``inside`` set re-arms it. A new transient can therefore only start after Vout has come back
-inside the exit window. The directed error s of a sample is ``err`` for an undershoot and ``-err`` for
-an overshoot.
+The unit is disarmed after reset and while run is 0. In each run it arms only after power good.
+A register records that ``pgood_i`` was seen high in a clock with run at 1, and it is cleared
+while run is 0, so a later loss of power good during a step does not disarm the unit. Once that
+register is set, a sample seen in idle arms the unit when its flags meet the arming window:
+
+==================================  ===========================================
+Entries so far in this run          Arming window
+==================================  ===========================================
+None                                ``inside`` (the exit window)
+One or more                         neither ``under`` nor ``over`` (the enter window)
+==================================  ===========================================
+
+An entry disarms the unit. The first arm needs an output that has settled on the reference,
+because the handover from soft start to regulation dips Vout by more than the enter threshold
+(at 48 V and 5 A, and further at 36 V) and that dip belongs to the compensator. The handback
+duty would also be ``TRN_HANDBACK.DUTY`` at that point, because no duty block has been averaged
+yet. After a transient the unit re-arms as soon as the error is back inside the enter window, so
+a load step that comes before Vout has settled in the exit window is still taken, and an error
+that stays past the enter threshold after a handback never starts a second transient by itself.
+The directed error s of a sample is ``err`` for an undershoot and ``-err`` for an overshoot.
 
 Drive
 -----
@@ -411,6 +428,7 @@ Assertion                   Property
 ``TrnPreloadActive_A``      A preload is issued only while the unit is active or in the clock after
 ``TrnOnlyPulseOn_A``        ``force_on`` is set only in a pulse state
 ``TrnIdleQuiet_A``          In idle every force bit and ``add_all`` are 0
+``TrnEntryAfterPgood_A``    An entry comes only after power good in the same run
 ``TrnPulseLimitEnds_A``     A pulse ends in the clock after its ``cbc_i`` flag
 ``TrnBalanceSpacing_A``     The balance pipeline is idle when a new sample's flags arrive
 ``TrnPreloadPin_A``         Every preload carries ``pin_duty`` of the clock before

@@ -359,6 +359,7 @@ module qd_top
       .allowed_i (cfg.dpwm.phase_en & fault_ctrl.allowed),
       .cbc_i     (ocp_sync),
       .enable_i  (seq_ctrl.regulate),
+      .pgood_i   (seq_ctrl.pgood),
       .timebase_i(timebase),
       .ctrl_o    (transient),
       .preload_o (transient_preload)

@@ -19,6 +19,7 @@ module qd_transient
     input  phase_mask_t                     allowed_i,
     input  phase_mask_t                     cbc_i,
     input  logic                            enable_i,
+    input  logic                            pgood_i,
     input  timebase_t                       timebase_i,
     output transient_ctrl_t                 ctrl_o,
     output preload_t                        preload_o
@@ -64,6 +65,8 @@ module qd_transient
   logic                               run;
   logic                               under_q;
   logic                               armed_q;
+  logic                               pgood_seen_q;
+  logic                               entered_q;
   duty_t                              duty_ref_q;
   logic             [ClockCountW-1:0] clocks_q;
   logic             [ WordCountW-1:0] handback_words_q;
@@ -159,6 +162,14 @@ module qd_transient
       pin_duty = duty_t'(pin_sum);
     end
   end
+
+  // Choose the arming window
+  // The first arm of a run waits for power good and a sample inside the exit window, so the dip
+  // of the handover to regulation is left to the compensator. After an entry, a sample inside the
+  // enter window re-arms the unit, so a step that follows before Vout has settled is still caught.
+  logic arm_window;
+
+  assign arm_window = entered_q ? !(error_under || error_over) : error_inside;
 
   // Decide the entry
   logic entry;
@@ -329,7 +340,9 @@ module qd_transient
     if (!rst_ni) begin
       state_q          <= TrnIdle;
       under_q          <= 1'b0;
-      armed_q          <= 1'b1;
+      armed_q          <= 1'b0;
+      pgood_seen_q     <= 1'b0;
+      entered_q        <= 1'b0;
       duty_ref_q       <= '0;
       clocks_q         <= '0;
       handback_words_q <= '0;
@@ -341,11 +354,21 @@ module qd_transient
         duty_ref_q <= duty_ref;
       end
       if (!run) begin
-        armed_q <= 1'b1;
+        armed_q <= 1'b0;
       end else if (entry) begin
         armed_q <= 1'b0;
-      end else if (state_q == TrnIdle && error_valid && error_inside) begin
-        armed_q <= 1'b1;
+      end else if (state_q == TrnIdle && error_valid && arm_window) begin
+        armed_q <= pgood_seen_q;
+      end
+      if (!run) begin
+        pgood_seen_q <= 1'b0;
+      end else if (pgood_i) begin
+        pgood_seen_q <= 1'b1;
+      end
+      if (!run) begin
+        entered_q <= 1'b0;
+      end else if (entry) begin
+        entered_q <= 1'b1;
       end
       if ((state_d != state_q) && (state_d != TrnHold)) begin
         clocks_q <= '0;
@@ -431,6 +454,7 @@ module qd_transient
   `QD_ASSERT_IMPL(TrnForceActive_A, (ctrl_o.force_on | ctrl_o.force_off) != '0, ctrl_o.active)
   `QD_ASSERT(TrnForceMask_A, ((ctrl_o.force_on | ctrl_o.force_off) & ~$past(active_i | allowed_i)
              ) == '0)
+  `QD_ASSERT_IMPL(TrnEntryAfterPgood_A, entry, pgood_seen_q)
   `QD_ASSERT(TrnHoldSwap_A, ctrl_o.hold_swap == ctrl_o.active)
   `QD_ASSERT(TrnBounded_A,
              active_clocks_q < (ClockCountW + 1)'(TransientClocksMax + HandbackClocksMax + 2))
