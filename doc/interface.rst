@@ -630,12 +630,12 @@ before the turn-on, so IPH_LEAD must be at least 11. The reset value of 12
 leaves one clock of margin.
 ``PH_PRIORITY.ORDER`` holds six 3-bit phase numbers, the phase shed first in
 bits 2:0. Its reset value sheds phase 5 first and phase 0 last.
-``qd_transient`` acts only while the sequencer regulates. In each run it
-first arms once ``pgood_o`` has risen and a Vout sample lies within
-``TRN_EXIT.EXIT_THR`` of the reference, so the dip of the handover from soft
-start is left to the compensator. After each transient it re-arms at the first
-sample within ``TRN_ENTER.ENTER_THR``, so a load step that follows before Vout
-has settled is still taken. Program EXIT_THR below ENTER_THR.
+``qd_transient`` acts only while the sequencer regulates, and it arms only
+after ``pgood_o`` has risen in that run. It then arms at each Vout sample
+within ``TRN_EXIT.EXIT_THR`` of the reference, and an entry disarms it, so the
+dip of the handover from soft start and a load step that comes before Vout has
+settled after a transient are left to the compensator. Program EXIT_THR below
+ENTER_THR.
 
 The response of fault code c (``fault_code_e``) sits in bits 3c + 2 to 3c of
 the 39-bit value {``FLT_RESP1[8:0]``, ``FLT_RESP0[29:0]``} and takes the

@@ -41,7 +41,7 @@ Port                Dir  Type or width              Description
 ``allowed_i``       in   ``phase_mask_t``           Phases that ``qd_phase`` may add
 ``cbc_i``           in   ``phase_mask_t``           Synchronized cycle-by-cycle current limit flags
 ``enable_i``        in   1                          Regulation is running
-``pgood_i``         in   1                          Power good of ``qd_seq``, for the first arm
+``pgood_i``         in   1                          Power good of ``qd_seq``, for arming
 ``timebase_i``      in   ``timebase_t``             Master timebase, not used by these rules
 ``ctrl_o``          out  ``transient_ctrl_t``       Active flag, force masks, add-all, swap hold and
                                                     the pinned duty
@@ -83,7 +83,7 @@ Field                           Reset        Use
 ``TRN_CTRL.EN``                 0            Enables the unit. With EN at 0 the unit never leaves idle
 ``TRN_CTRL.MAX_ON``             2400         Longest forced pulse, fine steps
 ``TRN_ENTER.ENTER_THR``         6400         Entry threshold, 1/256 Vout code (25 codes, 100 mV)
-``TRN_EXIT.EXIT_THR``           3200         First-arm threshold, 1/256 Vout code (12.5 codes, 50 mV)
+``TRN_EXIT.EXIT_THR``           3200         Arming threshold, 1/256 Vout code (12.5 codes, 50 mV)
 ``TRN_HANDBACK.DUTY``           16384        Handback duty until two duty blocks have been averaged
 ==============================  ===========  ========================================================
 
@@ -144,22 +144,19 @@ Flag        Condition, thresholds seen in clock c + 1
 The unit is disarmed after reset and while run is 0. In each run it arms only after power good.
 A register records that ``pgood_i`` was seen high in a clock with run at 1, and it is cleared
 while run is 0, so a later loss of power good during a step does not disarm the unit. Once that
-register is set, a sample seen in idle arms the unit when its flags meet the arming window:
+register is set, a sample seen in idle with ``inside`` set arms the unit, and an entry disarms
+it. A transient can therefore only start once Vout has settled inside the exit window, both
+after the start and after every transient.
 
-==================================  ===========================================
-Entries so far in this run          Arming window
-==================================  ===========================================
-None                                ``inside`` (the exit window)
-One or more                         neither ``under`` nor ``over`` (the enter window)
-==================================  ===========================================
+The handover from soft start to regulation dips Vout by more than the enter threshold (at 48 V
+and 5 A, and further at 36 V), and that dip belongs to the compensator. An entry there would also
+hand back ``TRN_HANDBACK.DUTY``, because no duty block has been averaged yet, and at 36 V that
+duty is about 5,000 LSB below the operating point, which the compensator then takes hundreds of
+microseconds to recover. A load step that comes before Vout is back inside the exit window is
+left to the compensator. Re-arming inside the enter window instead was tried on the top-level
+cases, and every 50 A to 10 A release then entered a second time on the undershoot that follows
+the overshoot handback, which kept Vout outside 1% for longer.
 
-An entry disarms the unit. The first arm needs an output that has settled on the reference,
-because the handover from soft start to regulation dips Vout by more than the enter threshold
-(at 48 V and 5 A, and further at 36 V) and that dip belongs to the compensator. The handback
-duty would also be ``TRN_HANDBACK.DUTY`` at that point, because no duty block has been averaged
-yet. After a transient the unit re-arms as soon as the error is back inside the enter window, so
-a load step that comes before Vout has settled in the exit window is still taken, and an error
-that stays past the enter threshold after a handback never starts a second transient by itself.
 The directed error s of a sample is ``err`` for an undershoot and ``-err`` for an overshoot.
 
 Drive

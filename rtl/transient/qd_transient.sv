@@ -66,7 +66,6 @@ module qd_transient
   logic                               under_q;
   logic                               armed_q;
   logic                               pgood_seen_q;
-  logic                               entered_q;
   duty_t                              duty_ref_q;
   logic             [ClockCountW-1:0] clocks_q;
   logic             [ WordCountW-1:0] handback_words_q;
@@ -162,14 +161,6 @@ module qd_transient
       pin_duty = duty_t'(pin_sum);
     end
   end
-
-  // Choose the arming window
-  // The first arm of a run waits for power good and a sample inside the exit window, so the dip
-  // of the handover to regulation is left to the compensator. After an entry, a sample inside the
-  // enter window re-arms the unit, so a step that follows before Vout has settled is still caught.
-  logic arm_window;
-
-  assign arm_window = entered_q ? !(error_under || error_over) : error_inside;
 
   // Decide the entry
   logic entry;
@@ -342,7 +333,6 @@ module qd_transient
       under_q          <= 1'b0;
       armed_q          <= 1'b0;
       pgood_seen_q     <= 1'b0;
-      entered_q        <= 1'b0;
       duty_ref_q       <= '0;
       clocks_q         <= '0;
       handback_words_q <= '0;
@@ -357,18 +347,15 @@ module qd_transient
         armed_q <= 1'b0;
       end else if (entry) begin
         armed_q <= 1'b0;
-      end else if (state_q == TrnIdle && error_valid && arm_window) begin
+      end else if (state_q == TrnIdle && error_valid && error_inside) begin
         armed_q <= pgood_seen_q;
       end
+
+      // Arm only after power good, so the dip of the handover to regulation is left to qd_comp
       if (!run) begin
         pgood_seen_q <= 1'b0;
       end else if (pgood_i) begin
         pgood_seen_q <= 1'b1;
-      end
-      if (!run) begin
-        entered_q <= 1'b0;
-      end else if (entry) begin
-        entered_q <= 1'b1;
       end
       if ((state_d != state_q) && (state_d != TrnHold)) begin
         clocks_q <= '0;
