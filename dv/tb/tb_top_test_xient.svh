@@ -41,12 +41,21 @@ logic xient_active_q = 1'b0;
 longint xient_entries[$];
 longint xient_exits[$];
 
+longint xient_state_at[$];
+int     xient_state_seen[$];
+logic [1:0] xient_state_q = '0;
+
 always @(posedge clk) begin
   logic active;
   active = rst_n && u_dut.u_transient.ctrl_o.active === 1'b1;
   if (active && !xient_active_q) xient_entries.push_back(cycle);
   if (!active && xient_active_q) xient_exits.push_back(cycle);
   xient_active_q <= active;
+  if (rst_n && u_dut.u_transient.state_q !== xient_state_q) begin
+    xient_state_at.push_back(cycle);
+    xient_state_seen.push_back(int'(u_dut.u_transient.state_q));
+  end
+  xient_state_q <= u_dut.u_transient.state_q;
 end
 
 // Power good only in regulation
@@ -65,10 +74,11 @@ logic   [5:0] xient_active_q2 = '0;
 longint       xient_load_at = -1;
 logic   [5:0] xient_load_bank;
 
+// Read the mask at the port of qd_top, so the order of the observer's process does not matter
 always @(posedge clk) begin
   if (xient_phase_watch) begin
-    if (regs_active !== xient_active_q2) begin
-      xient_active_seen.push_back(regs_active);
+    if (u_dut.active_mask !== xient_active_q2) begin
+      xient_active_seen.push_back(u_dut.active_mask);
       xient_active_at.push_back(cycle);
     end
     if (u_dut.u_phase.load_o.valid === 1'b1) begin
@@ -76,7 +86,7 @@ always @(posedge clk) begin
       xient_load_bank = u_dut.u_phase.load_o.bank;
     end
   end
-  xient_active_q2 <= regs_active;
+  xient_active_q2 <= u_dut.active_mask;
 end
 
 // Compensator ports against the rewrite rules of the compensator document. Every accepted
@@ -568,6 +578,8 @@ task automatic xient_repeat();
   longint stepped;
   real    deviation;
   real    settle_us;
+  longint steps     [5];
+  bit     busy      [5];
   case_begin("xient_repeat");
   xient_start_up(48.0, ok);
   if (ok) begin
@@ -578,11 +590,33 @@ task automatic xient_repeat();
     for (int n = 0; n < 5; n++) begin
       tb_plant_load(n % 2 == 0 ? XientLoadHigh : XientLoadLow, XientStepSlew);
       stepped = cycle;
+      steps[n] = cycle;
+      busy[n] = xient_active_q;
       xient_band_last_out = cycle;
       clocks(10 * ClocksPerUs);
     end
+
+    // Report the entry of each step. The unit re-arms only once Vout is back inside the exit
+    // window, so a step that comes before that is left to the compensator and has none.
+    for (int n = 0; n < 5; n++) begin
+      longint answer;
+      answer = -1;
+      foreach (xient_entries[i])
+      if (answer < 0 && xient_entries[i] >= steps[n] && xient_entries[i] < steps[n] + 10 * ClocksPerUs)
+        answer = xient_entries[i];
+      if (answer >= 0)
+        $display("  step %0d to %.0f A in clock %0d: entry %0d clocks after it", n,
+                 n % 2 == 0 ? XientLoadHigh : XientLoadLow, steps[n], answer - steps[n]);
+      else
+        $display("  step %0d to %.0f A in clock %0d: no entry within 10 us, unit %s at the step",
+                 n, n % 2 == 0 ? XientLoadHigh : XientLoadLow, steps[n],
+                 busy[n] ? "active" : "idle");
+    end
     clocks((XientWindowUs - 10) * ClocksPerUs);
     xient_watch = 1'b0;
+    foreach (xient_state_at[i])
+    if (xient_state_at[i] >= steps[0])
+      $display("    state %0d from clock %0d", xient_state_seen[i], xient_state_at[i]);
     xient_count(count_after);
     deviation = (xient_vout_max - VoutTarget > VoutTarget - xient_vout_min) ?
         xient_vout_max - VoutTarget : VoutTarget - xient_vout_min;
@@ -718,6 +752,7 @@ task automatic xient_shed();
   real    deviation;
   real    settle;
   longint entries;
+  int     settled_entries;
   case_begin("xient_shed");
   xient_start_up(48.0, ok);
   if (ok) begin
@@ -733,12 +768,19 @@ task automatic xient_shed();
     limit = cycle + 400 * ClocksPerUs;
     while (regs_active !== 6'h07 && cycle < limit) clocks(1);
     check_eq(regs_active, 6'h07, "active mask after shedding at 10 A");
+    xient_active_seen.delete();
+    xient_active_at.delete();
+    xient_phase_watch = 1'b1;
+    settled_entries = xient_entries.size();
     clocks(200 * ClocksPerUs);
-    $display("  three phases at %.0f A: Vout %.4f V, duty %0d", XientLoadLow, vout_volts,
-             comp_last_duty);
+    $display("  three phases at %.0f A: Vout %.4f V, duty %0d, active 0x%02h, %0d transient entries",
+             XientLoadLow, vout_volts, comp_last_duty, regs_active,
+             xient_entries.size() - settled_entries);
+    foreach (xient_active_seen[i])
+    $display("    active 0x%02h from clock %0d", xient_active_seen[i], xient_active_at[i]);
+    check_eq(regs_active, 6'h07, "active mask before the shed request");
 
     // Raise the shed threshold of three phases above the load and step once the shed is pending
-    xient_phase_watch = 1'b1;
     xient_active_seen.delete();
     xient_active_at.delete();
     xient_load_at = -1;
