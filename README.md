@@ -143,11 +143,9 @@ Open cases, all kept in `dv/known_issues.txt`:
   release. A source step from 48 V to 40 V hands back a duty that does not follow Vout over Vin,
   so power good drops (`trn_step_10_50`, `trn_step_60v`, `trn_step_40v_slow_adc`). `qd_transient` now arms only after power
   good, so it no longer enters on the dip of the handover to regulation, which at 36 V handed
-  back a duty 5,100 LSB too low and left Vout 160 mV low (`xient_vin_low`, `xient_handback`,
-  `xient_commit`, not yet confirmed on the final build). It re-arms only inside its exit window,
-  so steps 10 us apart are partly left to the compensator, and the repeated steps still end
-  outside 1% (`xient_repeat`). A step in soft start trips overcurrent (`xient_soft_start`), and
-  the shed case now reads the active mask at the top level (`xient_shed`, not yet run).
+  back a duty 5,100 LSB too low and left Vout 160 mV low. It re-arms only inside its exit
+  window, so of five steps 10 us apart the third is left to the compensator, and an overcurrent
+  hiccup follows (`xient_repeat`). A step in soft start trips overcurrent (`xient_soft_start`).
 - Protection: the Vout stuck rule judges a steady code only outside a band around the reference
   and no longer trips on a regulated output. Behind it, the faulted-phase case shows an
   overcurrent cascade on the other five phases after the phase-off (`fault_faulted_phase`,
