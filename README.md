@@ -138,10 +138,10 @@ Open cases, all kept in `dv/known_issues.txt`:
   fast soft start from 3 V at 5 A and a fast soft stop trip overcurrent (`seq_stop_restart`,
   `seq_cold_start`). The handover from soft start to regulation works in every case that
   reaches it.
-- Load transients: the 50 A to 10 A release settles in 33.4 us at 48 V and at 60 V and in
-  38.7 us at 40 V with the slowest conversion, against the 30 us the cases also ask of the
-  release. A source step from 48 V to 40 V hands back a duty that does not follow Vout over Vin,
-  so power good drops (`trn_step_10_50`, `trn_step_60v`, `trn_step_40v_slow_adc`). `qd_transient` now arms only after power
+- Load transients: the 50 A to 10 A release settles in 25.9 us at 48 V, but in 33.4 us at
+  60 V and in 38.7 us at 40 V with the slowest conversion, against the 30 us the cases also ask
+  of the release. A source step from 48 V to 40 V hands back a duty that does not follow Vout
+  over Vin, so power good drops (`trn_step_60v`, `trn_step_40v_slow_adc`). `qd_transient` now arms only after power
   good, so it no longer enters on the dip of the handover to regulation, which at 36 V handed
   back a duty 5,100 LSB too low and left Vout 160 mV low. It re-arms only inside its exit
   window, so of five steps 10 us apart the third is left to the compensator, and an overcurrent
