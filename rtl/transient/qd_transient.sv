@@ -19,6 +19,7 @@ module qd_transient
     input  phase_mask_t                     allowed_i,
     input  phase_mask_t                     cbc_i,
     input  logic                            enable_i,
+    input  logic                            pgood_i,
     input  timebase_t                       timebase_i,
     output transient_ctrl_t                 ctrl_o,
     output preload_t                        preload_o
@@ -64,6 +65,7 @@ module qd_transient
   logic                               run;
   logic                               under_q;
   logic                               armed_q;
+  logic                               pgood_seen_q;
   duty_t                              duty_ref_q;
   logic             [ClockCountW-1:0] clocks_q;
   logic             [ WordCountW-1:0] handback_words_q;
@@ -329,7 +331,8 @@ module qd_transient
     if (!rst_ni) begin
       state_q          <= TrnIdle;
       under_q          <= 1'b0;
-      armed_q          <= 1'b1;
+      armed_q          <= 1'b0;
+      pgood_seen_q     <= 1'b0;
       duty_ref_q       <= '0;
       clocks_q         <= '0;
       handback_words_q <= '0;
@@ -341,11 +344,18 @@ module qd_transient
         duty_ref_q <= duty_ref;
       end
       if (!run) begin
-        armed_q <= 1'b1;
+        armed_q <= 1'b0;
       end else if (entry) begin
         armed_q <= 1'b0;
       end else if (state_q == TrnIdle && error_valid && error_inside) begin
-        armed_q <= 1'b1;
+        armed_q <= pgood_seen_q;
+      end
+
+      // Arm only after power good, so the dip of the handover to regulation is left to qd_comp
+      if (!run) begin
+        pgood_seen_q <= 1'b0;
+      end else if (pgood_i) begin
+        pgood_seen_q <= 1'b1;
       end
       if ((state_d != state_q) && (state_d != TrnHold)) begin
         clocks_q <= '0;
@@ -431,6 +441,7 @@ module qd_transient
   `QD_ASSERT_IMPL(TrnForceActive_A, (ctrl_o.force_on | ctrl_o.force_off) != '0, ctrl_o.active)
   `QD_ASSERT(TrnForceMask_A, ((ctrl_o.force_on | ctrl_o.force_off) & ~$past(active_i | allowed_i)
              ) == '0)
+  `QD_ASSERT_IMPL(TrnEntryAfterPgood_A, entry, pgood_seen_q)
   `QD_ASSERT(TrnHoldSwap_A, ctrl_o.hold_swap == ctrl_o.active)
   `QD_ASSERT(TrnBounded_A,
              active_clocks_q < (ClockCountW + 1)'(TransientClocksMax + HandbackClocksMax + 2))

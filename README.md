@@ -146,15 +146,14 @@ Open cases, all kept in `dv/known_issues.txt`:
   24 V/ms reference. The 60 A start from a 12 V output droops to 11.70 V during the prebias
   measurement, and recharging it at full load holds phases 3 and 4 at the 18 A cycle-by-cycle
   limit until the fault latches (`float_full`, `loop_float`).
-- Load transients: the 50 A to 10 A release settles in 33.4 us at 48 V and at 60 V and in
-  38.7 us at 40 V with the slowest conversion, against the 30 us the cases also ask of the
-  release. A source step from 48 V to 40 V hands back a duty that does not follow Vout over Vin,
-  so power good drops (`trn_step_10_50`, `trn_step_60v`, `trn_step_40v_slow_adc`). `qd_transient` enters once in the handover
-  to regulation at 48 V and 5 A, before any step (`xient_handback`, `xient_commit`), re-arms only
-  inside its exit window so that steps 10 us apart give two entries (`xient_repeat`), and at 36 V
-  the handover leaves Vout at 11.64 V so that the unit never arms (`xient_vin_low`). A step in
-  soft start no longer trips overcurrent, and the shed case sees no change of the
-  active mask while it watches (`xient_shed`).
+- Load transients: the 50 A to 10 A release settles in 25.9 us at 48 V, but in 33.4 us at
+  60 V and in 38.7 us at 40 V with the slowest conversion, against the 30 us the cases also ask
+  of the release. A source step from 48 V to 40 V hands back a duty that does not follow Vout
+  over Vin, so power good drops (`trn_step_60v`, `trn_step_40v_slow_adc`). `qd_transient` now arms only after power
+  good, so it no longer enters on the dip of the handover to regulation, which at 36 V handed
+  back a duty 5,100 LSB too low and left Vout 160 mV low. It re-arms only inside its exit
+  window, so of five steps 10 us apart the third is left to the compensator, and an overcurrent
+  hiccup follows (`xient_repeat`).
 - Protection: after the phase-off of a shorted phase, the Vout stuck rule of `qd_sample` still
   latches while the duty falls and Vout sits outside its band (`fault_faulted_phase`). The
   shorted winding reaches about -60 A at its valley before the phase-off, so the other phases run
