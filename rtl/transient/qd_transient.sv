@@ -107,58 +107,48 @@ module qd_transient
   logic                    handback_start;
   logic                    fresh;
   logic signed [DutyW-1:0] load_term;
+  aux_code_t               vin;
+  logic                    vin_valid;
+  logic        [DutyW-1:0] vin_recip;
+  logic                    vin_recip_valid;
 
   qd_transient_load u_load (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .current_i  (current_i),
-      .aux_i      (aux_i),
-      .active_i   (active_i),
-      .dead_rise_i(cfg_dpwm_i.dead_rise),
-      .period_i   (cfg_dpwm_i.period),
-      .restart_i  (handback_start),
-      .fresh_o    (fresh),
-      .term_o     (load_term)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .current_i    (current_i),
+      .aux_i        (aux_i),
+      .active_i     (active_i),
+      .dead_rise_i  (cfg_dpwm_i.dead_rise),
+      .period_i     (cfg_dpwm_i.period),
+      .restart_i    (handback_start),
+      .fresh_o      (fresh),
+      .term_o       (load_term),
+      .vin_o        (vin),
+      .vin_valid_o  (vin_valid),
+      .recip_o      (vin_recip),
+      .recip_valid_o(vin_recip_valid)
   );
 
-  // Average the duty words
-  duty_t                   duty_ref;
-  logic                    duty_ready;
-  logic signed [DutyW-1:0] term_ref;
+  // Average the duty words and form the handback duty
+  duty_t duty_ref;
+  duty_t pin_duty;
 
   qd_transient_duty u_duty (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .collect_i   (state_q == TrnIdle),
-      .clear_i     (!run),
-      .duty_valid_i(duty_i.valid),
-      .duty_i      (duty_i.duty),
-      .term_i      (load_term),
-      .fallback_i  (cfg_i.handback_duty),
-      .duty_o      (duty_ref),
-      .ready_o     (duty_ready),
-      .term_o      (term_ref)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .collect_i    (state_q == TrnIdle),
+      .clear_i      (!run),
+      .duty_valid_i (duty_i.valid),
+      .duty_i       (duty_i.duty),
+      .term_i       (load_term),
+      .vin_i        (vin),
+      .vin_valid_i  (vin_valid),
+      .recip_i      (vin_recip),
+      .recip_valid_i(vin_recip_valid),
+      .fallback_i   (cfg_i.handback_duty),
+      .duty_o       (duty_ref),
+      .handback_o   (pin_duty)
   );
-
-  // Move the duty reference by the change of the load term since its block
-  localparam int unsigned PinW = DutyW + 2;
-
-  logic signed [PinW-1:0] pin_sum;
-  duty_t                  pin_duty;
-
-  assign pin_sum = $signed({2'b00, duty_ref}) + PinW'(load_term) - PinW'(term_ref);
-
-  always_comb begin
-    if (!duty_ready) begin
-      pin_duty = duty_ref;
-    end else if (pin_sum < 0) begin
-      pin_duty = '0;
-    end else if (pin_sum > $signed(PinW'(2 ** DutyW - 1))) begin
-      pin_duty = '1;
-    end else begin
-      pin_duty = duty_t'(pin_sum);
-    end
-  end
 
   // Decide the entry
   logic entry;

@@ -14,7 +14,11 @@ module qd_transient_load
     input  period_t                        period_i,
     input  logic                           restart_i,
     output logic                           fresh_o,
-    output logic signed    [    DutyW-1:0] term_o
+    output logic signed    [    DutyW-1:0] term_o,
+    output aux_code_t                      vin_o,
+    output logic                           vin_valid_o,
+    output logic           [    DutyW-1:0] recip_o,
+    output logic                           recip_valid_o
 );
 
   localparam int unsigned ZeroCode = 2 ** (IphCodeW - 1);
@@ -305,10 +309,14 @@ module qd_transient_load
     end
   end
 
-  assign term_o = term_q;
+  assign term_o        = term_q;
+  assign vin_o         = vin_q;
+  assign vin_valid_o   = vin_seen_q;
+  assign recip_o       = recip_q;
+  assign recip_valid_o = vin_seen_d_q;
 
   `QD_ASSERT(TrnLoadRecipOrder_A, recip_low_q >= recip_high_q)
   `QD_ASSERT(TrnLoadPhaseCount_A, negative_count_q <= active_count_q)
-  `QD_ASSERT_KNOWN(TrnLoadKnown_A, {fresh_o, term_o})
+  `QD_ASSERT_KNOWN(TrnLoadKnown_A, {fresh_o, term_o, vin_valid_o, recip_valid_o})
 
 endmodule
