@@ -283,7 +283,7 @@ run-top_float_%: build-top $(BUILD)/tb/loop_expect.txt
 	  $(PYTHON) dv/scripts/comp_response.py --compare $(LOGS)/top_float_$*.rec \
 	  --sv-log $(LOGS)/top_float_$*.sv.log > $(LOGS)/top_float_$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/top_float_$*.log
-run-top_balance run-top_phase run-top_xient: $(BUILD)/tb/loop_expect.txt
+run-top_balance run-top_phase run-top_xient run-top_trn_step: $(BUILD)/tb/loop_expect.txt
 
 # Shed cases of the offset optimizer, then the brute-force sweep at each measured duty
 run-top_ripple: build-top $(BUILD)/tb/loop_expect.txt

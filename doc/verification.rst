@@ -645,7 +645,11 @@ the compensator would form if the next sample repeated the newest clean code. Th
 after each preload must give the output of the rewritten state, computed from the preload duty,
 its error, the sample's window error and the coefficients as written, and it must equal the
 preload duty when the sample repeats the newest code. The first preload after an entry must lie
-within the duty words of the 96 idle words before the entry, leaving out the newest 16.
+within the duty words of the 96 idle words before the entry, leaving out the newest 16. Where the
+plant's source has moved since a word, the bound on that side is scaled by the ratio of the two
+input voltages and widened by the dead-time duty of 327 LSB times the change of that ratio and
+by 2 LSB, because the handback duty follows the input voltage, its load term is not scaled and
+the voltage ratio is rounded.
 
 ================  ==========================================================================
 Case              What it checks

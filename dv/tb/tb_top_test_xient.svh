@@ -109,6 +109,8 @@ longint      xient_preload_errors = 0;
 longint      xient_word_errors = 0;
 int          xient_idle_words                [$];
 int          xient_entry_words               [$];
+real         xient_idle_vin                  [$];
+real         xient_entry_vin                 [$];
 longint      xient_reference_checks = 0;
 longint      xient_reference_errors = 0;
 bit          xient_reference_pending = 1'b0;
@@ -238,15 +240,31 @@ always @(posedge clk) begin
       if (xient_reference_pending && xient_comp_check) begin
         xient_reference_pending = 1'b0;
         if (xient_entry_words.size() >= 64) begin
-          int low;
-          int high;
-          low  = 1 << 30;
-          high = -1;
+          int  low;
+          int  high;
+          real ratio_low;
+          real ratio_high;
+          low        = 1 << 30;
+          high       = -1;
+          ratio_low  = 1.0;
+          ratio_high = 1.0;
+
+          // Scale the range to the present source, as the handback duty follows Vout over Vin.
+          // The load term is not scaled, so the dead-time duty (327 LSB) widens the range, and
+          // the rounded voltage ratio adds up to 2 LSB.
           for (int i = xient_entry_words.size() - 96; i < xient_entry_words.size() - 16; i++) begin
+            real ratio;
             if (i < 0) continue;
             if (xient_entry_words[i] < low) low = xient_entry_words[i];
             if (xient_entry_words[i] > high) high = xient_entry_words[i];
+            ratio = xient_entry_vin[i] / vin_volts;
+            if (ratio < ratio_low) ratio_low = ratio;
+            if (ratio > ratio_high) ratio_high = ratio;
           end
+          if (ratio_low < 1.0)
+            low = int'($floor(low * ratio_low - 327.0 * (1.0 - ratio_low))) - 2;
+          if (ratio_high > 1.0)
+            high = int'($ceil(high * ratio_high + 327.0 * (ratio_high - 1.0))) + 2;
           xient_reference_checks++;
           if (duty < low || duty > high) begin
             xient_reference_errors++;
@@ -291,13 +309,16 @@ always @(posedge clk) begin
       void'(xient_expect.pop_front());
       if (!xient_active_q && regs_seq_state == SeqRegulate) begin
         xient_idle_words.push_back(duty);
+        xient_idle_vin.push_back(vin_volts);
         while (xient_idle_words.size() > 256) void'(xient_idle_words.pop_front());
+        while (xient_idle_vin.size() > 256) void'(xient_idle_vin.pop_front());
       end
     end
 
     // Freeze the idle words at an entry
     if (u_dut.u_transient.ctrl_o.active === 1'b1 && !xient_active_q) begin
       xient_entry_words = xient_idle_words;
+      xient_entry_vin = xient_idle_vin;
       xient_reference_pending = 1'b1;
     end
   end
@@ -357,6 +378,7 @@ task automatic xient_enable(real vin, real load);
   xient_entries.delete();
   xient_exits.delete();
   xient_idle_words.delete();
+  xient_idle_vin.delete();
   xient_pgood_early = 0;
   xient_pgood_watch = 1'b1;
   xient_bank_in_transient = 0;
