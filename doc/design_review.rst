@@ -359,3 +359,27 @@ proofs and the review of the code.
      - ``fault_iph_stuck``: a current code frozen in closed loop turns its phase off 41.5 us
        later (limit 50 us). The rule only counts periods with clean valley samples, so it needs
        the raised sampling lead of row 25.
+   * - 34
+     - A source step from 48 V to 40 V at 5 A drops Vout past the entry threshold. The handback
+       duty was the old duty plus the change of the load term, which does not follow Vout/Vin,
+       so the unit handed back 16047 where 40 V needs about 19,300 and power good was lost.
+     - high
+     - The part of the duty reference that stands for Vout/Vin (the duty less its load term) is
+       scaled by the ratio of the Vin code kept with its block to the newest Vin code, through
+       the reciprocal table of the load term and a two-stage multiply.
+     - ``trn_step_40v_slow_adc``: power good held through the source step, 12.004 V at 10 A.
+       The first preload after each entry is checked against the idle words scaled to the
+       present source.
+   * - 35
+     - At the release from 50 A to 10 A at 48 V, drive ends with the plant's Vout 44 mV below
+       12 V and the current 64 A below the load. The ESR share of hold took the error to follow
+       the current and removed 25% of the drive volt-seconds, so handback came with the current
+       39 A below the load, Vout fell to 237 mV below 12 V and stayed outside 1% for 33.4 us.
+       The output filter's time constant (1.2 us) is as long as drive, so the capacitor still
+       holds charge that the ESR drop hides.
+     - high
+     - Once the error has gone below zero, hold removes at least half of the drive
+       volt-seconds.
+     - ``top_trn_step`` releases at 36 V, 48 V and 60 V, within 1% after at most 1.5 us. Known
+       issue: overcurrent hiccups after the handback of some 10 A to 50 A steps
+       (``trn_step_40v_slow_adc``, ``xient_handback``), not yet traced.

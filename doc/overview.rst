@@ -42,10 +42,11 @@ the voltage exit threshold the current is always too high. A handback on voltage
 that excess and drive the rail into the opposite transient. ``qd_transient`` therefore ends the
 forced-on interval by charge balance, once about Vout/Vin of the dip has been recovered. It then
 holds the phases off until the inductor current is back at the load, and only then preloads
-``qd_comp`` and hands the loop back. The handback duty is the duty before the step, moved by the
-change of the load-dependent losses that the phase currents of the new load show, and the unit
-puts that duty on the words into ``qd_dpwm`` until the compensator has taken it over. An overshoot is handled the same way with the roles of on
-and off exchanged. The phase current samples come once per period and phase, which is slower than
+``qd_comp`` and hands the loop back. The handback duty is the duty before the step, scaled to the
+present input voltage and moved by the change of the load-dependent losses that the phase
+currents of the new load show, and the unit puts that duty on the words into ``qd_dpwm`` until
+the compensator has taken it over. An overshoot is handled the same way with the roles of on and
+off exchanged. The phase current samples come once per period and phase, which is slower than
 the whole transient, so the unit follows the current through the volt-seconds of the forced
 phases and the fall of the error instead (see the transient document).
 

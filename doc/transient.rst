@@ -7,8 +7,8 @@ pulses that end at its current limit or at a programmable maximum, and it tells 
 add every allowed phase, which joins the pulses at once. It ends the forced-on interval by charge
 balance, once about Vout/Vin of the dip has been recovered, and then holds the phases off until
 the inductor current is back at the load. Only then does it release the gates. The phases run on
-at a handback duty that follows the new load, and the compensator continues from that duty
-without a bump. An overshoot is handled the same way with on and off exchanged.
+at a handback duty that follows the new load and the present input voltage, and the compensator
+continues from that duty without a bump. An overshoot is handled the same way with on and off exchanged.
 
 While the unit owns the gates, the compensator is preloaded after every duty word with the
 handback duty, and the unit puts the same duty on the words that reach ``qd_dpwm``, so the pulses
@@ -226,6 +226,15 @@ entry (set by the entry sample, lowered by every sample in drive and hold). With
 error fell by ``P - T`` while the current rose by ``Vd``, and the part ``max(0, -T)`` of that fall
 lies beyond the load. Hold therefore removes the share ``max(0, -T) / (P - T)`` of ``Vd``.
 
+That share assumes that the error follows the current. The output filter of this stage has a
+time constant of 1.2 us (800 uF and 1.5 mOhm), which is as long as drive itself, so at the end of
+drive the capacitor still holds charge that the ESR drop of the excess current hides. At the
+release from 50 A to 10 A at 48 V, drive ends with the plant's Vout 44 mV below the reference,
+after a peak of 133 mV above it, and with the current 64 A below the load. The ESR share is then 25% of ``Vd`` where 59% lies beyond
+the load. When the capacitor ends drive with the charge it began with, the current crossed the
+load halfway through drive. Once the error has gone below zero, hold therefore removes at least
+half of ``Vd``.
+
 From V, Vd, P and T of every clock t in hold the unit forms
 
     A = floor((Vd - V) / 2^12)
@@ -233,8 +242,11 @@ From V, Vd, P and T of every clock t in hold the unit forms
     C = floor(Vd / 2^12)
     E = floor(max(0, -T) / 32)
 
-multiplies ``A * B`` and ``C * E`` in two stages, and ``enough = (A * B >= C * E)`` is seen in
-clock t + 4. Hold ends in the first clock in which V is 0 or below, or ``enough`` is set. When the
+multiplies ``A * B`` and ``C * E`` in two stages, and
+
+    enough = (A * B >= C * E) and (E = 0 or 2 * A >= C)
+
+is seen in clock t + 4. Hold ends in the first clock in which V is 0 or below, or ``enough`` is set. When the
 error never went below zero, E is 0, and hold ends four clocks after the first hold clock in which
 V is no longer above Vd.
 
@@ -299,7 +311,9 @@ blocks have been averaged, D is ``TRN_HANDBACK.DUTY``.
 Handback duty
 ~~~~~~~~~~~~~
 
-The duty at the new load differs from D by the losses that depend on the load. On this stage the
+The duty at the new load and input differs from D in two ways. The part of D that stands for
+Vout/Vin scales with the input voltage, so it must follow a source step that comes with the load
+step or causes the entry. The losses that depend on the load move the rest. On this stage the
 largest part is the dead time before the high-side turn-on: where a phase's valley current is
 below zero, the high-side body diode carries it through that dead time, and the switch node sits
 at Vin instead of ground, which adds ``dead_rise / (16 P)`` to the effective duty (327 duty LSB at
@@ -308,13 +322,22 @@ the reset dead time of 96 fine steps). At 10 A and six phases every valley is ne
 40 LSB between 10 A and 50 A at 48 V.
 
 The unit therefore keeps a load term L, in duty LSB, formed from the newest phase currents, and
-the handback duty is
+with each duty block the kept Vin code ``V_ref`` of the clock of the block's first word. With R
+the interpolated reciprocal of the newest Vin code (see Load term), the handback duty is
 
-    H = clamp(D + L - L_ref, 0, 65535)
+    G = floor((V_ref * R + 2^11) / 2^12)        2^14 when either Vin code is missing
+    H = clamp(floor(((D - L_ref) * G + 2^13) / 2^14) + L, 0, 65535)
 
-with D and ``L_ref`` of the entry (both follow the older block while the unit is idle). Before
-two blocks have been averaged, H is ``TRN_HANDBACK.DUTY``. H is registered every clock, so H in
-clock t follows L of clock t - 1, and it is frozen by the final preload (see Handback).
+with D, ``L_ref`` and ``V_ref`` of the entry (all follow the older block while the unit is idle).
+G is the ratio of the two input voltages in units of 2^-14. At a steady source G is 2^14 or
+2^14 + 1 over the input range of 36 V to 60 V, so H then lies within 2 LSB above
+``D + L - L_ref``. The load term itself is not scaled,
+because its resistive part already divides by the newest Vin and its dead-time part does not
+depend on Vin. Before two blocks have been averaged, H is ``TRN_HANDBACK.DUTY``.
+
+H is registered every clock (``pin_duty``). H in clock t follows L of clock t - 1, and D,
+``L_ref``, ``V_ref`` and R of clock t - 5, through one register stage, the two-stage multiplier
+and a rounding stage. H is frozen by the final preload (see Handback).
 
 Load term
 ~~~~~~~~~
@@ -424,9 +447,8 @@ Measured response
 
 The step cases of the top-level testbench (``make run-top_trn_step``) start the converter as you
 would: the sequencer configuration, ``SMP_LEAD.IPH_LEAD`` of 12 and ``TRN_CTRL.EN``, then enable,
-soft start and power good at 45 A, where every phase current stays positive, so that the soft
-start in diode emulation ends in continuous conduction. The load then ramps to 10 A at 0.1 A/us
-and settles for 400 us. Each case steps the load to 50 A at 100 A/us, measures the plant's Vout
+soft start and power good at 5 A. The load then ramps to 10 A at 0.1 A/us and settles for
+400 us. Each case steps the load to 50 A at 100 A/us, measures the plant's Vout
 for 60 us, waits 100 us, releases to 10 A at 100 A/us and measures again. A case fails when a
 deviation exceeds 360 mV, when Vout is outside 1% of 12 V later than 30 us after the step
 starts, when the unit never entered, or on any fault event. The cases use bank 0 with the reset
@@ -443,14 +465,25 @@ Case                        Input
                             conversion returned after the longest latency of 40 clocks
 ==========================  ===========================================================
 
-The four cases were run on this revision of the unit, and none reached a step. With the start
-load applied from the enable, the current-sink load of the plant pulled Vout to -0.7 V and
-overcurrent latched before the soft start. With the start load drawn in proportion to Vout,
-phase 1 trips overcurrent in the soft start at 20 A to 22 A and 5.2 V to 5.6 V in all four cases,
-the three hiccup restarts trip the same way, and the fourth trip latches. The unit is not active
-in soft start, so the step target is not measured on this revision and the cases stay in the
-known issues. The DPWM unit bench (``make run-dpwm``) passes with the force-on rule below, 26
-tests.
+Each case was run once on seed 1, in its own process with ``+SHARD`` and the run arguments of
+the Makefile. The deviation is the largest distance of the plant's Vout from 12 V, and the
+settling time is the last time that Vout was outside 1% after the step starts, where 0.0 means
+that it never left the band.
+
+==========================  ==================  ==================  ======
+Case                        10 A to 50 A        50 A to 10 A        Result
+==========================  ==================  ==================  ======
+``trn_step_10_50``          112.7 mV, 0.0 us    116.0 mV, 0.0 us    pass
+``trn_step_36v``            115.6 mV, 0.0 us    112.0 mV, 0.0 us    pass
+``trn_step_60v``            116.1 mV, 0.0 us    120.9 mV, 1.5 us    pass
+``trn_step_40v_slow_adc``   1,994.6 mV          not made            fail
+==========================  ==================  ==================  ======
+
+In ``trn_step_40v_slow_adc`` the source step itself is handed back at the scaled duty, and the
+output settles at 10 A with a common duty of 19346 and power good held. After the handback of
+the 10 A to 50 A step, phase 1 trips overcurrent in consecutive periods, and the hiccup restarts
+end in a latch. The trips began with the hold rule that removes at least half of ``Vd``, and
+their cause has not been traced.
 
 Interaction with qd_dpwm
 ------------------------

@@ -105,7 +105,7 @@ requirements.
 | 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | Vout 11.986 to 12.011 V (largest deviation 0.12%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
 | Real 15% overvoltage during spikes trips within 2 us | safe state 0.014 us after the onset, also with an inverter strobe at the same time | `make test` (top_fault_spike) |
 | Steady-state duty within 2 LSB of the floating-point model | every duty latched over 120 master periods within 0.571 LSB (48 V, 10 A), 0.559 LSB (48 V, 45 A), 0.421 LSB (36 V, 45 A) and 0.396 LSB (60 V, 45 A) of the floating-point compensator fed with the same samples and preloads. Not measured at 60 A, where the integrated design trips in the start (known issue) | `make test` (top_float_*) |
-| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.8 mV at 48 V, 115.6 mV at 36 V, 116.1 mV at 60 V and 118.3 mV at 40 V with the slowest Vout conversion, Vout never outside 1%. The 50 A to 10 A release (no target): 237.4 mV and 33.4 us at 48 V, 214.7 mV and 21.8 us at 36 V, 227.3 mV and 33.4 us at 60 V, 246.5 mV and 38.7 us at 40 V | `make test` (top_trn_step) |
+| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 112.7 mV at 48 V, 115.6 mV at 36 V and 116.1 mV at 60 V, Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 116.0 mV and never outside 1% at 48 V, 112.0 mV and never outside 1% at 36 V, 120.9 mV and 1.5 us at 60 V. At 40 V with the slowest Vout conversion the step trips overcurrent after its handback (known issue) | `make test` (top_trn_step) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 3.591 A, 1.506 times the minimum. Five phases 1.545 times (missed), three phases 0.999 times, four phases at 40 V 1.120 times (missed) | `make test` (top_ripple) |
 | Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.3% (4,353 of 4,429), branches 97.3% (7,519 of 7,724), 21 of 22 cover points hit (`SeqStopCover_C` missed, known issue) | `make coverage` after `make test` |
@@ -138,12 +138,13 @@ Open cases, all kept in `dv/known_issues.txt`:
   fast soft start from 3 V at 5 A and a fast soft stop trip overcurrent (`seq_stop_restart`,
   `seq_cold_start`). The handover from soft start to regulation works in every case that
   reaches it.
-- Load transients: the 50 A to 10 A release settles in 33.4 us at 48 V and at 60 V and in
-  38.7 us at 40 V with the slowest conversion, against the 30 us the cases also ask of the
-  release. A source step from 48 V to 40 V hands back a duty that does not follow Vout over Vin,
-  so power good drops (`trn_step_10_50`, `trn_step_60v`, `trn_step_40v_slow_adc`). `qd_transient` enters once in the handover
+- Load transients: after the handback of a 10 A to 50 A step, overcurrent can trip in
+  consecutive periods and restart the converter through hiccups, at 40 V with the slowest Vout
+  conversion (`trn_step_40v_slow_adc`) and in the second step at 48 V (`xient_handback`). This
+  began with the hold rule that removes at least half of the drive volt-seconds, and its cause
+  has not been traced. `qd_transient` enters once in the handover
   to regulation at 48 V and 5 A, before any step (`xient_handback`, `xient_commit`), re-arms only
-  inside its exit window so that steps 10 us apart give two entries (`xient_repeat`), and at 36 V
+  inside its exit window so that steps 10 us apart give three entries (`xient_repeat`), and at 36 V
   the handover leaves Vout at 11.64 V so that the unit never arms (`xient_vin_low`). A step in
   soft start trips overcurrent (`xient_soft_start`), and the shed case sees no change of the
   active mask while it watches (`xient_shed`).
