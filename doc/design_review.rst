@@ -380,8 +380,9 @@ proofs and the review of the code.
        The output filter's time constant (1.2 us) is as long as drive, so the capacitor still
        holds charge that the ESR drop hides.
      - high
-     - Once the error has gone below zero, hold removes at least half of the drive
-       volt-seconds.
-     - ``top_trn_step`` releases at 36 V, 48 V and 60 V, within 1% after at most 1.5 us. Known
-       issue: overcurrent hiccups after the handback of some 10 A to 50 A steps
-       (``trn_step_40v_slow_adc``, ``xient_handback``), not yet traced.
+     - None yet. A hold that removed at least half of the drive volt-seconds once the error went
+       below zero settled every release within 1.5 us, but after a 10 A to 50 A step it also took
+       away half of the rise the load needs, and phases tripped overcurrent after the handback
+       (``trn_step_40v_slow_adc``, ``xient_handback``), so it was dropped.
+     - ``top_trn_step`` release figures at 36 V, 48 V and 60 V, known issue where a release
+       stays outside 1% past 30 us.

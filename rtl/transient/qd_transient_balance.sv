@@ -121,9 +121,6 @@ module qd_transient_balance
   end
 
   // Remove the share of the drive volt-seconds that stands for the excess current
-  //
-  // Once the error has crossed zero, at least half of them are removed. The ESR share alone
-  // misses the charge still on the capacitor at the end of drive, which the ESR drop hides.
   localparam int unsigned VoltShift = VoltSecW - FactorW + 1;
   localparam int unsigned SpanShift = 5;
   localparam int unsigned SpanW = RefW + 2;
@@ -141,8 +138,6 @@ module qd_transient_balance
   logic signed [ProductW-1:0] excess_product;
   logic                       enough_q;
   logic                       hold_q;
-  logic                       half_q;
-  logic                       half_aligned_q;
 
   assign span   = SpanW'(peak_q) - SpanW'(trough_q);
   assign excess = (trough_q < 0) ? -SpanW'(trough_q) : '0;
@@ -156,21 +151,16 @@ module qd_transient_balance
       excess_scaled_q  <= '0;
       enough_q         <= 1'b0;
       hold_q           <= 1'b0;
-      half_q           <= 1'b0;
-      half_aligned_q   <= 1'b0;
     end else begin
       hold_q <= hold_i;
       if (drive_i) begin
         drive_volt_sec_q <= volt_sec_q;
       end
       removed_scaled_q <= FactorW'((drive_volt_sec_q - volt_sec_q) >>> VoltShift);
-      span_scaled_q <= FactorW'(span >>> SpanShift);
-      drive_scaled_q <= FactorW'(drive_volt_sec_q >>> VoltShift);
-      excess_scaled_q <= FactorW'(excess >>> SpanShift);
-      half_q <= (excess_scaled_q == '0) ||
-          ((FactorW + 1)'(removed_scaled_q) <<< 1 >= (FactorW + 1)'(drive_scaled_q));
-      half_aligned_q <= half_q;
-      enough_q <= removed_product_valid && (removed_product >= excess_product) && half_aligned_q;
+      span_scaled_q    <= FactorW'(span >>> SpanShift);
+      drive_scaled_q   <= FactorW'(drive_volt_sec_q >>> VoltShift);
+      excess_scaled_q  <= FactorW'(excess >>> SpanShift);
+      enough_q         <= removed_product_valid && (removed_product >= excess_product);
     end
   end
 
