@@ -251,13 +251,11 @@ proofs and the review of the code.
        from the reference in use, where a healthy loop must be correcting an error and so changes
        the code. A rule that needs the duty at a clamp was tried and dropped, because an
        overcurrent trips before the duty winds up when the converter is stuck. A code frozen
-       inside the band is found only when the reference moves. A cycle-by-cycle current limit
-       (any synchronized overcurrent flag, ``limit_i`` of qd_sample) also restarts the span,
-       because the truncated pulses no longer follow the duty words.
+       inside the band is found only when the reference moves.
      - ``fault_faulted_phase`` and ``fault_vin_dip`` (no stuck trip while Vout is regulated,
        both still fail for other causes in the known issues), ``fault_adc_steady`` (code frozen
        under a reference step of 100 codes trips in 20.6 us), sample unit bench ``stuck`` (edge
-       of the band and one code past it, no flag with a current limit every 150 clocks).
+       of the band and one code past it).
    * - 24
      - At light load the soft start in diode emulation lifts a prebias above the target, and it
        ends at a duty far below Vout over Vin, so leaving diode emulation sinks current and trips

@@ -30,7 +30,6 @@ Port                 Dir  Type or width           Description
 ``timing_i``         in   ``phase_timing_t`` x6   Per-phase timing bus from ``qd_dpwm``
 ``active_i``         in   ``phase_mask_t``        Active phase mask
 ``duty_i``           in   ``duty_word_t``         Common duty from ``qd_comp``
-``limit_i``          in   1                       Any synchronized overcurrent flag, for the stuck rule
 ``vref_i``           in   ``ref_t``               Reference in use (``qd_seq``), for the stuck rule
 ``vout_req_o``       out  1                       Vout conversion request
 ``vout_data_i``      in   12                      Vout code
@@ -354,11 +353,9 @@ Rail run                   Per ADC (Vout, each current ADC, and each auxiliary c
                            ``rail_run``. A code off the rail clears the count
 ``vout_stuck`` (span)      The unit tracks the lowest and highest common duty received on
                            ``duty_i`` since the Vout code last changed or was last inside the
-                           band. An untainted Vout code that differs from the last one, that
-                           lies inside the band, or that arrives in or after a clock with
-                           ``limit_i`` high since the last untainted code, restarts the tracking
-                           from the latest duty word and clears the flag. An equal code outside
-                           the band sets the flag
+                           band. An untainted Vout code that differs from the last one, or that
+                           lies inside the band, restarts the tracking from the latest duty word
+                           and clears the flag. An equal code outside the band sets the flag
                            when the highest minus the lowest duty is more than
                            ``vout_stuck_span``
 ``iph_stuck`` (flat)       Per phase, counted at each ``phase_current_o`` with both flags clear.

@@ -88,10 +88,6 @@ void qd_sample_duty(qd_sample_t *state, int duty) {
   if (duty > state->duty_high) state->duty_high = duty;
 }
 
-void qd_sample_limit(qd_sample_t *state) {
-  state->limit_seen = 1;
-}
-
 void qd_sample_band(qd_sample_t *state, int vref, int margin) {
   state->band_low = vref > margin * 256 ? vref - margin * 256 : 0;
   state->band_high = vref + margin * 256;
@@ -161,9 +157,8 @@ static void track_stuck(qd_sample_t *state, const qd_sample_cfg_t *cfg, int code
   }
   state->rail_flag = cfg->rail_run != 0 && state->rail_count >= cfg->rail_run;
 
-  /* restart or test the duty span, which counts only away from the reference and
-     restarts after a current limit */
-  if (!state->have_last_code || code != state->last_code || state->limit_seen ||
+  /* restart or test the duty span, which counts only away from the reference */
+  if (!state->have_last_code || code != state->last_code ||
       (code * 256 >= state->band_low && code * 256 <= state->band_high)) {
     state->have_last_code = 1;
     state->last_code = code;
@@ -175,7 +170,6 @@ static void track_stuck(qd_sample_t *state, const qd_sample_cfg_t *cfg, int code
              state->duty_high - state->duty_low > cfg->vout_stuck_span) {
     state->span_flag = 1;
   }
-  state->limit_seen = 0;
 }
 
 qd_vout_result_t qd_sample_vout(qd_sample_t *state, const qd_sample_cfg_t *cfg, int received,
@@ -749,10 +743,6 @@ void qd_dpi_sample_config(int instance, int slew_limit, int escape_run, int tain
 
 void qd_dpi_sample_duty(int instance, int duty) {
   qd_sample_duty(&sample_state[sample_index(instance)], duty);
-}
-
-void qd_dpi_sample_limit(int instance) {
-  qd_sample_limit(&sample_state[sample_index(instance)]);
 }
 
 void qd_dpi_sample_band(int instance, int vref, int margin) {

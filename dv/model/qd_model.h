@@ -110,7 +110,6 @@ typedef struct {
   int duty_low;
   int duty_high;
   int span_flag;
-  int limit_seen;
   int band_low;
   int band_high;
   int taint_count;
@@ -125,7 +124,6 @@ void qd_sample_reset(qd_sample_t *state);
 
 /* Common duty word sampled by the unit, in clock order with the samples */
 void qd_sample_duty(qd_sample_t *state, int duty);
-void qd_sample_limit(qd_sample_t *state);
 
 /* Reference and margin of the Vout stuck rule, as seen in clock 0 of the next sample */
 void qd_sample_band(qd_sample_t *state, int vref, int margin);
@@ -820,7 +818,6 @@ void qd_dpi_sample_reset(int instance);
 void qd_dpi_sample_config(int instance, int slew_limit, int escape_run, int taint_warn_run,
                           int rail_run, int vout_stuck_span);
 void qd_dpi_sample_duty(int instance, int duty);
-void qd_dpi_sample_limit(int instance);
 void qd_dpi_sample_band(int instance, int vref, int margin);
 /* Returns code | substituted << 12 | missing << 13 | periodic << 14 | kind << 16 */
 int qd_dpi_sample_vout(int instance, int received, int code, int tainted, int active_count);

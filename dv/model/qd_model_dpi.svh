@@ -17,7 +17,6 @@ import "DPI-C" function void qd_dpi_sample_duty(
   input int unit_index,
   input int duty
 );
-import "DPI-C" function void qd_dpi_sample_limit(input int unit_index);
 import "DPI-C" function void qd_dpi_sample_band(
   input int unit_index,
   input int vref,

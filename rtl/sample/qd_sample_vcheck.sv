@@ -13,7 +13,6 @@ module qd_sample_vcheck
     input  logic              missing_i,
     input  logic              duty_valid_i,
     input  duty_t             duty_i,
-    input  logic              limit_i,
     input  logic       [ 7:0] rail_run_i,
     input  logic       [11:0] stuck_span_i,
     input  ref_t              vref_i,
@@ -55,7 +54,6 @@ module qd_sample_vcheck
   vout_code_t                  code_last_q;
   logic                        code_seen_q;
   logic                        span_flag_q;
-  logic                        limit_seen_q;
   logic       [    TaintW-1:0] taint_count_q;
   logic                        taint_flag_q;
   logic       [AlignDelay-1:0] stuck_delay_q;
@@ -102,28 +100,20 @@ module qd_sample_vcheck
   // Track the duty span since the code last changed or sat in the band
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      duty_seen_q  <= 1'b0;
-      duty_last_q  <= '0;
-      track_q      <= 1'b0;
-      duty_min_q   <= '0;
-      duty_max_q   <= '0;
-      code_last_q  <= '0;
-      code_seen_q  <= 1'b0;
-      span_flag_q  <= 1'b0;
-      limit_seen_q <= 1'b0;
+      duty_seen_q <= 1'b0;
+      duty_last_q <= '0;
+      track_q     <= 1'b0;
+      duty_min_q  <= '0;
+      duty_max_q  <= '0;
+      code_last_q <= '0;
+      code_seen_q <= 1'b0;
+      span_flag_q <= 1'b0;
     end else begin
       if (duty_valid_i) begin
         duty_seen_q <= 1'b1;
         duty_last_q <= duty_i;
       end
-      if (clean) begin
-        limit_seen_q <= 1'b0;
-      end else if (limit_i) begin
-        limit_seen_q <= 1'b1;
-      end
-
-      // A current limit cuts the pulses short of the duty words, so the span restarts
-      if (clean && (changed || !away || limit_seen_q || limit_i)) begin
+      if (clean && (changed || !away)) begin
         track_q     <= restart_valid;
         duty_min_q  <= restart_min;
         duty_max_q  <= restart_max;

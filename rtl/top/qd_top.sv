@@ -305,7 +305,6 @@ module qd_top
       .timing_i       (timing),
       .active_i       (active_mask),
       .duty_i         (common_duty),
-      .limit_i        (|ocp_sync),
       .vref_i         (seq_ctrl.vref),
       .vout_req_o     (vout_req_o),
       .vout_data_i    (vout_data_i),

@@ -66,7 +66,6 @@ module qd_sample_tb;
   phase_mask_t active_set;
   phase_mask_t active_drawn;
   duty_word_t duty_word;
-  logic current_limit;
   ref_t vref_word;
   logic vout_req;
   vout_code_t vout_data;
@@ -98,7 +97,6 @@ module qd_sample_tb;
       .timing_i       (timing),
       .active_i       (active),
       .duty_i         (duty_word),
-      .limit_i        (current_limit),
       .vref_i         (vref_word),
       .vout_req_o     (vout_req),
       .vout_data_i    (vout_data),
@@ -146,7 +144,6 @@ module qd_sample_tb;
   int blank_slot;
   int stuck_code;
   int duty_step;
-  int limit_every;
   real phase_duty_start;
   real phase_duty_end;
   int lower_grid_period;
@@ -756,7 +753,6 @@ module qd_sample_tb;
       observe_requests();
       detect_strobe();
       decide_samples();
-      feed_limit();
       process_entries();
       feed_duty();
       record_own();
@@ -1173,11 +1169,8 @@ module qd_sample_tb;
              )
              ));
       checks++;
-      if (int'(cluster_sum.at) != qd_dpi_sched_out(
-              0, SchedSumAt
-          ) || int'(cluster_sum.edge_time) != qd_dpi_sched_out(
-              0, SchedSumEdge
-          ))
+      if (int'(cluster_sum.at) != qd_dpi_sched_out(0, SchedSumAt) ||
+          int'(cluster_sum.edge_time) != qd_dpi_sched_out(0, SchedSumEdge))
         fail($sformatf(
              "cluster sum at %05h edge %05h, expected %05h %05h",
              cluster_sum.at,
@@ -1405,11 +1398,6 @@ module qd_sample_tb;
     end
   endfunction
 
-  // Current limit of this clock, ahead of the samples of this clock
-  function automatic void feed_limit();
-    if (current_limit) qd_dpi_sample_limit(0);
-  endfunction
-
   // Duty words sampled in this clock, after the samples of this clock
   function automatic void feed_duty();
     if (duty_word.valid) qd_dpi_sample_duty(0, int'(duty_word.duty));
@@ -1434,7 +1422,6 @@ module qd_sample_tb;
     aux_valid <= 1'b0;
     inv_strobe <= 1'b0;
     duty_word <= '0;
-    current_limit <= 1'b0;
   endfunction
 
   // Inputs of the next clock
@@ -1591,9 +1578,6 @@ module qd_sample_tb;
     end else begin
       duty_word.valid <= 1'b0;
     end
-
-    // current-limit pulses
-    current_limit <= (limit_every > 0) && (next % longint'(limit_every) == 13);
   endfunction
 
   // Code kinds and configuration drawn once per master period
@@ -1657,7 +1641,6 @@ module qd_sample_tb;
     blank_slot = -1;
     stuck_code = -1;
     duty_step = 0;
-    limit_every = 0;
     phase_duty_start = 0.25;
     phase_duty_end = 0.25;
     lower_grid_period = 0;
@@ -1939,7 +1922,6 @@ module qd_sample_tb;
     int seen_rail;
     int seen_band;
     int seen_outside;
-    int seen_limit;
     begin_test("stuck");
     default_settings();
     stuck_code = 2048;
@@ -1965,16 +1947,7 @@ module qd_sample_tb;
     run_periods(20);
     seen_outside = stuck_seen - seen_mid - seen_rail - seen_band;
     $display("  stuck flag one code outside the band high in %0d clocks", seen_outside);
-    seen_rail   = seen_rail + seen_outside;
-
-    // a current limit every 150 clocks restarts the span, so a steady code is no fault
-    stuck_code  = 2048;
-    duty_step   = 60;
-    limit_every = 150;
-    run_periods(20);
-    seen_limit = stuck_seen - seen_mid - seen_rail;
-    $display("  stuck flag with current limits high in %0d clocks", seen_limit);
-    limit_every = 0;
+    seen_rail = seen_rail + seen_outside;
 
     // zero limits: no span or rail rule, a taint warning on every tainted sample
     stuck_code = 2048;
@@ -1988,7 +1961,7 @@ module qd_sample_tb;
     $display("  stuck flag with zero limits high in %0d clocks", stuck_seen - seen_mid - seen_rail);
     end_test(
         seen_mid > 0 && seen_rail > seen_outside && seen_band == 0 && seen_outside > 0 &&
-             seen_limit == 0 && stuck_seen == seen_mid + seen_rail);
+             stuck_seen == seen_mid + seen_rail);
   endtask
 
   // Missing and late conversions are substituted on time
