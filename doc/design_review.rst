@@ -382,5 +382,5 @@ proofs and the review of the code.
        below zero settled every release within 1.5 us, but after a 10 A to 50 A step it also took
        away half of the rise the load needs, and phases tripped overcurrent after the handback
        (``trn_step_40v_slow_adc``, ``xient_handback``), so it was dropped.
-     - ``top_trn_step`` release figures at 36 V, 48 V and 60 V, known issue where a release
-       stays outside 1% past 30 us.
+     - ``top_trn_step`` release figures at 36 V, 40 V, 48 V and 60 V (within 1% after 2.8 to
+       25.8 us) and the releases of ``top_xient``, which stay outside 1% for up to 43.3 us.

@@ -686,59 +686,48 @@ settle for 400 us and then step to 50 A and back to 10 A at 100 A/us. ``trn_step
 moves the source from 48 V to 40 V at 5 A and sets the Vout conversion latency to 40 clocks. These
 cases hold both the step and the release to 360 mV and 30 us.
 
-Every case of both tests was run once on seed 1, in the shards of the Makefile
-(``+SHARD``) with its run arguments, twelve processes at a time on a shared machine. The deviation is in mV and the
-settling time is the time to stay within 1% of 12 V, in us, where 0.0 means that Vout never left
-the band.
+Every case of both tests was run once on seed 1 in ``make test`` of ``bash .ci/run``, in the
+shards of the Makefile. The deviation is in mV and the settling time is the time to stay within
+1% of 12 V, in us, where 0.0 means that Vout never left the band.
 
-=====================  ======  ====================  ====================  ======  ==========
-Case                   Input   10 A to 50 A          50 A to 10 A          Result  CPU time
-=====================  ======  ====================  ====================  ======  ==========
-trn_step_10_50         48 V    112.7 mV, 0.0 us      116.0 mV, 0.0 us      pass    262 s
-trn_step_36v           36 V    115.6 mV, 0.0 us      112.0 mV, 0.0 us      pass    278 s
-trn_step_60v           60 V    116.1 mV, 0.0 us      120.9 mV, 1.5 us      pass    265 s
-trn_step_40v_slow_adc  40 V    1,994.6 mV, 60.0 us   not made              fail    291 s
-xient_vin_high         60 V    132.0 mV, 2.1 us      111.2 mV, 0.0 us      pass    163 s
-xient_handback         48 V    114.3 mV, 0.0 us      119.7 mV, 0.0 us      fail    179 s
-                               1,534.9 mV, 60.0 us   not made
-xient_commit (trial)   48 V    102.9 mV, 0.0 us      105.3 mV, 0.0 us      fail    323 s
-xient_shed             48 V    96.8 mV, 0.0 us                             fail    174 s
-xient_vin_low          36 V    396.9 mV, 60.0 us     168.4 mV, 0.3 us      fail    124 s
-=====================  ======  ====================  ====================  ======  ==========
+=====================  ======  ====================  ====================  ======
+Case                   Input   10 A to 50 A          50 A to 10 A          Result
+=====================  ======  ====================  ====================  ======
+trn_step_10_50         48 V    101.1 mV, 0.0 us      141.4 mV, 23.3 us     pass
+trn_step_36v           36 V    115.3 mV, 0.0 us      212.3 mV, 21.8 us     pass
+trn_step_60v           60 V    116.0 mV, 0.0 us      187.4 mV, 25.8 us     pass
+trn_step_40v_slow_adc  40 V    114.0 mV, 0.0 us      128.6 mV, 2.8 us      pass
+xient_vin_low          36 V    114.5 mV, 0.0 us      213.5 mV, 21.8 us     pass
+xient_vin_high         60 V    130.5 mV, 2.1 us      169.4 mV, 35.8 us     pass
+=====================  ======  ====================  ====================  ======
 
-Every step and release at 36 V, 48 V and 60 V met the target of 360 mV and 30 us, except in
-``xient_handback``, where overcurrent trips after the handback of the second step. At 40 V the
-step trips overcurrent after its handback. The CPU time of ``xient_commit`` includes
-``xient_start``, which ran in the same shard. Every case except ``xient_fault``, which ends at the
-latch, reported 0 missed updates, a path latency of 15 clocks and no shoot-through.
+Every step met the target of 360 mV and 30 us. The xient cases report the release without
+holding it to 30 us, and the release of ``xient_vin_high`` stays outside 1% for 35.8 us. Of the
+xient cases only ``xient_repeat`` fails (see the known issues).
 
 =================  ======  =============================================================
 Case               Result  Figure
 =================  ======  =============================================================
 xient_start        pass    800 soft-start periods, regulate 2,026.7 us after the enable,
-                           power good 98.3 us later at 12.068 V, 12.028 V at 10 A
-xient_vin_low      fail    the handover at 36 V leaves Vout at 11.64 V at power good
-                           and 11.84 V at 10 A, so the unit stays disarmed and the step
-                           gives no entry
+                           power good 98.3 us later at 12.005 V, 12.003 V at 10 A
+xient_vin_low      pass    as in the table above
 xient_vin_high     pass    as in the table above
-xient_handback     fail    an entry in the handover to regulation before the steps, so
-                           five entries against four, and overcurrent hiccups after
-                           the handback of the second step; 125 preloads and words,
-                           0 errors
-xient_repeat       fail    three entries for five steps 10 us apart, 262.7 mV, Vout
-                           11.76 V 60 us after the last step
-xient_soft_start   fail    overcurrent hiccups on phase 1 after the step to 50 A at
-                           1.36 V in soft start, then a latch
-xient_fault        pass    safe state 76 fine steps after the pin, 49 clocks into a
+xient_handback     pass    four entries for two steps and releases, 112.3 and 147.1 mV
+                           up (within 1% after 0.0 and 1.0 us), 261.0 and 252.3 mV
+                           down (38.3 and 43.3 us outside 1%, not held to 30 us)
+xient_repeat       fail    steps 0 and 1 enter, steps 2 to 4 come before Vout is back
+                           in the exit window and have none, then overcurrent hiccups
+xient_soft_start   pass    step to 50 A at 1.25 V in soft start, regulate 2,300.1 us
+                           after soft start began, no entry and no fault event
+xient_fault        pass    safe state 84 fine steps after the pin, 49 clocks into a
                            transient with six gates on (limit 128)
-xient_shed         fail    no change of the active mask recorded in the step window,
-                           mask 0x3F at 50 A
-xient_commit       fail    the handover entry is taken for the trial step's entry, so
-                           the commit inside a transient is not made
+xient_shed         pass    107.3 mV with a shed to 0x03 pending, every allowed phase
+                           active one clock after the entry
+xient_commit       pass    trial entry 572 clocks after the step; the commit inside
+                           the transient takes bank 1 after the handback, 108.2 mV
 =================  ======  =============================================================
 
-The reasons are listed with each case in the known issues. ``make run-top_trn_step`` and
-``make run-top_xient`` were not run as whole tests with these cases, and no other seed was run.
+The reason of the failing case is listed in the known issues. No other seed was run.
 
 Results
 -------

@@ -105,10 +105,10 @@ requirements.
 | No missed update in fault-free tests | 0 in every fault-free top-level case | `make test` (top_*) |
 | 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | Vout 11.986 to 12.011 V (largest deviation 0.12%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
 | Real 15% overvoltage during spikes trips within 2 us | safe state 0.014 us after the onset, also with an inverter strobe at the same time | `make test` (top_fault_spike) |
-| Steady-state duty within 2 LSB of the floating-point model | every duty latched over 120 master periods within 0.571 LSB (48 V, 10 A), 0.559 LSB (48 V, 45 A), 0.421 LSB (36 V, 45 A) and 0.396 LSB (60 V, 45 A) of the floating-point compensator fed with the same samples and preloads. Not measured at 60 A, where the integrated design trips in the start (known issue) | `make test` (top_float_*) |
-| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 112.7 mV at 48 V, 115.6 mV at 36 V and 116.1 mV at 60 V, Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 116.0 mV and never outside 1% at 48 V, 112.0 mV and never outside 1% at 36 V, 120.9 mV and 1.5 us at 60 V. At 40 V with the slowest Vout conversion the step trips overcurrent after its handback (known issue) | `make test` (top_trn_step) |
+| Steady-state duty within 2 LSB of the floating-point model | every duty latched over 120 master periods within 0.568 LSB (48 V, 10 A), 0.559 LSB (48 V, 45 A), 0.408 LSB (36 V, 45 A) and 0.351 LSB (60 V, 45 A) of the floating-point compensator fed with the same samples and preloads. Not measured at 60 A, where the integrated design trips in the start (known issue) | `make test` (top_float_*) |
+| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 115.3 mV at 36 V, 116.0 mV at 60 V and 114.0 mV at 40 V with the slowest Vout conversion, Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 212.3 mV and 21.8 us at 36 V, 187.4 mV and 25.8 us at 60 V, 128.6 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 35.8 us at 60 V (`xient_vin_high`) | `make test` (top_trn_step, top_xient) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
-| Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 3.591 A, 1.506 times the minimum. Five phases 1.545 times (missed), three phases 0.999 times, four phases at 40 V 1.120 times (missed) | `make test` (top_ripple) |
+| Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 3.578 A, 1.501 times the minimum. Five phases 1.539 times (missed), four phases at 40 V 1.169 times (missed) | `make test` (top_ripple) |
 | Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.3% (4,353 of 4,429), branches 97.3% (7,519 of 7,724), 21 of 22 cover points hit (`SeqStopCover_C` missed, known issue) | `make coverage` after `make test` |
 | 480 MHz at the slow ASAP7 corner | 206,391 cells with the units kept, 33,021.5 um2 with the three bank macros; setup slack +547.3 ps at the slow corner and +1,112.0 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -19.7 ps and -61.5 ps, not meaningful before the clock tree). Per-unit table in `doc/synthesis.rst` | `make synth` |
 | Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | `qd_phase` only: 3,535 cells, 0 routing violations, setup +74.8 ps (slow) and +651.2 ps (fast), hold +16.8 ps and +3.1 ps. The other units were not laid out | `make pnr PNR_UNIT=phase` |
@@ -117,7 +117,7 @@ requirements.
 
 Missed targets:
 
-- The shed-to-four ripple target is missed in closed loop on the RTL (1.506 times), and so are the
+- The shed-to-four ripple target is missed in closed loop on the RTL (1.501 times), and so are the
   five-phase case and the four-phase case at 40 V. The descent steps at most 1/64 period and
   each trial takes about 11 periods, so 300 periods are too few to reach the minimum. The
   estimate rule itself meets the target on the plant model (`make ripple-check`, 1.013 times),
@@ -132,38 +132,26 @@ Missed targets:
 
 Open cases, all kept in `dv/known_issues.txt`:
 
-- Sequencing: the reference slews at every clean sample instead of stepping once per master
-  period, which removed the per-phase duty kick that tripped the fast soft start and soft stop,
-  and a step to 50 A in soft start regulates. A start into a 12 V prebias at light load clamps
-  its overshoot in diode emulation and then restores the measured duty once the output is back
-  at the reference, so the restarts regulate about 100 us after the hiccup wait or the latch
-  release. Tracking follows the tracking code at the soft-start step, so a step of the code no
-  longer trips overcurrent or the Vout span rule. `hiccup_clamp_restart` still reads the common
-  duty 2 LSB below its clamp at 16.5 V input before the trip. In `seq_track_margin` the output
-  settles slowly after every reference move (11.924 V 200 us after margining down to 11.88 V).
-  `seq_stop_restart` logs one Vout taint-run warning as the channels start, and the soft stop of
-  `seq_cold_start` leaves Vout at 4.4 V, because the output falls at about 15 V/ms behind a
-  24 V/ms reference. The 60 A start from a 12 V output droops to 11.70 V during the prebias
-  measurement, and recharging it at full load holds phases 3 and 4 at the 18 A cycle-by-cycle
-  limit until the fault latches (`float_full`, `loop_float`).
-- Load transients: the 50 A to 10 A release settles in 25.9 us at 48 V, but in 33.4 us at
-  60 V and in 38.7 us at 40 V with the slowest conversion, against the 30 us the cases also ask
-  of the release. A source step from 48 V to 40 V hands back a duty that does not follow Vout
-  over Vin, so power good drops (`trn_step_60v`, `trn_step_40v_slow_adc`). `qd_transient` now arms only after power
-  good, so it no longer enters on the dip of the handover to regulation, which at 36 V handed
-  back a duty 5,100 LSB too low and left Vout 160 mV low. It re-arms only inside its exit
-  window, so of five steps 10 us apart the third is left to the compensator, and an overcurrent
-  hiccup follows (`xient_repeat`).
-- Protection: after the phase-off of a shorted phase, the Vout stuck rule of `qd_sample` still
+- Sequencing: in `seq_track_margin` the output settles slowly after every reference move
+  (11.924 V 200 us after margining down to 11.88 V), and a step of the tracking code is followed
+  at the soft-start step. `seq_stop_restart` logs one Vout taint-run warning as the channels
+  start. The soft stop of `seq_cold_start` reaches off with no fault but leaves Vout at 4.4 V,
+  because the output falls at about 15 V/ms behind a 24 V/ms reference. The 60 A start from a
+  12 V output droops to 11.70 V during the prebias measurement, and recharging it at full load
+  holds phases 3 and 4 at the 18 A cycle-by-cycle limit until the fault latches (`float_full`,
+  `loop_float`).
+- Load transients: `qd_transient` re-arms only inside its exit window, so of five steps 10 us
+  apart the third is left to the compensator, and overcurrent hiccups follow (`xient_repeat`).
+- Protection: after the phase-off of a shorted phase, the Vout stuck rule of `qd_sample`
   latches while the duty falls and Vout sits outside its band (`fault_faulted_phase`). The
   shorted winding reaches about -60 A at its valley before the phase-off, so the other phases run
   at the 18 A threshold and truncate in the first periods after it. With phase management on,
-  the phase manager now keeps its count across a phase-off and puts the next phase in its place,
-  which has not yet been run at the top level (`phase_fault_excluded`). The Vin dip to 16.5 V in
-  20 us outruns the loop, which has no Vin feed-forward: the inductor currents reverse past the
-  current ADC range and its rail rule latches (`fault_vin_dip`). The saturation check trips at
-  four phases, but at six phases and 60 A the winding only passes its knee at the top of its rise
-  and the sampled rise stays below the ratio of 1.25 (`fault_saturation`).
+  the phase manager keeps its count across a phase-off, but STATUS.ALLOWED still reads 0 and
+  `fault_o` rises (`phase_fault_excluded`). The Vin dip to 16.5 V in 20 us outruns the loop,
+  which has no Vin feed-forward: the inductor currents reverse past the current ADC range and its
+  rail rule latches (`fault_vin_dip`). The saturation check trips at four phases, but at six
+  phases and 60 A the winding only passes its knee at the top of its rise and the sampled rise
+  stays below the ratio of 1.25 (`fault_saturation`).
 - Diode emulation at light load engages with no negative current beyond the comparator delay,
   but it starts at the continuous-conduction duty, which the compensator lowers by only about
   14 LSB per us, so Vout rises to 13.12 V and then falls only at the load current. The duty winds
