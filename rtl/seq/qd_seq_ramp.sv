@@ -89,16 +89,19 @@ module qd_seq_ramp
     end
   end
 
-  // One step toward the goal, or toward 0 in soft stop
-  always_comb begin
-    if (level_q < goal_q) begin
-      level_toward = (level_up_q >= UpW'(goal_q)) ? goal_q : level_up_q[RefW-1:0];
-    end else if (level_q > goal_q) begin
-      level_toward = (level_down_q <= $signed(DownW'(goal_q))) ? goal_q : level_down_q[RefW-1:0];
-    end else begin
-      level_toward = level_q;
+  // Step a value toward a target without passing it, from its precomputed rise and fall
+  function automatic ref_t step_toward(ref_t value, ref_t target, logic [UpW-1:0] rise,
+                                       logic signed [DownW-1:0] fall);
+    if (value < target) begin
+      return (rise >= UpW'(target)) ? target : rise[RefW-1:0];
+    end else if (value > target) begin
+      return (fall <= $signed(DownW'(target))) ? target : fall[RefW-1:0];
     end
-  end
+    return value;
+  endfunction
+
+  // One step toward the goal, or toward 0 in soft stop
+  assign level_toward  = step_toward(level_q, goal_q, level_up_q, level_down_q);
 
   assign level_stopped = (level_stop_q < 0) ? '0 : level_stop_q[RefW-1:0];
   assign start_level   = (start_i < goal_q) ? start_i : goal_q;
@@ -142,20 +145,12 @@ module qd_seq_ramp
   end
 
   // Slew of vref per clean sample, (1/16 + 1/64 + 1/128) of the step plus 1, just over a twelfth
-  assign fall_slew = slew_stop_i ? stop_slew_q : rise_slew_q;
+  assign fall_slew   = slew_stop_i ? stop_slew_q : rise_slew_q;
 
   // Move vref toward level by one slew at every clean sample. A whole step at the master
   // period start would kick the error of one grid sample only, so the phase that takes that
   // sample would get the extra on-time in every period of the ramp.
-  always_comb begin
-    if (vref_q < level_q) begin
-      vref_slewed = (vref_rise_q >= UpW'(level_q)) ? level_q : vref_rise_q[RefW-1:0];
-    end else if (vref_q > level_q) begin
-      vref_slewed = (vref_fall_q <= $signed(DownW'(level_q))) ? level_q : vref_fall_q[RefW-1:0];
-    end else begin
-      vref_slewed = vref_q;
-    end
-  end
+  assign vref_slewed = step_toward(vref_q, level_q, vref_rise_q, vref_fall_q);
 
   always_comb begin
     vref_d = vref_q;
