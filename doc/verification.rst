@@ -161,11 +161,13 @@ carry no ``-O`` of their own, because one there would override these levels for 
 
 The figures below were measured on the eight-core build machine while other builds shared it
 (load average 15 to 31), so the wall times are several times those of an idle machine. The CPU
-times are those of the process itself. A whole run of ``.ci/run`` on a clean clone took 3,867 s
-with the machine otherwise idle: the builds 1,095 s in stage one, ``make test`` 2,097 s beside the
-mutants in stage two, and coverage 6 s. That is over the half hour that the requirements aim at.
-The mutant copies compile their own top level with an empty cache, about 10 to 14 minutes for
-each top-level row.
+times are those of the process itself. The last whole run of ``.ci/run`` on a clean clone took
+3,436 s with the machine otherwise idle: the builds 1,054 s in stage one, ``make test`` 1,890 s and
+the mutants 2,351 s side by side in stage two, and coverage 7 s. That is over the half hour that
+the requirements aim at. The first mutant copies of the top level compile with few hits on the
+entries that the stage-one build left in the compiler cache (751 s for the unchanged copy, about
+530 s for each of the first three rows), while a later copy can take 43 s. Why the copies miss
+the main tree's entries was not found.
 
 ==============================================  ==========================  =========================
 Step                                            Before                      After

@@ -109,7 +109,7 @@ requirements.
 | 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 115.3 mV at 36 V, 116.0 mV at 60 V and 114.0 mV at 40 V with the slowest Vout conversion, Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 212.3 mV and 21.8 us at 36 V, 187.4 mV and 25.8 us at 60 V, 128.6 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 35.8 us at 60 V (`xient_vin_high`) | `make test` (top_trn_step, top_xient) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 3.578 A, 1.501 times the minimum. Five phases 1.539 times (missed), four phases at 40 V 1.169 times (missed) | `make test` (top_ripple) |
-| Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.3% (4,353 of 4,429), branches 97.3% (7,519 of 7,724), 21 of 22 cover points hit (`SeqStopCover_C` missed, known issue) | `make coverage` after `make test` |
+| Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.4% (4,476 of 4,547), branches 97.5% (7,739 of 7,934), 23 of 23 cover points hit | `make coverage` after `make test` |
 | 480 MHz at the slow ASAP7 corner | 206,391 cells with the units kept, 33,021.5 um2 with the three bank macros; setup slack +547.3 ps at the slow corner and +1,112.0 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -19.7 ps and -61.5 ps, not meaningful before the clock tree). Per-unit table in `doc/synthesis.rst` | `make synth` |
 | Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | `qd_phase` only: 3,535 cells, 0 routing violations, setup +74.8 ps (slow) and +651.2 ps (fast), hold +16.8 ps and +3.1 ps. The other units were not laid out | `make pnr PNR_UNIT=phase` |
 
@@ -122,9 +122,6 @@ Missed targets:
   each trial takes about 11 periods, so 300 periods are too few to reach the minimum. The
   estimate rule itself meets the target on the plant model (`make ripple-check`, 1.013 times),
   where the estimate of the plan reached 1.531 times.
-- Coverage: `SeqStopCover_C`, a soft stop that ramps down to off, was not hit in the last
-  coverage run. The soft stop of `seq_cold_start` now reaches off, but coverage has not been
-  run again since (see sequencing below).
 - The layout has run for `qd_phase` alone. Its slow-corner setup slack after routing, +74.8 ps,
   is below a tenth of the period. The path runs from the configuration through the phase count,
   threshold select, hysteresis and the six-slot ranking, and can be registered, because the
@@ -171,7 +168,10 @@ Not done:
   `qd_seq`, `qd_phase` and `qd_transient` are not in the CI run yet, because those units still
   have failing cases of their own. In a run outside CI, row 25 (the saturation limit compare of
   `qd_fault`) survived `top_fault`. It differs from the design only where the measured rise
-  equals the limit exactly, which `fault_saturation` does not reach.
+  equals the limit exactly, which `fault_saturation` does not reach. Row 26 was killed by
+  `phase_load_ramp` and rows 28 and 29 by `trn_step_10_50` in runs outside CI, rows 28 and 29 on
+  a tree that still held a hold rule of `qd_transient` dropped since. Row 27 and the rows of
+  `qd_seq` have not been run since their lines moved.
 - The layout of every unit but `qd_phase` has not been run (`make pnr`). The block's 206,391
   cells are past the 40,000-cell limit for one layout, so it runs unit by unit from one
   configuration and SDC; `qd_dpwm` and `qd_offset` are past the limit themselves and are laid out
