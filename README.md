@@ -53,7 +53,8 @@ the known-issues list below names them.
 - Ripple-cancelling phase offsets by bounded coordinate descent on the peak-to-peak total current
   measured at the edge clusters.
 - Load-step response that forces every phase on or off and hands back to the compensator by
-  charge balance with a preload.
+  charge balance, with a preload whose duty follows the present input voltage. It arms once power
+  good has been seen.
 - Phase add and shed by load with hysteresis and dwell, bank reselection and diode emulation.
 - Fault manager with cycle-by-cycle overcurrent runs, fast and sampled overvoltage, undervoltage,
   input undervoltage, over-temperature, inductor saturation, ADC and CRC faults, a response table
