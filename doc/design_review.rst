@@ -254,7 +254,7 @@ proofs and the review of the code.
        inside the band is found only when the reference moves.
      - ``fault_faulted_phase`` and ``fault_vin_dip`` (no stuck trip while Vout is regulated,
        both still fail for other causes in the known issues), ``fault_adc_steady`` (code frozen
-       under a reference step of 100 codes trips in 20.6 us), sample unit bench ``stuck`` (edge
+       under a reference step of 100 codes tripped in 20.6 us, and in 151.41 us against its limit of 100 us since the last landing, a known issue), sample unit bench ``stuck`` (edge
        of the band and one code past it).
    * - 24
      - At light load the soft start in diode emulation lifts a prebias above the target, and it

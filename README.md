@@ -140,8 +140,10 @@ Open cases, all kept in `dv/known_issues.txt`:
   `loop_float`).
 - Load transients: `qd_transient` re-arms only inside its exit window, so of five steps 10 us
   apart the third is left to the compensator, and overcurrent hiccups follow (`xient_repeat`).
-- Protection: after the phase-off of a shorted phase, the Vout stuck rule of `qd_sample`
-  latches while the duty falls and Vout sits outside its band (`fault_faulted_phase`). The
+- Protection: a Vout code frozen under a reference step of 100 codes is found 151.41 us after
+  the step, against 100 us (`fault_adc_steady`, which passed before this landing's sequencer,
+  transient and balancing changes; cause not found). After the phase-off of a shorted phase, the
+  Vout stuck rule of `qd_sample` latches while the duty falls and Vout sits outside its band (`fault_faulted_phase`). The
   shorted winding reaches about -60 A at its valley before the phase-off, so the other phases run
   at the 18 A threshold and truncate in the first periods after it. With phase management on,
   the phase manager keeps its count across a phase-off, but STATUS.ALLOWED still reads 0 and
