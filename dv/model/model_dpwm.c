@@ -29,6 +29,7 @@ typedef struct {
   long long update;
   long long boundary;
   int period;
+  int length;
 } plan_t;
 
 typedef struct {
@@ -54,6 +55,10 @@ typedef struct {
   int plan_count;
   long long last_start;
   int last_had;
+  int offset_prev;
+  int prior_valid;
+  long long prior_boundary;
+  int prior_period;
 
   /* next-duty register and its write stage */
   int stage_valid;
@@ -126,6 +131,7 @@ typedef struct {
   long long delayed_count;
   long long left_out_count;
   long long crowded_count;
+  long long changed_count;
 } phase_t;
 
 typedef struct {
@@ -174,6 +180,7 @@ typedef struct {
   int planned_period;
   int dither;
   int dither_down;
+  int period_setting_prev;
   int trim_limit_prev;
   phase_t phase[NP];
 } model_t;
@@ -318,15 +325,30 @@ static void plan_next(void) {
     if (left_out) {
       p->left_out_count++;
     } else {
+      long long boundary = next_start + start;
+      int length = next_period;
+
+      /* Give a changed boundary the excess of the interval that ends at it */
+      if (p->prior_valid && (in.offset[k] != p->offset_prev ||
+                             in.cfg.period != model.period_setting_prev || !p->last_had)) {
+        length = (int)(next_period + (boundary - p->prior_boundary) - p->prior_period);
+        p->changed_count++;
+      }
       if (p->plan_count >= PLAN_MAX) model_fail("plan list overflow");
-      p->plan[p->plan_count].update = next_start + start - lead;
-      p->plan[p->plan_count].boundary = next_start + start;
+      p->plan[p->plan_count].update = boundary - lead;
+      p->plan[p->plan_count].boundary = boundary;
       p->plan[p->plan_count].period = next_period;
+      p->plan[p->plan_count].length = length;
       p->plan_count++;
+      p->prior_valid = 1;
+      p->prior_boundary = boundary;
+      p->prior_period = next_period;
     }
     p->last_start = start;
     p->last_had = !left_out;
+    p->offset_prev = in.offset[k];
   }
+  model.period_setting_prev = in.cfg.period;
 }
 
 /* Schedule the pulse of a committed run period */
@@ -340,7 +362,8 @@ static void schedule_pulse(phase_t *p, const plan_t *plan, const effective_t *e,
     p->pending_pulse = 0;
     return;
   }
-  on = max_ll(min_ll(((long long)duty * period) >> 12, 16 * period - e->off_min), e->on_min);
+  on = max_ll(min_ll(((long long)duty * max_ll(plan->length, 0)) >> 12, 16 * period - e->off_min),
+              e->on_min);
   if (mode == 1) {
     rise = 16 * (boundary + period) - on;
     fall = 16 * (boundary + period);
@@ -758,4 +781,8 @@ long long model_dpwm_left_out_count(int phase) {
 
 long long model_dpwm_crowded_count(int phase) {
   return phase_ok(phase) ? model.phase[phase].crowded_count : 0;
+}
+
+long long model_dpwm_changed_count(int phase) {
+  return phase_ok(phase) ? model.phase[phase].changed_count : 0;
 }

@@ -70,6 +70,7 @@ long long model_dpwm_pulse_count(int phase);
 long long model_dpwm_delayed_count(int phase);
 long long model_dpwm_left_out_count(int phase);
 long long model_dpwm_crowded_count(int phase);
+long long model_dpwm_changed_count(int phase);
 
 #ifdef __cplusplus
 }
