@@ -30,51 +30,56 @@ module qd_dpwm
 );
 
   // Timebase and planner links
-  qd_time_t                    now_next;
-  logic                        wrap;
-  logic                        plan;
-  logic                        plan_ready;
-  period_t                     plan_period;
-  period_t                     plan_period_cur;
-  qd_time_t                    plan_master;
-  phase_mask_t                 update;
-  phase_mask_t                 period_start;
-  qd_time_t    [NumPhases-1:0] boundary;
-  period_t     [NumPhases-1:0] period;
+  qd_time_t                                 now_next;
+  logic                                     wrap;
+  logic                                     plan;
+  logic                                     plan_ready;
+  period_t                                  plan_period;
+  period_t                                  plan_period_cur;
+  qd_time_t                                 plan_master;
+  phase_mask_t                              update;
+  phase_mask_t                              period_start;
+  qd_time_t    [NumPhases-1:0]              boundary;
+  period_t     [NumPhases-1:0]              period;
+  logic        [NumPhases-1:0][PeriodW+1:0] length;
+  logic                                     plan_setting_changed;
 
   qd_dpwm_timebase u_timebase (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .period_i         (cfg_i.period),
-      .dither_en_i      (cfg_i.dither_en),
-      .dither_amp_i     (cfg_i.dither_amp),
-      .dither_step_i    (cfg_i.dither_step),
-      .timebase_o       (timebase_o),
-      .now_next_o       (now_next),
-      .wrap_o           (wrap),
-      .plan_o           (plan),
-      .plan_ready_o     (plan_ready),
-      .plan_period_o    (plan_period),
-      .plan_period_cur_o(plan_period_cur),
-      .plan_master_o    (plan_master)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .period_i              (cfg_i.period),
+      .dither_en_i           (cfg_i.dither_en),
+      .dither_amp_i          (cfg_i.dither_amp),
+      .dither_step_i         (cfg_i.dither_step),
+      .timebase_o            (timebase_o),
+      .now_next_o            (now_next),
+      .wrap_o                (wrap),
+      .plan_o                (plan),
+      .plan_ready_o          (plan_ready),
+      .plan_period_o         (plan_period),
+      .plan_period_cur_o     (plan_period_cur),
+      .plan_setting_changed_o(plan_setting_changed),
+      .plan_master_o         (plan_master)
   );
 
   qd_dpwm_planner u_planner (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .update_lead_i    (cfg_i.update_lead),
-      .offset_i         (offset_i),
-      .now_next_i       (now_next),
-      .wrap_i           (wrap),
-      .plan_i           (plan),
-      .plan_ready_i     (plan_ready),
-      .plan_period_i    (plan_period),
-      .plan_period_cur_i(plan_period_cur),
-      .plan_master_i    (plan_master),
-      .update_o         (update),
-      .period_start_o   (period_start),
-      .boundary_o       (boundary),
-      .period_o         (period)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .update_lead_i         (cfg_i.update_lead),
+      .offset_i              (offset_i),
+      .now_next_i            (now_next),
+      .wrap_i                (wrap),
+      .plan_i                (plan),
+      .plan_ready_i          (plan_ready),
+      .plan_period_i         (plan_period),
+      .plan_period_cur_i     (plan_period_cur),
+      .plan_setting_changed_i(plan_setting_changed),
+      .plan_master_i         (plan_master),
+      .update_o              (update),
+      .period_start_o        (period_start),
+      .boundary_o            (boundary),
+      .period_o              (period),
+      .length_o              (length)
   );
 
   qd_dpwm_duty u_duty (
@@ -120,6 +125,7 @@ module qd_dpwm
         .period_start_i(period_start[k]),
         .boundary_i    (boundary[k]),
         .period_i      (period[k]),
+        .length_i      (length[k]),
         .hs_o          (hs_o[k]),
         .ls_o          (ls_o[k]),
         .hs_fine_o     (hs_fine_o[k]),

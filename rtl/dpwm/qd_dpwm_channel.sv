@@ -5,47 +5,53 @@
 module qd_dpwm_channel
   import qd_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  qd_time_t      now_i,
-    input  qd_time_t      now_next_i,
-    input  pwm_mode_e     mode_i,
-    input  dead_t         dead_rise_i,
-    input  dead_t         dead_fall_i,
-    input  min_time_t     min_on_i,
-    input  min_time_t     min_off_i,
-    input  min_time_t     leb_i,
-    input  logic          phase_en_i,
-    input  logic          active_i,
-    input  due_tag_t      due_i,
-    input  logic          kill_i,
-    input  logic          cbc_i,
-    input  logic          force_on_i,
-    input  logic          force_off_i,
-    input  logic          de_i,
-    input  logic          zero_cross_i,
-    input  logic          rearm_i,
-    input  duty_t         next_duty_i,
-    input  tag_t          next_tag_i,
-    input  logic          next_write_i,
-    input  logic          update_i,
-    input  logic          period_start_i,
-    input  qd_time_t      boundary_i,
-    input  period_t       period_i,
-    output logic          hs_o,
-    output logic          ls_o,
-    output fine_t         hs_fine_o,
-    output fine_t         ls_fine_o,
-    output logic          drv_en_o,
-    output phase_timing_t timing_o,
-    output duty_t         duty_o,
-    output logic          missed_o,
-    output logic          armed_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  qd_time_t                    now_i,
+    input  qd_time_t                    now_next_i,
+    input  pwm_mode_e                   mode_i,
+    input  dead_t                       dead_rise_i,
+    input  dead_t                       dead_fall_i,
+    input  min_time_t                   min_on_i,
+    input  min_time_t                   min_off_i,
+    input  min_time_t                   leb_i,
+    input  logic                        phase_en_i,
+    input  logic                        active_i,
+    input  due_tag_t                    due_i,
+    input  logic                        kill_i,
+    input  logic                        cbc_i,
+    input  logic                        force_on_i,
+    input  logic                        force_off_i,
+    input  logic                        de_i,
+    input  logic                        zero_cross_i,
+    input  logic                        rearm_i,
+    input  duty_t                       next_duty_i,
+    input  tag_t                        next_tag_i,
+    input  logic                        next_write_i,
+    input  logic                        update_i,
+    input  logic                        period_start_i,
+    input  qd_time_t                    boundary_i,
+    input  period_t                     period_i,
+    input  logic          [PeriodW+1:0] length_i,
+    output logic                        hs_o,
+    output logic                        ls_o,
+    output fine_t                       hs_fine_o,
+    output fine_t                       ls_fine_o,
+    output logic                        drv_en_o,
+    output phase_timing_t               timing_o,
+    output duty_t                       duty_o,
+    output logic                        missed_o,
+    output logic                        armed_o
 );
 
   localparam min_time_t PulseMin = min_time_t'(32);
-  localparam int unsigned ProductW = DutyW + PeriodW;
+  localparam int unsigned LengthW = PeriodW + 2;
+  localparam int unsigned ProductW = DutyW + LengthW;
   localparam int unsigned OnShift = DutyW - FineW;
+  localparam int unsigned OnRawW = ProductW - OnShift;
+
+  typedef logic [LengthW-1:0] length_t;
+  typedef logic [OnRawW-1:0] on_raw_t;
   localparam min_time_t OffMinReset = min_time_t'(2 * 16 + 32);
 
   // Channel state
@@ -83,6 +89,7 @@ module qd_dpwm_channel
   logic                         s1_valid_q;
   qd_time_t                     s1_boundary_q;
   period_t                      s1_period_q;
+  length_t                      s1_length_q;
   logic                         s2_valid_q;
   logic          [ProductW-1:0] s2_product_q;
   on_time_t                     s2_on_max_q;
@@ -90,7 +97,7 @@ module qd_dpwm_channel
   qd_fine_time_t                s2_start_q;
   qd_fine_time_t                s2_end_q;
   qd_fine_time_t                s2_mid_q;
-  on_time_t                     on_raw;
+  on_raw_t                      on_raw;
   on_time_t                     on_cut;
   logic                         s3_valid_q;
   on_time_t                     s3_on_q;
@@ -123,6 +130,9 @@ module qd_dpwm_channel
   qd_fine_time_t                rise_earliest_q;
   qd_fine_time_t                fall_earliest_q;
   qd_time_t                     fall_last_age;
+
+  // Unscaled on-time for the checks
+  logic          [ProductW-1:0] on_ideal;
 
   // Timing bus
   logic                         edges_valid_q;
@@ -208,12 +218,13 @@ module qd_dpwm_channel
     end
   end
 
-  // Multiply the duty by the period and form the bases
+  // Multiply the duty by the length and form the bases
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q    <= 1'b0;
       s1_boundary_q <= '0;
       s1_period_q   <= '0;
+      s1_length_q   <= '0;
       s2_valid_q    <= 1'b0;
       s2_product_q  <= '0;
       s2_on_max_q   <= '0;
@@ -226,10 +237,11 @@ module qd_dpwm_channel
       if (commit) begin
         s1_boundary_q <= boundary_i;
         s1_period_q   <= period_i;
+        s1_length_q   <= length_i;
       end
       s2_valid_q <= s1_valid_q && active && !kill_i;
       if (s1_valid_q) begin
-        s2_product_q <= ProductW'(duty_use_q) * ProductW'(s1_period_q);
+        s2_product_q <= ProductW'(duty_use_q) * ProductW'(s1_length_q);
         s2_on_max_q  <= on_time_t'({s1_period_q, 4'b0000}) - on_time_t'(off_min_q);
         s2_zero_q    <= (duty_use_q == '0);
         s2_start_q   <= {s1_boundary_q, 4'b0000};
@@ -240,8 +252,8 @@ module qd_dpwm_channel
   end
 
   // Clamp the on-time
-  assign on_raw = on_time_t'(s2_product_q >> OnShift);
-  assign on_cut = (on_raw > s2_on_max_q) ? s2_on_max_q : on_raw;
+  assign on_raw = on_raw_t'(s2_product_q >> OnShift);
+  assign on_cut = (on_raw > on_raw_t'(s2_on_max_q)) ? s2_on_max_q : on_time_t'(on_raw);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -435,6 +447,8 @@ module qd_dpwm_channel
   assign timing_o.on_time         = on_time_q;
 
   // Channel checks
+  assign on_ideal                 = ProductW'(duty_use_q) * ProductW'(s1_length_q);
+
   `QD_ASSERT(ChannelArmKnown_A, arm_q inside {ArmArmed, ArmKilled, ArmRearmed})
   `QD_ASSERT_IMPL(ChannelPulseRoom_A, push, $signed(s5_fall_q - s5_rise_q) >= $signed
                   (qd_fine_time_t'(on_min_q)))
@@ -443,6 +457,9 @@ module qd_dpwm_channel
   `QD_ASSERT_NEXT(ChannelKillDisarms_A, kill_i, !armed && !running_q && (duty_use_q == '0))
   `QD_ASSERT_IMPL(ChannelRunNeedsArm_A, running_q, armed)
   `QD_ASSERT_IMPL(ChannelDrvEnGates_A, hs || ls, drv_en_q || $past(kill_i))
+  `QD_ASSERT_IMPL(ChannelOnTimeScaled_A,
+                  s3_valid_q && (s3_on_q > on_time_t'(on_min_q)) && (s3_on_q < s2_on_max_q),
+                  (on_ideal >> OnShift) == ProductW'(s3_on_q))
   `QD_COVER(ChannelMissed_C, missed)
   `QD_COVER(ChannelDelay_C, s4_valid_q && delay)
 

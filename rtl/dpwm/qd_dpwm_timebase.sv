@@ -18,6 +18,7 @@ module qd_dpwm_timebase
     output logic            plan_ready_o,
     output period_t         plan_period_o,
     output period_t         plan_period_cur_o,
+    output logic            plan_setting_changed_o,
     output qd_time_t        plan_master_o
 );
 
@@ -54,6 +55,7 @@ module qd_dpwm_timebase
   logic                     period_step_q;
   logic                     plan_ready_q;
   period_t                  cfg_period_q;
+  logic                     cfg_period_changed_q;
   logic                     cfg_dither_en_q;
   dither_t                  cfg_amp_q;
   dither_t                  cfg_step_q;
@@ -98,15 +100,16 @@ module qd_dpwm_timebase
   // Sample the plan inputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      plan_q          <= 1'b0;
-      dither_step_q   <= 1'b0;
-      period_step_q   <= 1'b0;
-      plan_ready_q    <= 1'b0;
-      cfg_period_q    <= '0;
-      cfg_dither_en_q <= 1'b0;
-      cfg_amp_q       <= '0;
-      cfg_step_q      <= '0;
-      plan_master_q   <= '0;
+      plan_q               <= 1'b0;
+      dither_step_q        <= 1'b0;
+      period_step_q        <= 1'b0;
+      plan_ready_q         <= 1'b0;
+      cfg_period_q         <= '0;
+      cfg_period_changed_q <= 1'b0;
+      cfg_dither_en_q      <= 1'b0;
+      cfg_amp_q            <= '0;
+      cfg_step_q           <= '0;
+      plan_master_q        <= '0;
     end else begin
       plan_q        <= (count_d == PlanCount);
       dither_step_q <= plan_q;
@@ -114,6 +117,7 @@ module qd_dpwm_timebase
       plan_ready_q  <= period_step_q;
       if (plan_q) begin
         cfg_period_q <= period_i;
+        cfg_period_changed_q <= (period_i != cfg_period_q);
         cfg_dither_en_q <= dither_en_i;
         cfg_amp_q       <= (dither_t'({1'b0, dither_amp_i}) > DitherLimit) ? DitherLimit :
             dither_t'({1'b0, dither_amp_i});
@@ -198,6 +202,7 @@ module qd_dpwm_timebase
   assign plan_ready_o            = plan_ready_q;
   assign plan_period_o           = period_next_q;
   assign plan_period_cur_o       = period_q;
+  assign plan_setting_changed_o  = cfg_period_changed_q;
   assign plan_master_o           = plan_master_q;
 
   // Timebase checks
