@@ -80,6 +80,7 @@ module tb_dpwm;
   import "DPI-C" function longint model_dpwm_delayed_count(int phase);
   import "DPI-C" function longint model_dpwm_left_out_count(int phase);
   import "DPI-C" function longint model_dpwm_crowded_count(int phase);
+  import "DPI-C" function longint model_dpwm_changed_count(int phase);
 
   localparam int HalfPeriod = 1040;
   localparam int Phases = NumPhases;
@@ -309,17 +310,31 @@ module tb_dpwm;
              6'(model_dpwm_drv_en()), model_dpwm_master_count());
   endfunction
 
+  // On-times of the pulses that the model has scheduled and the gates have not yet ended
+  int     model_on_queue   [Phases] [$];
+  longint model_pulses_seen[Phases];
+
   // Compare, step the model and publish its new clock with nonblocking updates
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_dpwm_reset();
       clock_q <= 0;
+      for (int k = 0; k < Phases; k++) begin
+        model_on_queue[k].delete();
+        model_pulses_seen[k] = 0;
+      end
     end else begin
       if (clock_q >= trace_from && clock_q <= trace_to) trace_clock();
       compare_outputs();
       model_missed_total += longint'($countones(model_dpwm_missed()));
       feed_model();
       model_dpwm_step();
+      for (int k = 0; k < Phases; k++) begin
+        if (model_dpwm_pulse_count(k) != model_pulses_seen[k]) begin
+          model_pulses_seen[k] = model_dpwm_pulse_count(k);
+          model_on_queue[k].push_back(model_dpwm_on_time(k));
+        end
+      end
       clock_q <= clock_q + 1;
     end
     m_master_count_q <= model_dpwm_master_count();
@@ -407,6 +422,116 @@ module tb_dpwm;
       kill_prev = gate.kill;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Per-pulse on-time and volt-second windows
+  // ---------------------------------------------------------------------------
+
+  bit     pulse_check_on;
+  longint pulse_checked;
+  longint pulse_error_max;
+  longint pulse_error_max_all;
+  longint pulse_rise          [Phases];
+  bit     vs_waiting          [Phases];
+  bit     vs_counting         [Phases];
+  longint vs_boundary         [Phases] [$];
+  longint vs_on               [Phases] [$];
+  real    vs_error_max_all;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < Phases; k++) pulse_rise[k] = -1;
+    end else begin
+      for (int k = 0; k < Phases; k++) begin
+        // Note a boundary for the open window
+        if (timing[k].period_start && (vs_waiting[k] || vs_counting[k])) begin
+          vs_waiting[k]  = 1'b0;
+          vs_counting[k] = 1'b1;
+          vs_boundary[k].push_back(clock_q);
+        end
+
+        // Measure each HS pulse against the model's scheduled on-time
+        if (hs_edge[k] && hs_level[k]) pulse_rise[k] = hs_time[k];
+        if (hs_edge[k] && !hs_level[k] && pulse_rise[k] >= 0) begin
+          longint width;
+          longint expected;
+          width = hs_time[k] - pulse_rise[k];
+          if (pulse_check_on) begin
+            if (model_on_queue[k].size() == 0) begin
+              check(1'b0, $sformatf(
+                    "phase %0d HS pulse of %0d fine steps the model did not schedule", k, width));
+            end else begin
+              expected = longint'(model_on_queue[k].pop_front());
+              if ((width > expected ? width - expected : expected - width) > pulse_error_max)
+                pulse_error_max = width > expected ? width - expected : expected - width;
+              pulse_checked++;
+              check(width == expected, $sformatf(
+                    "phase %0d pulse at %s lasts %0d fine steps, model %0d",
+                    k,
+                    fine_str(
+                        pulse_rise[k]
+                    ),
+                    width,
+                    expected
+                    ));
+            end
+          end
+          if (vs_counting[k] && vs_boundary[k].size() > 0 &&
+              pulse_rise[k] >= vs_boundary[k][0] * FineSteps)
+            vs_on[k].push_back(width);
+          pulse_rise[k] = -1;
+        end
+      end
+    end
+  end
+
+  // Open a volt-second window at the next boundary of every phase
+  function automatic void vs_open();
+    for (int k = 0; k < Phases; k++) begin
+      vs_waiting[k]  = 1'b1;
+      vs_counting[k] = 1'b0;
+      vs_boundary[k].delete();
+      vs_on[k].delete();
+    end
+  endfunction
+
+  // Close the window: the pulses of its periods carry the duty times its length, less rounding
+  function automatic void vs_close(string label, int duty_value);
+    real worst;
+    worst = 0.0;
+    for (int k = 0; k < Phases; k++) begin
+      int     count;
+      longint on_sum;
+      longint error_scaled;
+      count = vs_boundary[k].size() - 1;
+      if (vs_on[k].size() < count) count = vs_on[k].size();
+      check(count >= 3, $sformatf("%s: phase %0d window holds only %0d periods", label, k, count));
+      if (count < 1) continue;
+      on_sum = 0;
+      for (int i = 0; i < count; i++) on_sum += vs_on[k][i];
+      check(duty_in_use[k] == duty_t'(duty_value), $sformatf(
+            "%s: phase %0d duty in use %0d, expected %0d", label, k, duty_in_use[k], duty_value));
+
+      // Compare in 1/65536 fine step: each on-time is floored once, so the sum may fall short by
+      // less than one fine step per period and must never exceed the ideal
+      error_scaled = on_sum * 65536 -
+          longint'(duty_value) * FineSteps * (vs_boundary[k][count] - vs_boundary[k][0]);
+      check(error_scaled <= 0 && error_scaled > -65536 * longint'(count), $sformatf(
+            "%s: phase %0d volt-second error %.2f fine steps over %0d periods",
+            label,
+            k,
+            real'(error_scaled) / 65536.0,
+            count
+            ));
+      if (-real'(error_scaled) / 65536.0 > worst) worst = -real'(error_scaled) / 65536.0;
+    end
+    if (worst > vs_error_max_all) vs_error_max_all = worst;
+    $display("  %s: largest volt-second error %.2f fine steps", label, worst);
+    for (int k = 0; k < Phases; k++) begin
+      vs_waiting[k]  = 1'b0;
+      vs_counting[k] = 1'b0;
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Duty and due-tag stream
@@ -696,6 +821,13 @@ module tb_dpwm;
     kill_gate_min      = -1;
     kill_gate_events   = 0;
     foreach (kill_gate_histogram[i]) kill_gate_histogram[i] = 0;
+    pulse_check_on  = 1'b0;
+    pulse_checked   = 0;
+    pulse_error_max = 0;
+    for (int k = 0; k < Phases; k++) begin
+      vs_waiting[k]  = 1'b0;
+      vs_counting[k] = 1'b0;
+    end
     $display("[%0t] test %s", $time, name);
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -1603,6 +1735,99 @@ module tb_dpwm;
     check(model_total(4) > 0, "no period met full queues");
   endtask
 
+  // Sum a model total over the phases for the changed boundaries
+  function automatic longint changed_total();
+    longint total;
+    total = 0;
+    for (int k = 0; k < Phases; k++) total += model_dpwm_changed_count(k);
+    return total;
+  endfunction
+
+  // Apply one change, let it settle and close its volt-second window
+  task automatic vs_step(string label, int duty_value);
+    step_masters(5);
+    vs_close(label, duty_value);
+    vs_open();
+    step_masters(1);
+  endtask
+
+  // Offset, period and left-out changes with the on-time scaled by the changed length
+  task automatic test_volt_second(pwm_mode_e mode, string name);
+    cfg_dpwm_t c;
+    int duty_value;
+    longint left_out_before;
+    longint changed_before;
+    c      = default_cfg();
+    c.mode = mode;
+    start_test(name, c);
+    duty_value     = 24000;
+    duty_target    = duty_value;
+    latency_spread = 0;
+    pulse_check_on = 1'b1;
+    step_masters(4);
+    vs_open();
+    step_masters(1);
+
+    // Steps of 1/64 period in both directions
+    offset[1] = offset[1] + offset_t'(1024);
+    vs_step("phase 1 later by 1/64", duty_value);
+    offset[1] = offset[1] - offset_t'(1024);
+    vs_step("phase 1 earlier by 1/64", duty_value);
+    for (int k = 1; k < Phases; k++)
+      offset[k] = (k % 2 == 1) ? offset[k] + offset_t'(1023) : offset[k] - offset_t'(1023);
+    vs_step("five phases by 1023 of both signs", duty_value);
+    even_offsets(Phases);
+    vs_step("five phases back", duty_value);
+
+    // Larger steps, and an earlier one that leaves a boundary out
+    offset[2] = offset[2] + offset_t'(20000);
+    vs_step("phase 2 later by 0.31", duty_value);
+    offset[2] = offset[2] - offset_t'(20000);
+    vs_step("phase 2 earlier by 0.31", duty_value);
+    left_out_before = model_total(3);
+    offset[4] = offset_t'(40000);
+    vs_step("phase 4 to 0.61", duty_value);
+    offset[4] = offset_t'(3000);
+    vs_step("phase 4 to 0.05, left out", duty_value);
+    check(model_total(3) > left_out_before, "the earlier step left no boundary out");
+    even_offsets(Phases);
+    vs_step("phase 4 back", duty_value);
+
+    // Period setting changes
+    c.period = period_t'(1100);
+    commit(c);
+    vs_step("period 1200 to 1100", duty_value);
+    c.period = period_t'(1200);
+    commit(c);
+    vs_step("period 1100 to 1200", duty_value);
+    check(changed_total() > 0, "no changed boundary");
+
+    // With dither the pulses are checked against the model alone
+    changed_before = changed_total();
+    c.dither_en = 1'b1;
+    c.dither_amp = 6'd48;
+    c.dither_step = 6'd16;
+    commit(c);
+    step_masters(4);
+    for (int i = 0; i < 6; i++) begin
+      int k;
+      k = 1 + i % (Phases - 1);
+      offset[k] = (i % 2 == 0) ? offset[k] + offset_t'(1024) : offset[k] - offset_t'(1024);
+      step_masters(3);
+    end
+    offset[3] = offset_t'(45000);
+    step_masters(3);
+    offset[3] = offset_t'(2000);
+    step_masters(3);
+    even_offsets(Phases);
+    step_masters(3);
+    check(changed_total() > changed_before + 6, "dither segment changed too few boundaries");
+    check(pulse_checked > 100, $sformatf("only %0d pulses checked", pulse_checked));
+    if (pulse_error_max > pulse_error_max_all) pulse_error_max_all = pulse_error_max;
+    $display("  %0d pulses against the model, largest on-time error %0d fine steps, changed %0d",
+             pulse_checked, pulse_error_max, changed_total());
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random sequences
   // ---------------------------------------------------------------------------
@@ -1742,6 +1967,9 @@ module tb_dpwm;
           "parameter_timing": test_param_timing();
           "lowered_dead_time": test_lowered_dead_time();
           "queue_limit": test_queue_limit();
+          "volt_second_trailing": test_volt_second(ModeTrailing, name);
+          "volt_second_leading": test_volt_second(ModeLeading, name);
+          "volt_second_dual": test_volt_second(ModeDual, name);
           default: test_random(seed);
         endcase
       end
@@ -1777,28 +2005,33 @@ module tb_dpwm;
         "long_idle",
         "parameter_timing",
         "lowered_dead_time",
-        "queue_limit"
+        "queue_limit",
+        "volt_second_trailing",
+        "volt_second_leading",
+        "volt_second_dual"
     };
     automatic int directed = names.size();
-    rst_n             = 1'b0;
-    cfg               = default_cfg();
-    cfg_shadow        = cfg;
-    commit_request    = 1'b0;
-    active            = '1;
-    engine_on         = 1'b0;
-    engine_reseed     = 1'b0;
-    first_clock_duty  = -1;
-    first_clock_kill  = '0;
-    engine_seed       = 1;
-    duty_target       = 0;
-    duty_jitter       = 0;
-    latency_spread    = 0;
-    extra_latency     = 0;
-    drop_from         = 0;
-    drop_until        = 0;
-    tests_passed      = 0;
-    tests_failed      = 0;
-    kill_gate_max_all = -1;
+    rst_n               = 1'b0;
+    cfg                 = default_cfg();
+    cfg_shadow          = cfg;
+    commit_request      = 1'b0;
+    active              = '1;
+    engine_on           = 1'b0;
+    engine_reseed       = 1'b0;
+    first_clock_duty    = -1;
+    first_clock_kill    = '0;
+    engine_seed         = 1;
+    duty_target         = 0;
+    duty_jitter         = 0;
+    latency_spread      = 0;
+    extra_latency       = 0;
+    drop_from           = 0;
+    drop_until          = 0;
+    tests_passed        = 0;
+    tests_failed        = 0;
+    kill_gate_max_all   = -1;
+    pulse_error_max_all = -1;
+    vs_error_max_all    = 0.0;
     for (int k = 0; k < Phases; k++) begin
       trim[k]   = '0;
       offset[k] = '0;
@@ -1824,6 +2057,11 @@ module tb_dpwm;
           "kill-to-gate, from the start of the clock in which kill is seen: at most %0d fine steps",
           kill_gate_max_all
       );
+    if (pulse_error_max_all >= 0) begin
+      $display("volt-second changes: largest on-time error against the model %0d fine steps",
+               pulse_error_max_all);
+      $display("volt-second changes: largest window error %.2f fine steps", vs_error_max_all);
+    end
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;
   end
