@@ -180,9 +180,10 @@ The interval from B' to B is the period that the change made longer or shorter, 
 ``B - B' - P(m')`` clocks. Its own on-time was fixed at its update point, which can come before
 the plan that places B, so the scaled on-time goes to the period that starts at B. The two periods
 together then carry the duty times their total length, less the rounding of each on-time, and the
-phase current is back on its old trajectory at the end of the period at B. Between the two it is
-off by ``D (B - B' - P(m'))`` clocks at the input voltage. Changes in consecutive master periods
-chain in the same way, because each changed boundary settles the interval that ends at it.
+phase current is back on its old trajectory at the end of the period at B. Between the two, the
+phase's volt-seconds are off by ``D (B - B' - P(m'))`` clocks at the input voltage. Changes in
+consecutive master periods chain in the same way, because each changed boundary settles the
+interval that ends at it.
 
 With ``s_k`` as above, T is ``P(m) + s_k(m) - s_k(m-1)`` for a changed boundary after a kept one
 and ``P(m) + P(m-1) + s_k(m) - s_k(m-2)`` after a left-out one. It always lies within -1,024 to
@@ -191,159 +192,6 @@ the period as before. A changed boundary under dither also takes the few clocks 
 moved the phase start. T travels with its boundary from the planner to the channel, and the
 channel multiplies the duty by T where it multiplied by P, so ``ScheduleLatency`` and
 ``DutyPathLatency`` are unchanged.
-
-Next-duty registers
-``next_tag_o``       out  ``tag_t`` x6              Tags of the next-duty registers
-``next_write_o``     out  ``phase_mask_t``          Pulse in the clock a written value first shows
-``duty_o``           out  ``duty_t`` x6             Duty in use, loaded at the update point
-``missed_o``         out  ``phase_mask_t``          Missed-update pulse
-``armed_o``          out  ``phase_mask_t``          Channel is armed (not killed or waiting)
-===================  ===  ========================  =================================================
-
-Arrays are packed, and element k belongs to phase k. Every output is a register or a decode of a
-state register.
-
-Constants
----------
-
-========================  =======  ===============================================================
-Name                      Value    Meaning
-========================  =======  ===============================================================
-``PeriodAfterReset``      1200     Length of the first master period after reset, in clocks
-``PeriodMin``             512      Lowest master period, in clocks
-``PeriodMax``             2047     Highest master period, in clocks
-``DitherMax``             48       Highest dither amplitude, in clocks
-``PlanCount``             2        Master count at which the next master period is planned
-``UpdateLeadMin``         32       Lowest update lead, in clocks
-``DeadTimeMin``           16       Lowest dead time, in fine steps (``qd_pkg``)
-``PulseMin``              32       Lowest minimum on-time, in fine steps
-``ScheduleLatency``       6        Clocks from the update point to the new edges on the bus
-``DutyPathLatency``       2        Clocks from the common duty valid to the next-duty register
-========================  =======  ===============================================================
-
-Time and edge encoding
-----------------------
-
-Each gate is a register followed by an edge cell outside the block. A gate that changes between
-clock c - 1 and clock c makes its coarse transition at the start of clock c, and the edge cell
-delays it by ``f / 16`` clock, where f is the gate's fine code in clock c. The physical edge is at
-fine time ``16 c + f``. The unit keeps every fine code unchanged from clock c - 1 to clock c for
-every transition at c, so the code is set at least one clock before its coarse transition and held
-for one clock after it.
-
-A fine code register changes only in a clock in which its gate does not transition, as follows
-(evaluated in clock t for clock t + 1).
-
-#. If kill is seen for the phase in clock t, or the gate transitions at t + 1, the code holds.
-#. Otherwise, if the gate's queue holds a scheduled edge, the code takes the fine part of the
-   edge at the head of the queue, including an edge that leaves the queue in clock t.
-#. Otherwise the code holds.
-
-A scheduled edge therefore goes out at exactly its fine time when the sequencer lets it through in
-its own clock. An edge that the sequencer makes on its own (truncation, force, shed, diode
-emulation, kill) or that it defers goes out at the next clock edge with the code that the gate
-holds at that moment (the frozen code).
-
-Master timebase
----------------
-
-``now`` is a free-running 16-bit clock counter, 0 in reset. The master counter counts 0 to P - 1
-in a master period of P clocks, and ``master_start`` is high in the clock with master count 0.
-``period`` is the P of the current master period and ``master_index`` counts master periods
-modulo 16, both changing in the clock of ``master_start``. In reset the master counter stands at
-``PeriodAfterReset - 1`` with ``period`` 1200 and ``master_index`` 15, so the first
-``master_start`` comes in clock 1, ``master_index`` is 0 in that master period (master period 0),
-and master period 0 is 1200 clocks long. Master period 0 holds no phase boundaries.
-
-Planning
-~~~~~~~~
-
-The length of master period m + 1 and the phase boundaries in it are planned in master period m,
-in the clock with master count ``PlanCount``. In that clock the unit samples ``cfg_i.period``,
-``dither_en``, ``dither_amp``, ``dither_step``, ``update_lead`` and all six ``offset_i``. A change
-of any of these therefore applies from the master period after the next plan. The configuration
-that ``qd_regs`` commits one clock after ``master_start`` is always sampled by the plan of the same
-master period.
-
-Dither
-~~~~~~
-
-The dither offset d (signed, in clocks) and its direction are 0 and up after reset. At each plan
-they move once, with ``A = min(dither_amp, DitherMax)`` and ``S = dither_step``.
-
-==============================  ==============================================================
-Case                            New d and direction
-==============================  ==============================================================
-``dither_en`` clear             d = 0, direction up
-Up, ``d + S >= A``              d = A, direction down
-Up, otherwise                   d = d + S
-Down, ``d - S <= -A``           d = -A, direction up
-Down, otherwise                 d = d - S
-==============================  ==============================================================
-
-The result is then limited to -A ... A, which only matters after A was lowered. The planned
-period is ``P(m+1) = clamp(cfg.period + d, PeriodMin, PeriodMax)``. With A = 48, S = 16 and
-``period`` 1200, master periods 0, 1, 2, 3, 4 and 5 last 1200, 1216, 1232, 1248, 1232 and 1216
-clocks, and the triangle goes on down to 1152 and back. With a constant ``period`` setting, P
-changes by at most S at each master boundary.
-
-Phase boundaries
-~~~~~~~~~~~~~~~~
-
-Phase k starts its period at clock ``B_k(m) = M(m) + s_k(m)`` in master period m, where M(m) is the
-clock of the master start and
-
-``s_k(m) = floor(o_k * P(m) / 65536)``
-
-with o_k the offset sampled by the plan. The update point of that period is
-``U_k(m) = B_k(m) - L`` with ``L = max(update_lead, UpdateLeadMin)`` sampled by the same plan. It
-can lie in master period m - 1.
-
-A boundary is left out when it would give phase k a period shorter than half a master period, so
-that a large offset change gives one long period instead of one short one. With ``s_k(m)`` the
-start of phase k in master period m, the boundary in master period m + 1 is left out when phase k
-had a boundary in master period m and
-
-``P(m) + s_k(m+1) - s_k(m) < floor(P(m) / 2)``
-
-A left-out boundary has no update point and no period start, and the phase's period then runs on
-to its boundary in master period m + 2, which is never left out. Phases take their boundaries
-whether or not they are active.
-
-``timing_o[k].update`` is high in every clock ``U_k(m)`` and ``timing_o[k].period_start`` in every
-clock ``B_k(m)``.
-
-On-time length
-~~~~~~~~~~~~~~
-
-Every boundary carries a length T in clocks, which sets the on-time of the period that starts
-there. Let B be a boundary of phase k in master period m and B' the phase's boundary before it,
-in master period m' (m - 1, or m - 2 when the boundary in m - 1 was left out). B is a changed
-boundary when B' exists and at least one of the following holds:
-
-* the plan of master period m sampled an ``offset_i[k]`` that differs from the one sampled by the
-  plan of master period m - 1,
-* the plan of master period m sampled a ``cfg_i.period`` that differs from the one sampled by the
-  plan of master period m - 1,
-* the boundary of phase k in master period m - 1 was left out.
-
-For a changed boundary ``T = P(m) + (B - B') - P(m')``, and for every other boundary ``T = P(m)``.
-The first boundary of a phase after reset has no B' and is never changed.
-
-The interval from B' to B is the period that the change lengthened or shortened, and ``B - B'
-- P(m')`` is how far it is from the master period in which it started. Its own on-time was fixed
-at its update point, before the plan that placed B, so the difference is given to the period that
-starts at B instead. The two periods together then carry the duty times their total length,
-within the rounding of each on-time, and the phase current comes back to its old trajectory at
-the end of the period that starts at B. Note that the period at B itself keeps its ordinary
-length, so its on-time is longer than ``D P`` after a later boundary and shorter after an earlier
-one.
-
-With ``s_k`` as above, T is ``P(m) + s_k(m) - s_k(m-1)`` for a changed boundary after a kept one
-and ``P(m) + P(m-1) + s_k(m) - s_k(m-2)`` after a left-out one. It always lies within -1,024 to 6,143
-for every legal period and offset. An unchanged boundary under dither keeps ``T = P(m)``, so
-dither scales the on-time with the period as before. A changed boundary under dither also takes
-the few clocks by which dither moved the phase start.
 
 Next-duty registers
 -------------------
@@ -418,8 +266,9 @@ with T of 0 or less gives ``on_min``.
 
 The limits, the boundary delay below and the queue limit act after the scaling. A period in which
 one of them changes the on-time is not volt-second neutral, and neither is a changed boundary
-whose period is idle, missed or killed, since its T is not passed on to a later period. D is the
-duty in use after the trim and the duty clamp, and T does not take part in the clamp.
+whose period is idle or killed, since its T is not passed on to a later period. A missed update
+still scales the duty it keeps. D is the duty in use after the trim and the duty clamp, and T
+does not take part in the clamp.
 
 Edge placement
 ~~~~~~~~~~~~~~
@@ -670,3 +519,35 @@ fine codes at fine resolution:
   limited below at 0, and the T of every other boundary equals P(m);
 * an on-time between ``on_min`` and ``16 P - off_min``, exclusive, lies within one fine step
   below ``D T / 4096``.
+
+Changes across the bench
+------------------------
+
+The unit bench (``make run-dpwm``) runs the unit against its model clock by clock. Three of its
+cases (``volt_second_trailing``, ``volt_second_leading`` and ``volt_second_dual``) hold a duty of
+24,000 with no trim and change the phase timing in turn: one phase by 1/64 period later and back,
+five phases by 1,023 of both signs, one phase by 0.31 period each way, one phase to 0.61 and then
+to 0.05 so that its boundary is left out, and the period setting from 1,200 to 1,100 and back.
+Dither is then switched on at amplitude 48 and step 16, and six steps of 1/64 period and another
+left-out boundary follow.
+
+Every HS pulse of these cases is compared with the on-time that the model scheduled for it.
+Without dither, the bench also opens a window at a boundary of each phase before a change and
+closes it five master periods after, and compares the sum of the window's pulse widths with the
+duty times the window's length taken from the measured boundaries. The sum must never exceed the
+ideal and may fall short by less than one fine step per period, which is the rounding of each
+on-time.
+
+==================================================  ========================
+Figure, from ``make run-dpwm``                      Result
+==================================================  ========================
+Largest on-time error against the model             0 fine steps
+HS pulses compared, three modes                     1,800
+Changed boundaries per case                         41
+Largest volt-second error of a window               2.11 fine steps
+==================================================  ========================
+
+The model comparison must show no error at all, and a window's error must stay below one fine step
+per period of the window. With the on-time fixed at ``D P``, a 1/64
+period step at this duty would leave D times 16 times 18.75 clocks, about 110 fine steps, in the
+window.
