@@ -498,7 +498,9 @@ module tb_dpwm;
   // Close the window: the pulses of its periods carry the duty times its length, less rounding
   function automatic void vs_close(string label, int duty_value);
     real worst;
-    worst = 0.0;
+    int  shortest;
+    worst    = 0.0;
+    shortest = -1;
     for (int k = 0; k < Phases; k++) begin
       int     count;
       longint on_sum;
@@ -507,6 +509,7 @@ module tb_dpwm;
       if (vs_on[k].size() < count) count = vs_on[k].size();
       check(count >= 3, $sformatf("%s: phase %0d window holds only %0d periods", label, k, count));
       if (count < 1) continue;
+      if (shortest < 0 || count < shortest) shortest = count;
       on_sum = 0;
       for (int i = 0; i < count; i++) on_sum += vs_on[k][i];
       check(duty_in_use[k] == duty_t'(duty_value), $sformatf(
@@ -526,7 +529,8 @@ module tb_dpwm;
       if (-real'(error_scaled) / 65536.0 > worst) worst = -real'(error_scaled) / 65536.0;
     end
     if (worst > vs_error_max_all) vs_error_max_all = worst;
-    $display("  %s: largest volt-second error %.2f fine steps", label, worst);
+    $display("  %s: largest volt-second error %.2f fine steps, windows of %0d periods or more",
+             label, worst, shortest);
     for (int k = 0; k < Phases; k++) begin
       vs_waiting[k]  = 1'b0;
       vs_counting[k] = 1'b0;
