@@ -549,5 +549,5 @@ Largest volt-second error of a window               2.11 fine steps
 
 The model comparison must show no error at all, and a window's error must stay below one fine step
 per period of the window. A window holds five periods, or four across the left-out boundary, whose
-long period spans two master periods. With the on-time fixed at ``D P``, a 1/64 period step at this duty would
-leave D times 16 times 18.75 clocks, about 110 fine steps, in the window.
+long period spans two master periods. With the on-time fixed at ``D P``, a 1/64 period step at
+this duty would leave D times 16 times 18.75 clocks, about 110 fine steps, in the window.
