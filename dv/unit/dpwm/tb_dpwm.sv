@@ -505,6 +505,7 @@ module tb_dpwm;
       int     count;
       longint on_sum;
       longint error_scaled;
+      real    magnitude;
       count = vs_boundary[k].size() - 1;
       if (vs_on[k].size() < count) count = vs_on[k].size();
       check(count >= 3, $sformatf("%s: phase %0d window holds only %0d periods", label, k, count));
@@ -526,7 +527,9 @@ module tb_dpwm;
             real'(error_scaled) / 65536.0,
             count
             ));
-      if (-real'(error_scaled) / 65536.0 > worst) worst = -real'(error_scaled) / 65536.0;
+      magnitude = real'(error_scaled) / 65536.0;
+      if (magnitude < 0.0) magnitude = -magnitude;
+      if (magnitude > worst) worst = magnitude;
     end
     if (worst > vs_error_max_all) vs_error_max_all = worst;
     $display("  %s: largest volt-second error %.2f fine steps, windows of %0d periods or more",
