@@ -140,11 +140,13 @@ def copy_tree(files, work):
 
 
 def make_env(work, build_root):
-    """Give each copy its own build folder and one compiler cache for all of them."""
+    """Give each copy its own build folder and the main tree's compiler cache."""
     env = dict(os.environ, BUILD=os.path.abspath(os.path.join(work, "build")))
     env.setdefault("CCACHE_DIR", os.path.join(os.path.dirname(build_root), "ccache"))
-    # Make each copy its own base, as the main tree is, so the cache sees the same relative paths
-    env["CCACHE_BASEDIR"] = os.path.abspath(work)
+    env["CCACHE_DIR"] = os.path.abspath(env["CCACHE_DIR"])
+    # Drop the parent's base so that the copy's make takes its own tree as the base. The cache
+    # then sees the same relative paths as in the main tree, and an unchanged file hits.
+    env.pop("CCACHE_BASEDIR", None)
     return env
 
 
@@ -248,24 +250,6 @@ def run_one(row, files, args):
     return bool(killed), f"{message}, {seconds}"
 
 
-def warm(rows, files, args):
-    """Build each test of the rows once in an unchanged copy, to fill the compiler cache."""
-    work = os.path.join(args.build, "unchanged")
-    copy_tree(files, work)
-    env = make_env(work, args.build)
-    for test in sorted({row["test"] for row in rows}):
-        begin = time.monotonic()
-        build = subprocess.run(["make", "-C", work, f"build-{test}"], env=env,
-                               capture_output=True, text=True)
-        seconds = time.monotonic() - begin
-        if build.returncode != 0:
-            print(f"unchanged tree does not build {test}: {tail(build.stdout + build.stderr)}",
-                  flush=True)
-            return False
-        print(f"built {test} of the unchanged tree in {seconds:.0f} s", flush=True)
-    return True
-
-
 def run(args):
     rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
     if not rows:
@@ -276,9 +260,6 @@ def run(args):
     files = subprocess.run(["git", "ls-files"], capture_output=True, text=True,
                            check=True).stdout.split()
     args.build = os.path.abspath(args.build)
-    if not warm(rows, files, args):
-        print(f"0 passed, {len(rows)} failed")
-        return 1
 
     # Start the top-level rows first, as they take longest
     rows.sort(key=lambda row: (not row["test"].startswith("top_"), int(row["id"])))
