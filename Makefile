@@ -17,7 +17,9 @@ export TMPDIR := /tmp
 # so a mutant copy or the macro build recompiles only the files that differ.
 CCACHE ?= $(shell command -v ccache 2>/dev/null)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
-export CCACHE_BASEDIR ?= $(CURDIR)
+# Take this tree as the base even when a parent make exported its own, so that a mutant copy
+# outside the parent's tree still sees the same relative paths and hits the main tree's entries.
+export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 VCACHE = --output-groups 0 $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE))
 
@@ -99,24 +101,35 @@ SIM_BUILDS := build-top build-macro build-standin build-model build-plant build-
 builds:
 	$(MAKE) --no-print-directory -j4 $(SIM_BUILDS)
 
-# The long top-level tests run in shards side by side, and start first. Shard i of n
-# (run-top_NAME@i) takes every n-th case of the test from the i-th and leaves its own log.
-top_loop_SHARDS := 2
+# The long top-level tests run in shards side by side. Shard i of n (run-top_NAME@i) takes
+# every n-th case of the test from the i-th and leaves its own log.
+top_loop_SHARDS := 5
 top_fault_SHARDS := 4
 top_fault_spike_SHARDS := 2
-top_fault_long_SHARDS := 4
+top_fault_long_SHARDS := 5
 top_seq_SHARDS := 5
 top_hiccup_SHARDS := 2
 top_trn_step_SHARDS := 4
-top_xient_SHARDS := 8
+top_xient_SHARDS := 9
 top_audit_SHARDS := 3
-test_parts = $(if $($1_SHARDS),$(addprefix $1@,$(wordlist 1,$($1_SHARDS),1 2 3 4 5 6 7 8)),$1)
+top_phase_SHARDS := 4
+test_parts = $(if $($1_SHARDS),$(addprefix $1@,$(wordlist 1,$($1_SHARDS),1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16)),$1)
 TEST_PARTS = $(foreach test,$(TESTS),$(call test_parts,$(test)))
 SHARD_PARTS = $(filter-out $(TESTS),$(TEST_PARTS))
 
+# Start the longest runs first, so that none of them starts late and holds up the end of
+# make test. The others follow in the order of TESTS.
+FIRST_PARTS := top_balance top_phase@2 top_seq@1 top_fault_long@1 top_fault_spike@1 top_fault_long@3 \
+  top_fault_long@4 top_ripple top_reset top_xient@5 top_spike top_hiccup@1 top_xient@1 top_xient@2 \
+  top_xient@3 top_xient@4 top_xient@6 top_xient@7 top_xient@8 top_xient@9 top_fault_long@2 \
+  top_fault_long@5 top_phase@1 top_float_nominal top_float_vin_low top_float_vin_high top_float_light \
+  top_float_full
+RUN_ORDER = $(filter $(TEST_PARTS),$(FIRST_PARTS)) $(filter-out $(FIRST_PARTS),$(SHARD_PARTS)) \
+  $(filter-out $(FIRST_PARTS),$(filter $(TESTS),$(TEST_PARTS)))
+
 test:
 	@rm -rf $(LOGS) && mkdir -p $(LOGS)
-	-@$(MAKE) --no-print-directory -k $(addprefix run-,$(SHARD_PARTS) $(filter $(TESTS),$(TEST_PARTS)))
+	-@$(MAKE) --no-print-directory -k $(addprefix run-,$(RUN_ORDER))
 	@$(TALLY) $(addsuffix .log,$(addprefix $(LOGS)/,$(TEST_PARTS)))
 
 # Lines, branches and cover points of the RTL over every run of the last make test
@@ -235,7 +248,9 @@ run-dpwm: build-dpwm
 # The optimization levels come from these alone, as a -O in the C flags would override them.
 # OPT_FAST also builds the plant, the models and the DPI code. At -O1 the large test processes
 # compile about four times faster than at -O2, and the cases compared ran no slower.
-VTOP_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+# The slow files hold code that runs once, among it the coverage table of about 12,700 points in
+# one function, which took over 360 s of CPU at -O1 and 13 s at -O0.
+VTOP_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 VTOP = $(VERILATOR) --binary $(VCOVER) --timing --assert -O2 --timescale 1ps/1ps --x-assign unique \
   --x-initial unique -Wno-fatal -Idv/tb -Idv/model -CFLAGS -I$(CURDIR)/dv/plant -CFLAGS -I$(CURDIR)/sw \
   -MAKEFLAGS "$(VTOP_OPT)" -j $(VJOBS) $(VCACHE) --top-module tb_top
