@@ -107,9 +107,8 @@ The table holds 30 rows: ``qd_dpwm`` 4, ``qd_sample`` 4, ``qd_comp`` 3, ``qd_reg
 ``qd_transient`` 2 and ``qd_seq`` 2. ``MUTANT_UNITS`` in the Makefile names the units whose rows
 ``make mutants`` runs.
 
-``make mutants`` first builds every test named by the rows in an unchanged copy of the tree. Then
-it applies each row to a copy of its own, builds the row's test and runs the case that the
-``args`` column selects, or the whole test where the column is empty. If the selected case does
+``make mutants`` applies each row to a copy of its own, builds only the bench of the row's test
+and runs the case that the ``args`` column selects, or the whole test where the column is empty. If the selected case does
 not kill the row, the whole test runs as well, and the row's line says that its ``args`` column
 names the wrong case. The rows of top-level tests start first.
 
@@ -122,11 +121,13 @@ failure. Rows 16 and 30 survive and are waived with the reasons given in their r
 survived the register test until the ``regs_telemetry`` case was added.
 
 Every Verilator build compiles each generated C++ file on its own (``--output-groups 0``) through
-ccache, whose cache is ``build/ccache``. A fault on one RTL line changes only a few of the 71 C++
-files of the top-level testbench, and the unchanged copy has filled the cache with the rest, so a
-mutant build verilates the tree, compiles those few files and links. A fault that changes the
-class header of the testbench, as the macro build's RAM models do, recompiles every file. Without
-ccache on the path, every build still runs, only slower.
+ccache, whose cache is ``build/ccache``. Each make takes its own tree as the ccache base
+(``CCACHE_BASEDIR``), so a mutant copy sees the same relative paths as the main tree and shares
+its cache. Run ``make builds`` before ``make mutants`` so that the copies find the main tree's
+objects there. A fault on one RTL line then changes only a few of the 100 generated C++ files of
+the top-level testbench, and a mutant build verilates the tree, compiles those few files and
+links. A fault that changes the class header of the testbench, as the macro build's RAM models do,
+recompiles every file. Without ccache on the path, every build still runs, only slower.
 
 Continuous integration
 ----------------------
@@ -134,65 +135,85 @@ Continuous integration
 ``bash .ci/run`` installs the packages that the checks need, ccache among them, and runs the
 checks in three stages. Each check writes its own log in ``build/ci``, and when it ends the script
 prints the log in full with the check's run time and exit status. Every check runs even after
-another has failed, and the script fails if any check failed.
+another has failed, and the script fails if any check failed. The log ends with a table of every
+check: its start and run time in seconds from the end of the package setup, and its exit status.
 
 =====  =========================================================================================
-Stage  Checks run side by side
+Stage  Checks
 =====  =========================================================================================
-1      ``make lint``, ``make elab``, ``make formal`` and ``make builds`` (every simulation build,
-       with ``VJOBS`` set to the number of cores less three)
-2      ``make mutants`` on three eighths of the cores (``MUTANT_JOBS``, each with ``VJOBS=2``)
-       and ``make test`` on the rest
+1      ``make builds`` (every simulation build, ``VJOBS`` set to the number of cores). ``make
+       lint``, ``make elab`` and ``make formal`` start beside it and run on into stage two.
+2      ``make test`` with ``-j`` set to seven eighths of the cores, and beside it ``make
+       mutants`` on a quarter of them (``MUTANT_JOBS``, each copy with ``VJOBS=2``)
 3      ``make coverage`` over the runs of ``make test``
 =====  =========================================================================================
 
-``make builds`` runs the top-level, macro, stand-in and unit builds side by side. In stage two
-every build of ``make test`` is up to date, because Verilator skips a verilation whose inputs have
-not changed, and the unchanged copy of ``make mutants`` is compiled from the cache.
+On two cores the tests take two jobs and the mutants one. Every build of the main tree in a run
+uses the same ``VJOBS``, because Verilator verilates again whenever its command line changes. A
+``make test`` with another ``VJOBS`` than the builds would verilate every bench again before the
+first run (78 s for the top level), while with the same one every build is up to date.
 
-``make test`` runs the long top-level tests in shards side by side and starts them first:
-``top_loop`` in 2, ``top_fault`` in 4, ``top_fault_spike`` in 2, ``top_fault_long`` in 4,
-``top_seq`` in 5 and ``top_hiccup`` in 2. Shard i of n (``make run-top_NAME@i``, ``+SHARD=i/n``)
-leaves its own log, and the closing line counts the cases of every shard. ``make run-top_NAME``
-still runs the whole test in one process.
+``make test`` starts the parts named in ``FIRST_PARTS`` first, longest first, then the other
+shards and the remaining tests in the order of ``TESTS``. A new test runs after them unless you
+add it to ``FIRST_PARTS``. The long top-level tests run in shards: ``top_loop`` in 5,
+``top_fault`` in 4, ``top_fault_spike`` in 2, ``top_fault_long`` in 5, ``top_seq`` in 5,
+``top_hiccup`` in 2, ``top_trn_step`` in 4, ``top_xient`` in 9, ``top_audit`` in 3 and
+``top_phase`` in 4, so every shard but those of ``top_fault`` holds one case. Shard i of n (``make
+run-top_NAME@i``, ``+SHARD=i/n``) takes every n-th case of the test from the i-th, leaves its own
+log, and the closing line counts the cases of every shard. ``make run-top_NAME`` still runs the
+whole test in one process.
 
-The top-level build is compiled with ``OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O2``. The C flags
-carry no ``-O`` of their own, because one there would override these levels for every file.
+The top-level, macro and stand-in builds are compiled with ``OPT_FAST=-O1 OPT_SLOW=-O0
+OPT_GLOBAL=-O2``. The C flags carry no ``-O`` of their own, because one there would override
+these levels for every file. The slow files hold only code that runs once: constructors, the
+initial settle and the coverage table. The coverage table of the top-level testbench is one
+function of about 12,700 points in ``Vtb_top_tb_top__3__Slow.cpp``. At -O1 it took longer than
+the rest of the build on eight cores, and it ended every top-level and macro build.
 
 The figures below were measured on the eight-core build machine while other builds shared it
-(load average 15 to 31), so the wall times are several times those of an idle machine. The CPU
-times are those of the process itself. The last whole run of ``.ci/run`` on a clean clone took
-3,436 s with the machine otherwise idle: the builds 1,054 s in stage one, ``make test`` 1,890 s and
-the mutants 2,351 s side by side in stage two, and coverage 7 s. That is over the half hour that
-the requirements aim at. The first mutant copies of the top level compile with few hits on the
-entries that the stage-one build left in the compiler cache (751 s for the unchanged copy, about
-530 s for each of the first three rows), while a later copy can take 43 s. Why the copies miss
-the main tree's entries was not found.
+(load average 12 to 17), so the wall times are about twice those of an idle machine. Compare the
+CPU times and the ratios. ``.ci/run`` was not run whole after these changes.
 
-==============================================  ==========================  =========================
-Step                                            Before                      After
-==============================================  ==========================  =========================
-Top-level build, ``VJOBS=2``                    2,438 s wall (two grouped   1,079 s wall, 684 s CPU
-                                                files, all at -O2)          (71 files, -O1, no cache)
-Top-level build, empty cache, ``VJOBS=3``                                   1,171 s wall, 662 s CPU
-Top-level build of an unchanged copy                                        29 s wall
-Macro build after the top level, ``VJOBS=3``                                642 s wall, 611 s CPU
-Stand-in build, ``VJOBS=2``                                                 32 s wall, 36 s CPU
-Largest generated file (2.8 MB test process)    165 s CPU at -O2            38 s CPU at -O1
-Run of ``top_trn_step``                         202.9 s CPU                 206.4 s CPU
-Run of ``top_missed``                           18.20 s CPU                 18.16 s CPU
-Mutant rows 8, 9 and 30 (``qd_comp``)           327 s wall, one at a time   52 s wall, two at a time
-Mutant rows 5, 16, 31 and 33 (top level)        a full top-level build      461 s wall, three at a
-                                                and the whole test each     time
-==============================================  ==========================  =========================
+==========================================  ============================  ============================
+Step                                        Before                        After
+==========================================  ============================  ============================
+Coverage table of the top-level testbench   over 360 s CPU at -O1         12.6 s CPU at -O0
+Top-level rebuild for the new slow flags                                  232 s wall, 95 s CPU
+(verilation and 28 slow files, ``VJOBS=2``)
+Unchanged copy of the top level, cache                                    83 s wall, 114 of 114
+warm, ``VJOBS=2``                                                         compiles from the cache
+Mutant row 5 build after ``make             137 s wall, one slow file     102 s wall, the same file
+build-top``, ``VJOBS=2``                    at -O1                        at -O0, then a run of 8 s
+Serial build of every row test before the   751 s                         none, each row builds
+rows (``make mutants``)                                                   only its own bench
+==========================================  ============================  ============================
 
-In the last run, rows 5, 31 and 33 were killed by ``regs_crc``, ``reset_closed_loop`` and
-``fault_ov_latch``, and row 16 survived the whole register test, as before. Each of these mutant
-builds took 121 to 169 s, and their runs 6 s (rows 5 and 33), 98 s (row 16) and 258 s (row 31).
-The top-level tests took these CPU times on the build before these changes: ``top_latency``
-20.6 s, ``top_missed`` 20.7 s, ``top_dead`` 22.5 s, ``top_regs`` 29.5 s, ``top_spike`` 162.5 s,
-``top_reset`` 184.8 s, ``top_trn_step`` 202.9 s, ``top_fault_long`` 405.3 s and ``top_loop``
-447.9 s. The others were not measured.
+With the parent's ccache base passed on to the unchanged copy, which lies inside the main tree,
+the copy also took all 114 compiles from the cache, so the base does not explain the slow copies
+of the earlier CI runs. A row whose fault changes the coverage table recompiles that file, which
+at -O1 took longer than the rest of a row's build. Run side by side on the same load,
+``top_latency`` took 27.95 s of CPU with the slow files at -O1 and 28.24 s at -O0.
+
+CPU times of single test parts, each run alone with the binary and ``+SHARD=i/n``:
+
+================================  ==========  =====================================
+Part                              CPU time    Case
+================================  ==========  =====================================
+``top_phase@3``                   501.9 s     ``phase_fault_excluded``
+``top_phase@2``                   363.6 s     ``diode_emulation_light``
+``top_fault_long@1``              342.4 s     ``fault_adc_steady``
+``top_fault_spike@1``             290.8 s     ``fault_spike_target``
+``top_seq@1``                     227.0 s     ``seq_cold_start``
+``top_xient@5``                   152.5 s     ``xient_repeat``
+``top_xient@1``                   134.8 s     ``xient_start``
+``top_latency``                   26.8 s      ``latency_sweep``
+================================  ==========  =====================================
+
+The other parts were ordered from the wall times in the tables above, scaled by the ratio of the
+measured cases. The last whole runs of ``.ci/run`` on a clean clone took 3,436 s (builds 1,054 s,
+then ``make test`` 1,890 s beside the mutants 2,351 s, coverage 7 s) and 56 minutes (builds
+1,432 s, ``make test`` 2,239 s beside the mutants 1,354 s, coverage 7 s), both before these
+changes.
 
 Coverage
 --------

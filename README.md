@@ -69,7 +69,7 @@ the known-issues list below names them.
 |---|---|
 | `make test` | Unit and top-level tests, closing with `N passed, N failed` |
 | `make formal` | SymbiYosys proofs of the sequencer, fault manager and phase manager, and the same properties in Verilator |
-| `make mutants` | Runs the mutant rows of the units in `MUTANT_UNITS`, each against the case that kills it |
+| `make mutants` | Runs the mutant rows of the units in `MUTANT_UNITS`, each against the case that kills it (after `make builds`, so that the copies find the cache warm) |
 | `make builds` | Every simulation build, the top level first |
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make elab` | Yosys elaboration of `qd_top`, failing on latches, loops and bad nets |
@@ -78,8 +78,9 @@ the known-issues list below names them.
 | `make synth` | Synthesis in the OpenROAD flow with the units kept, per-unit figures and timing at both corners |
 | `make pnr` | Layout unit by unit (`PNR_UNIT=<name>` for one), with routing and two-corner slack checks |
 
-`bash .ci/run` installs what the checks need and runs lint, elab, formal and the simulation builds
-side by side, then the mutants beside `make test`, then `make coverage`.
+`bash .ci/run` installs what the checks need and runs the simulation builds beside lint, elab and
+formal, then the mutants beside `make test`, then `make coverage`, and ends its log with the start,
+run time and exit status of every check.
 NumPy and SciPy come from PyPI into `build/venv`.
 
 ## Documents
