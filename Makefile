@@ -120,11 +120,11 @@ SHARD_PARTS = $(filter-out $(TESTS),$(TEST_PARTS))
 
 # Start the longest runs first, so that none of them starts late and holds up the end of
 # make test. The others follow in the order of TESTS.
-FIRST_PARTS := top_phase@3 top_phase@2 top_fault_long@1 top_fault_long@5 top_fault_long@2 \
-  top_fault_spike@1 top_fault_long@3 top_fault_long@4 top_balance top_seq@1 top_ripple top_hiccup@1 \
-  top_reset top_spike top_xient@5 top_xient@1 top_xient@2 top_xient@3 top_xient@4 top_xient@6 \
-  top_xient@7 top_xient@8 top_xient@9 top_phase@1 top_float_nominal top_float_vin_low \
-  top_float_vin_high top_float_light top_float_full
+FIRST_PARTS := top_phase@3 top_phase@2 top_fault_long@1 top_loop@3 top_fault_long@5 \
+  top_fault_long@2 top_loop@1 top_loop@2 top_loop@4 top_loop@5 top_fault_spike@1 top_fault_long@3 \
+  top_fault_long@4 top_balance top_seq@1 top_ripple top_hiccup@1 top_reset top_spike top_xient@5 \
+  top_xient@1 top_xient@2 top_xient@3 top_xient@4 top_xient@6 top_xient@7 top_xient@8 top_xient@9 \
+  top_phase@1 top_float_nominal top_float_vin_low top_float_vin_high top_float_light top_float_full
 RUN_ORDER = $(filter $(TEST_PARTS),$(FIRST_PARTS)) $(filter-out $(FIRST_PARTS),$(SHARD_PARTS)) \
   $(filter-out $(FIRST_PARTS),$(filter $(TESTS),$(TEST_PARTS)))
 
