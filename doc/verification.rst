@@ -163,30 +163,44 @@ run-top_NAME@i``, ``+SHARD=i/n``) takes every n-th case of the test from the i-t
 log, and the closing line counts the cases of every shard. ``make run-top_NAME`` still runs the
 whole test in one process.
 
+The testbench draws the plant seed of each case from the random sequence of the run, so a case that
+moved to the head of a shard with these counts meets another seed than before. Of those cases,
+``phase_store_load``, ``loop_reference_step``, ``loop_load_step``, ``loop_constant_on_time`` and
+``xient_commit`` passed in their new shards, and ``diode_emulation_light`` and
+``phase_fault_excluded`` failed with the errors that the known issues give. ``fault_saturation``, a
+known issue, was not run in its new shard.
+
 The top-level, macro and stand-in builds are compiled with ``OPT_FAST=-O1 OPT_SLOW=-O0
 OPT_GLOBAL=-O2``. The C flags carry no ``-O`` of their own, because one there would override
 these levels for every file. The slow files hold only code that runs once: constructors, the
 initial settle and the coverage table. The coverage table of the top-level testbench is one
 function of about 12,700 points in ``Vtb_top_tb_top__3__Slow.cpp``. At -O1 it took longer than
-the rest of the build on eight cores, and it ended every top-level and macro build.
+the rest of the build on eight cores, and it ended the top-level build.
 
 The figures below were measured on the eight-core build machine while other builds shared it
-(load average 12 to 17), so the wall times are about twice those of an idle machine. Compare the
+(load average 12 to 19), so the wall times are about twice those of an idle machine. Compare the
 CPU times and the ratios. ``.ci/run`` was not run whole after these changes.
 
-==========================================  ============================  ============================
-Step                                        Before                        After
-==========================================  ============================  ============================
-Coverage table of the top-level testbench   over 360 s CPU at -O1         12.6 s CPU at -O0
-Top-level rebuild for the new slow flags                                  232 s wall, 95 s CPU
-(verilation and 28 slow files, ``VJOBS=2``)
-Unchanged copy of the top level, cache                                    83 s wall, 114 of 114
-warm, ``VJOBS=2``                                                         compiles from the cache
-Mutant row 5 build after ``make             137 s wall, one slow file     102 s wall, the same file
-build-top``, ``VJOBS=2``                    at -O1                        at -O0, then a run of 8 s
-Serial build of every row test before the   751 s                         none, each row builds
-rows (``make mutants``)                                                   only its own bench
-==========================================  ============================  ============================
+============================================  ==============================  ==================================
+Step                                          Before                          After
+============================================  ==============================  ==================================
+Coverage table of the top-level testbench     over 360 s CPU at -O1           12.6 s CPU at -O0
+Top-level rebuild for the new slow flags                                      232 s wall, 95 s CPU (verilation
+                                                                              and 28 slow files, ``VJOBS=2``)
+Unchanged copy of the top level, warm cache                                   83 s wall, 114 of 114 compiles
+                                                                              from the cache, ``VJOBS=2``
+Mutant row 5 build after ``make build-top``   137 s wall, one slow file at    102 s wall, the same file at -O0,
+                                              -O1                             then a run of 8 s
+Serial build of every row test first          751 s                           none, each row builds only its
+                                                                              own bench
+Mutant rows 8, 9 and 30 (``qd_comp``)         327 s wall, one at a time       82 s wall, one at a time, builds
+                                                                              18 to 23 s
+Mutant rows 5, 6, 7, 16 and 17 (top level)    751 s for the unchanged copy,   builds of 76 to 137 s and runs of
+                                              then about 530 s for each of    5 to 85 s for rows 5, 6, 7 and 16.
+                                              the first three rows            Row 17 changes the class header
+                                                                              and recompiled every file in
+                                                                              1,478 s
+============================================  ==============================  ==================================
 
 With the parent's ccache base passed on to the unchanged copy, which lies inside the main tree,
 the copy also took all 114 compiles from the cache, so the base does not explain the slow copies
@@ -202,18 +216,24 @@ Part                              CPU time    Case
 ``top_phase@3``                   501.9 s     ``phase_fault_excluded``
 ``top_phase@2``                   363.6 s     ``diode_emulation_light``
 ``top_fault_long@1``              342.4 s     ``fault_adc_steady``
+``top_loop@3``                    326.2 s     ``loop_reference_step``
 ``top_fault_spike@1``             290.8 s     ``fault_spike_target``
+``top_balance``                   246.1 s     ``balance_natural``
+``top_loop@5``                    229.4 s     ``loop_constant_on_time``
 ``top_seq@1``                     227.0 s     ``seq_cold_start``
+``top_loop@4``                    214.0 s     ``loop_load_step``
+``top_xient@9``                   189.3 s     ``xient_commit``
 ``top_xient@5``                   152.5 s     ``xient_repeat``
+``top_xient@2``                   151.3 s     ``xient_vin_low``
 ``top_xient@1``                   134.8 s     ``xient_start``
 ``top_latency``                   26.8 s      ``latency_sweep``
+``top_phase@4``                   0.8 s       ``phase_store_load``
 ================================  ==========  =====================================
 
-The other parts were ordered from the wall times in the tables above, scaled by the ratio of the
-measured cases. The last whole runs of ``.ci/run`` on a clean clone took 3,436 s (builds 1,054 s,
-then ``make test`` 1,890 s beside the mutants 2,351 s, coverage 7 s) and 56 minutes (builds
-1,432 s, ``make test`` 2,239 s beside the mutants 1,354 s, coverage 7 s), both before these
-changes.
+The other parts were ordered from the wall times in the result tables below, scaled by the ratio of
+the measured cases. The last whole runs of ``.ci/run`` on a clean clone took 3,436 s (builds 1,054
+s, then ``make test`` 1,890 s beside the mutants 2,351 s, coverage 7 s) and 56 minutes (builds 1,432
+s, ``make test`` 2,239 s beside the mutants 1,354 s, coverage 7 s), both before these changes.
 
 Coverage
 --------
