@@ -86,7 +86,7 @@ static struct {
 
     int wound_phase;
     double wound_factor;
-    double ov_volts;
+    ramp_t ov;
     double ov_ohms;
 
     uint64_t rng;
@@ -234,7 +234,7 @@ static double sat_scale(int k, double amps)
 static double source_into(double vc, double net)
 {
     if (st.ov_ohms <= 0.0) return 0.0;
-    double amps = (st.ov_volts - vc - params.esr * net) / (st.ov_ohms + params.esr);
+    double amps = (ramp_at(&st.ov, st.t) - vc - params.esr * net) / (st.ov_ohms + params.esr);
     return amps > 0.0 ? amps : 0.0;
 }
 
@@ -554,8 +554,16 @@ void plant_set_winding_fault(int phase, double factor)
 
 void plant_set_overvoltage(double volts, double ohms)
 {
-    st.ov_volts = volts;
-    st.ov_ohms = (volts > 0.0 && ohms > 0.0) ? ohms : 0.0;
+    plant_overvoltage_ramp(volts, volts, 0.0, ohms);
+}
+
+void plant_overvoltage_ramp(double from_volts, double to_volts, double volts_per_us, double ohms)
+{
+    st.ov.from = from_volts;
+    st.ov.to = to_volts;
+    st.ov.slew = volts_per_us * 1e6;
+    st.ov.t0 = st.t;
+    st.ov_ohms = (to_volts > 0.0 && ohms > 0.0) ? ohms : 0.0;
 }
 
 double plant_source_current(void)

@@ -68,6 +68,7 @@ void plant_strobe_burst(double delay_ns, int count, double spacing_ns);
 void plant_set_saturation(int phase);
 void plant_set_winding_fault(int phase, double factor);
 void plant_set_overvoltage(double volts, double ohms);
+void plant_overvoltage_ramp(double from_volts, double to_volts, double volts_per_us, double ohms);
 double plant_source_current(void);
 
 /* One clock of gate activity, fine codes packed four bits per phase */
