@@ -869,10 +869,18 @@ endtask
 task automatic test_fault_spike();
   run_case("fault_spike_target");
   run_case("fault_strobe_overvoltage");
+  run_case("fault_ov_sampled_ramp");
+  run_case("fault_ov_sampled_ignore");
+  run_case("fault_ov_sampled_strobe");
+  run_case("fault_ov_sampled_below");
 endtask
 
 `TB_CASE_PROCESS(fault_spike_target)
 `TB_CASE_PROCESS(fault_strobe_overvoltage)
+`TB_CASE_PROCESS(fault_ov_sampled_ramp)
+`TB_CASE_PROCESS(fault_ov_sampled_ignore)
+`TB_CASE_PROCESS(fault_ov_sampled_strobe)
+`TB_CASE_PROCESS(fault_ov_sampled_below)
 
 // Overvoltage source of the real overvoltage: 15 V through 0.5 mOhm takes the output past 15%
 // above the target (13.8 V) in about 1.5 us when nothing stops it
@@ -993,6 +1001,267 @@ task automatic fault_strobe_overvoltage();
   end
   check(found, "no fast overvoltage event with the latch response");
   check_eq(fault, 1, "fault_o after the overvoltage");
+  case_end();
+endtask
+
+// Sampled overvoltage path. The source ramps the output at a stated rate with 10% spikes on,
+// and the fast comparator is kept out of the way, so only the raw-sample rule can trip.
+import "DPI-C" function void tb_plant_overvoltage_ramp(
+  input real from,
+  input real to,
+  input real volts_per_us,
+  input real ohms
+);
+
+localparam real OvRampRate = 1.0;
+localparam real OvRampTop = 14.0;
+localparam real OvBelowTop = 13.82;
+localparam real OvBelowFloor = 13.5;
+localparam longint OvBelowHoldUs = 50;
+localparam int OvSampledThreshold = 3450;
+localparam int OvSampledRun = 2;
+localparam longint OvSettleUs = 200;
+
+// Vout samples above the sampled threshold, counted from the crossing
+longint ov_first_above;
+longint ov_faulting;
+int     ov_tainted_above;
+
+// Start the loop with the sampled threshold at the 15% level and the fast comparator out of
+// reach, by its threshold or by an ignore response
+task automatic ov_sampled_start(bit comparator_ignored, output bit ok);
+  logic  [31:0] flt_ovp;
+  logic  [31:0] flt_ov;
+  bit           reached;
+  string        comparator;
+  ok = 1'b0;
+  comparator = "threshold 4095 with the latch response";
+  if (comparator_ignored) comparator = "at its reset threshold with the ignore response";
+  loop_start(LoadNominal, 20, 1'b0);
+  apb.write(AddrIrqEnable, IrqAll);
+
+  // Sampled threshold at 13.8 V, the rest of the word at reset
+  flt_ov = config_words[config_index("FLT_OV")].reset;
+  flt_ov[11:0] = 12'(OvSampledThreshold);
+  flt_ov[15:12] = 4'(OvSampledRun);
+  write_config(config_index("FLT_OV"), flt_ov);
+
+  // Fast comparator threshold at full scale, or its response at ignore
+  reset_responses();
+  if (comparator_ignored) response_table[FaultOvpFast] = RespIgnore;
+  else begin
+    flt_ovp = config_words[config_index("FLT_OVP")].reset;
+    flt_ovp[11:0] = 12'hFFF;
+    write_config(config_index("FLT_OVP"), flt_ovp);
+  end
+  write_responses();
+  commit_and_wait("sampled overvoltage configuration");
+  check_eq(response_table[FaultOv], RespLatch, "reset response of FaultOv");
+  $display("  sampled threshold %0d (%.3f V), run %0d, fast comparator %s", OvSampledThreshold,
+           real'(OvSampledThreshold) * VoutLsb, OvSampledRun, comparator);
+
+  wait_state(SeqRegulate, 1000 * ClocksPerUs, reached);
+  if (!reached) return;
+  clocks(OvSettleUs * ClocksPerUs);
+
+  // Spikes on, then a quiet look at the loop before the source ramps
+  fault_baseline();
+  tb_plant_spikes(1.0, 1.0, 2.0, 8.0);
+  u_inverter.spike_permille = 100;
+  vout_window();
+  clocks(100 * ClocksPerUs);
+  vout_watch = 1'b0;
+  $display("  before the ramp with spikes: Vout %.4f to %.4f V, %0d fault events, state %s",
+           vout_min, vout_max, fault_events.size(), regs_seq_state.name());
+  check(vout_min > 0.99 * VoutTarget && vout_max < 1.01 * VoutTarget,
+        "Vout outside 1% before the ramp");
+  check_eq(fault_events.size(), 0, "fault events before the ramp");
+  ok = fault_events.size() == 0 && fault !== 1'b1;
+endtask
+
+// Find the first untainted sample above the threshold and the one that completes the run
+function automatic void ov_samples_scan(longint crossed);
+  int run;
+  ov_first_above = -1;
+  ov_faulting = -1;
+  ov_tainted_above = 0;
+  run = 0;
+  foreach (vout_received[i]) begin
+    if (vout_received[i].valid_at < crossed || ov_faulting >= 0) continue;
+    if (vout_received[i].tainted) begin
+      if (vout_received[i].code > OvSampledThreshold) ov_tainted_above++;
+      continue;
+    end
+    if (vout_received[i].code > OvSampledThreshold) begin
+      if (ov_first_above < 0) ov_first_above = vout_received[i].valid_at;
+      run++;
+      if (run == OvSampledRun) ov_faulting = vout_received[i].valid_at;
+    end else run = 0;
+  end
+endfunction
+
+// Ramp the source to a level and wait until Vout crosses 15% above the target
+task automatic ov_ramp(real top, bit strobe, output longint ramp_at, output longint crossed);
+  real    from;
+  longint limit;
+  real    history[$];
+  from = vout_volts;
+  ramp_at = cycle;
+  crossed = -1;
+  tb_plant_overvoltage_ramp(from, top, OvRampRate, OvSourceOhms);
+  limit = cycle + longint'((top - from) / OvRampRate + 4.0) * ClocksPerUs;
+  while (crossed < 0 && cycle < limit) begin
+    @(negedge clk);
+    history.push_back(vout_volts);
+    if (history.size() > ClocksPerUs / 2 + 1) void'(history.pop_front());
+    if (vout_volts > OvLevel) crossed = cycle;
+  end
+  if (crossed < 0) return;
+  $display("  source %.3f V to %.2f V at %.1f V/us from clock %0d, Vout crossed %.2f V %.3f us later",
+           from, top, OvRampRate, ramp_at, OvLevel, real'(crossed - ramp_at) / 480.0);
+  if (history.size() == ClocksPerUs / 2 + 1)
+    $display("  Vout rose at %.2f V/us over the 0.5 us before the crossing",
+             (history[$] - history[0]) / 0.5);
+
+  // Edge at the crossing, and one at the next Vout conversion so that its sample is tainted too
+  if (strobe) begin
+    longint next_request;
+    tb_plant_edge(0.0);
+    next_request = u_inverter.last_request + u_inverter.last_spacing;
+    if (next_request > cycle) tb_plant_edge(real'(next_request - cycle) + 1.0);
+    $display("  inverter edges at the crossing and %0d clocks later", next_request - cycle + 1);
+  end
+endtask
+
+// Time from the crossing to the safe state, and the events of the trip
+task automatic ov_trip_check(string what, longint crossed, bit comparator_ignored);
+  longint safe_fine;
+  longint crossed_fine;
+  int     gates_high;
+  bit     fast_seen;
+  crossed_fine = crossed * FineSteps;
+  safe_wait(6'h3F, crossed_fine, 2 * ClocksPerUs + 64, safe_fine, gates_high);
+  clocks(100);
+  ov_samples_scan(crossed);
+  if (safe_fine >= 0)
+    $display("  %s: safe state %.3f us after the crossing (limit 2 us), %0d gates were on", what,
+             real'(safe_fine - crossed_fine) / 16.0 / 480.0, gates_high);
+  $display("  first untainted sample above %0d valid %0d clocks after the crossing, run complete %0d clocks after it, %0d tainted samples above",
+           OvSampledThreshold, ov_first_above - crossed, ov_faulting - crossed, ov_tainted_above);
+  check(safe_fine >= 0 && safe_fine - crossed_fine <= 2 * ClocksPerUs * FineSteps, $sformatf(
+        "%s: no safe state within 2 us of the crossing", what));
+  check(ov_faulting >= 0, "no run of untainted samples above the threshold");
+  if (ov_faulting >= 0 && safe_fine >= 0)
+    safe_report($sformatf("%s, from the valid of the faulting sample", what),
+                ov_faulting * FineSteps, safe_fine, gates_high, 0, 1'b1);
+
+  fast_seen = 1'b0;
+  foreach (fault_events[i]) begin
+    $display("  event %s %s in clock %0d (%0d clocks after the crossing)",
+             fault_events[i].code.name(), fault_events[i].response.name(), fault_events[i].at,
+             fault_events[i].at - crossed);
+    if (fault_events[i].code == FaultOvpFast) fast_seen = 1'b1;
+  end
+  check(fault_events.size() >= 1 && fault_events[0].code == FaultOv &&
+          fault_events[0].response == RespLatch, "first event is not FaultOv with the latch response");
+  if (fault_events.size() >= 1)
+    check(fault_events[0].at > crossed, "overvoltage event before Vout crossed the threshold");
+  check(!fast_seen, "fast overvoltage event with the comparator out of reach");
+  if (comparator_ignored)
+    check(u_comparators.ovp_plant === 1'b1, "fast comparator pin low, so the ignore response was not tested");
+  check_eq(fault, 1, "fault_o after the overvoltage");
+  clocks(10 * ClocksPerUs);
+  if (safe_fine >= 0) check_held(6'h3F, safe_fine, "latch 10 us after the trip");
+endtask
+
+// Stop the source and the spikes
+task automatic ov_sampled_finish();
+  tb_plant_overvoltage(0.0, 0.0);
+  u_inverter.spike_permille = 0;
+  tb_plant_spikes(0.0, 0.0, 0.0, 0.0);
+  vout_received_log = 1'b0;
+  vout_received.delete();
+  progress_on = 1'b0;
+endtask
+
+// Rise through the threshold with the fast comparator out of reach
+task automatic ov_sampled_rise(string name, bit comparator_ignored, bit strobe);
+  bit     ok;
+  longint ramp_at;
+  longint crossed;
+  case_begin(name);
+  ov_sampled_start(comparator_ignored, ok);
+  if (ok) begin
+    vout_received.delete();
+    vout_received_log = 1'b1;
+    ov_ramp(OvRampTop, strobe, ramp_at, crossed);
+    check(crossed >= 0, "Vout never crossed 15% above the target");
+    if (crossed >= 0) begin
+      check_eq(fault_events.size(), 0, "fault events before the crossing");
+      ov_trip_check(strobe ? "raw-sample trip with a strobe at the crossing" : "raw-sample trip",
+                    crossed, comparator_ignored);
+    end
+  end
+  ov_sampled_finish();
+  case_end();
+endtask
+
+task automatic fault_ov_sampled_ramp();
+  ov_sampled_rise("fault_ov_sampled_ramp", 1'b0, 1'b0);
+endtask
+
+task automatic fault_ov_sampled_ignore();
+  ov_sampled_rise("fault_ov_sampled_ignore", 1'b1, 1'b0);
+endtask
+
+task automatic fault_ov_sampled_strobe();
+  ov_sampled_rise("fault_ov_sampled_strobe", 1'b0, 1'b1);
+endtask
+
+// A rise that stops just below the threshold must not trip, and the rest of it must
+task automatic fault_ov_sampled_below();
+  bit     ok;
+  real    from;
+  longint ramp_at;
+  longint crossed;
+  longint highest_code;
+  case_begin("fault_ov_sampled_below");
+  ov_sampled_start(1'b0, ok);
+  if (ok) begin
+    // Rise and hold below the threshold
+    vout_received.delete();
+    vout_received_log = 1'b1;
+    vout_window();
+    from = vout_volts;
+    tb_plant_overvoltage_ramp(from, OvBelowTop, OvRampRate, OvSourceOhms);
+    $display("  source %.3f V to %.2f V at %.1f V/us, then held for %0d us", from, OvBelowTop,
+             OvRampRate, OvBelowHoldUs);
+    clocks(longint'((OvBelowTop - from) / OvRampRate + 1.0) * ClocksPerUs);
+    vout_min = 1.0e9;
+    clocks(OvBelowHoldUs * ClocksPerUs);
+    vout_watch = 1'b0;
+    highest_code = 0;
+    foreach (vout_received[i])
+    if (!vout_received[i].tainted && vout_received[i].code > highest_code)
+      highest_code = vout_received[i].code;
+    $display("  rise and hold: Vout up to %.4f V, lowest in the hold %.4f V, highest untainted code %0d (threshold %0d), %0d fault events",
+             vout_max, vout_min, highest_code, OvSampledThreshold, fault_events.size());
+    foreach (fault_events[i])
+      $display("  event %s phase %0d %s in clock %0d", fault_events[i].code.name(),
+               fault_events[i].phase, fault_events[i].response.name(), fault_events[i].at);
+    check(vout_max < OvLevel, "Vout reached the threshold before the hold ended");
+    check(vout_min > OvBelowFloor, $sformatf(
+          "Vout fell below %.2f V during the hold, too far under the threshold", OvBelowFloor));
+    check_eq(fault_events.size(), 0, "fault events during the hold below the threshold");
+    check_eq(fault, 0, "fault_o during the hold below the threshold");
+
+    // Rest of the rise
+    vout_received.delete();
+    ov_ramp(OvRampTop, 1'b0, ramp_at, crossed);
+    check(crossed >= 0, "Vout never crossed 15% above the target");
+    if (crossed >= 0) ov_trip_check("raw-sample trip after the hold", crossed, 1'b0);
+  end
+  ov_sampled_finish();
   case_end();
 endtask
 
