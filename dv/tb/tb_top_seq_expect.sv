@@ -27,6 +27,7 @@ module tb_top_seq_expect
   longint     softstop_at = -1;
   longint     start_level = -1;
   longint     prebias_level = -1;
+  longint     prebias_sum = -1;
 
   // Expected sequencer registers
   seq_state_e state_q = SeqOff;
@@ -121,6 +122,7 @@ module tb_top_seq_expect
     softstop_at = -1;
     start_level = -1;
     prebias_level = -1;
+    prebias_sum = -1;
   endfunction
 
   // Slew of the reference per clean sample, just over a twelfth of a ramp step
@@ -159,12 +161,10 @@ module tb_top_seq_expect
       if (state != state_q) begin
         transitions++;
         if (!legal(state_q, state)) fail($sformatf("%s to %s", state_q.name(), state.name()));
+        if (state == SeqPrebias) prebias_sum = -1;
         if (state == SeqSoftStart && state_q == SeqPrebias) begin
-          longint sum;
           longint start_ref;
-          sum = 0;
-          foreach (clean_codes[i]) sum += clean_codes[i];
-          prebias_level = clean_codes.size() == 16 ? (16 * sum < goal ? 16 * sum : goal) : -1;
+          prebias_level = prebias_sum >= 0 ? (16 * prebias_sum < goal ? 16 * prebias_sum : goal) : -1;
 
           // Limit the ramp start by the tracking code, as the prebias load does
           start_ref = prebias_level;
@@ -172,11 +172,13 @@ module tb_top_seq_expect
             start_ref = track_start;
           start_level = vref;
           level = start_ref != prebias_level ? prebias_level : vref;
+          $display("  expectation FSM: soft start from reference %0d, prebias measurement %0d",
+                   vref, prebias_level);
           softstart_at = c;
           armed_seen = 1'b0;
           if (prebias_level >= 0 && (vref > start_ref + 512 || vref < start_ref - 512))
             fail($sformatf(
-                 "soft start from reference %0d, the mean of the last 16 clean codes and the tracking code give %0d",
+                 "soft start from reference %0d, the 16 codes of the prebias measurement and the tracking code give %0d",
                  vref,
                  start_ref
                  ));
@@ -199,6 +201,14 @@ module tb_top_seq_expect
         end
         done_at  = -1;
         empty_at = -1;
+      end
+
+      // Take the window of the measurement in the first prebias clock with 16 codes, before
+      // this clock's sample enters it. The output can move by several codes while the preload
+      // words are awaited, so the window at the end of prebias is not the ramp start.
+      if (state == SeqPrebias && prebias_sum < 0 && clean_codes.size() == 16) begin
+        prebias_sum = 0;
+        foreach (clean_codes[i]) prebias_sum += clean_codes[i];
       end
 
       // Reference once per master period, checked two clocks later
