@@ -357,6 +357,7 @@ task automatic test_xient();
   run_case("xient_fault");
   run_case("xient_shed");
   run_case("xient_commit");
+  run_case("xient_two_phases");
 endtask
 
 `TB_CASE_PROCESS(xient_start)
@@ -368,6 +369,7 @@ endtask
 `TB_CASE_PROCESS(xient_fault)
 `TB_CASE_PROCESS(xient_shed)
 `TB_CASE_PROCESS(xient_commit)
+`TB_CASE_PROCESS(xient_two_phases)
 
 // Configure and enable the converter from 0 V at a load, with the transient response on
 task automatic xient_enable(real vin, real load);
@@ -924,6 +926,66 @@ task automatic xient_commit();
       apb.read(AddrStatus, status);
       check_eq(status[23], 1, "STATUS.BANK after the handback");
     end
+    xient_comp_report();
+  end
+  xient_finish();
+  case_end();
+endtask
+
+// Step target from a shed state: two active phases at 10 A, then 10 A to 50 A
+task automatic xient_two_phases();
+  bit     ok;
+  int     offsets       [6];
+  longint limit;
+  longint requested;
+  longint entry;
+  longint all_at;
+  real    deviation;
+  real    settle;
+  longint entries;
+  case_begin("xient_two_phases");
+  xient_start_up(48.0, ok);
+  if (ok) begin
+    // Even offsets in the banks of every set on the way down
+    foreach (offsets[k]) offsets[k] = 0;
+    for (int mask = 6'h03; mask <= 6'h3F; mask = mask * 2 + 1) begin
+      even_offsets(mask, offsets);
+      offset_bank_write(mask, offsets);
+    end
+
+    // Shed to two phases at 10 A and settle there
+    xient_phase_config(384);
+    limit = cycle + 800 * ClocksPerUs;
+    while (regs_active !== 6'h03 && cycle < limit) clocks(1);
+    check_eq(regs_active, 6'h03, "active mask after shedding at 10 A");
+    clocks(200 * ClocksPerUs);
+    $display("  two phases at %.0f A: Vout %.4f V, duty %0d, active 0x%02h, %0d transient entries",
+             XientLoadLow, vout_volts, comp_last_duty, regs_active, xient_entries.size());
+    check_eq(regs_active, 6'h03, "active mask before the step");
+
+    // Step and watch the phases join
+    xient_active_seen.delete();
+    xient_active_at.delete();
+    xient_phase_watch = 1'b1;
+    requested = cycle;
+    xient_step(XientLoadHigh, "10 A to 50 A from two phases", 1'b1, deviation, settle, entries);
+    xient_phase_watch = 1'b0;
+    entry = -1;
+    foreach (xient_entries[i])
+    if (entry < 0 && xient_entries[i] > requested) entry = xient_entries[i];
+    all_at = -1;
+    foreach (xient_active_seen[i]) begin
+      $display("    active 0x%02h from clock %0d", xient_active_seen[i], xient_active_at[i]);
+      if (xient_active_seen[i] == 6'h3F && all_at < 0) all_at = xient_active_at[i];
+    end
+    check(entry >= 0, "no transient entry after the step");
+    check(all_at >= 0, "the allowed phases never joined");
+    if (entry >= 0 && all_at >= 0) begin
+      $display("  every allowed phase active %0d clocks after the entry", all_at - entry);
+      check(all_at >= entry && all_at - entry <= 4, $sformatf(
+            "phases joined %0d clocks after the entry", all_at - entry));
+    end
+    check_eq(regs_active, 6'h3F, "active mask at 50 A");
     xient_comp_report();
   end
   xient_finish();
