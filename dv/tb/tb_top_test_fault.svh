@@ -1015,7 +1015,7 @@ import "DPI-C" function void tb_plant_overvoltage_ramp(
 
 localparam real OvRampRate = 1.0;
 localparam real OvRampTop = 14.0;
-localparam real OvBelowTop = 13.82;
+localparam real OvBelowTop = 13.78;
 localparam real OvBelowFloor = 13.5;
 localparam longint OvBelowHoldUs = 50;
 localparam int OvSampledThreshold = 3450;
@@ -1040,13 +1040,13 @@ task automatic ov_sampled_start(bit comparator_ignored, output bit ok);
   loop_start(LoadNominal, 20, 1'b0);
   apb.write(AddrIrqEnable, IrqAll);
 
-  // Sampled threshold at 13.8 V, the rest of the word at reset
+  // Put the sampled threshold at 13.8 V
   flt_ov = config_words[config_index("FLT_OV")].reset;
   flt_ov[11:0] = 12'(OvSampledThreshold);
   flt_ov[15:12] = 4'(OvSampledRun);
   write_config(config_index("FLT_OV"), flt_ov);
 
-  // Fast comparator threshold at full scale, or its response at ignore
+  // Take the fast comparator out of reach
   reset_responses();
   if (comparator_ignored) response_table[FaultOvpFast] = RespIgnore;
   else begin
@@ -1064,7 +1064,7 @@ task automatic ov_sampled_start(bit comparator_ignored, output bit ok);
   if (!reached) return;
   clocks(OvSettleUs * ClocksPerUs);
 
-  // Spikes on, then a quiet look at the loop before the source ramps
+  // Turn the spikes on and check the loop before the source ramps
   fault_baseline();
   tb_plant_spikes(1.0, 1.0, 2.0, 8.0);
   u_inverter.spike_permille = 100;
@@ -1123,7 +1123,7 @@ task automatic ov_ramp(real top, bit strobe, output longint ramp_at, output long
     $display("  Vout rose at %.2f V/us over the 0.5 us before the crossing",
              (history[$] - history[0]) / 0.5);
 
-  // Edge at the crossing, and one at the next Vout conversion so that its sample is tainted too
+  // Place an edge at the crossing and one at the next Vout conversion, which taints it too
   if (strobe) begin
     longint next_request;
     tb_plant_edge(0.0);
@@ -1228,7 +1228,7 @@ task automatic fault_ov_sampled_below();
   case_begin("fault_ov_sampled_below");
   ov_sampled_start(1'b0, ok);
   if (ok) begin
-    // Rise and hold below the threshold
+    // Rise to just below the threshold and hold
     vout_received.delete();
     vout_received_log = 1'b1;
     vout_window();
@@ -1255,7 +1255,7 @@ task automatic fault_ov_sampled_below();
     check_eq(fault_events.size(), 0, "fault events during the hold below the threshold");
     check_eq(fault, 0, "fault_o during the hold below the threshold");
 
-    // Rest of the rise
+    // Finish the rise through the threshold
     vout_received.delete();
     ov_ramp(OvRampTop, 1'b0, ramp_at, crossed);
     check(crossed >= 0, "Vout never crossed 15% above the target");
