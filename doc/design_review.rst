@@ -84,14 +84,18 @@ Review of the plan
        (fast overvoltage pin at each of the 16 fine steps of a clock, minimum deglitch, and a
        deglitch of 4 as a stated extension) and the safe-state time of every table row with a
        budget (overcurrent pin, overvoltage and undervoltage samples), at most 128 fine steps.
+       During a transient: ``xient_fault`` (fast overvoltage pin 48 clocks into a forced drive)
+       and ``audit_xient_ov_sample`` and ``audit_xient_uv_sample`` (sample faults, counted from
+       the faulting sample's valid).
    * - 8
      - Phases added for a load step wait for bank loads and two boundaries, about 4.8 us against a
        0.4 us load ramp.
      - high
      - On the transient flag every allowed phase joins the force-on at once. Banks load in the
        background and offsets are taken at handback.
-     - Not covered yet. ``top_trn_step`` runs the 10 A to 50 A step with every phase active, and
-       the step from two active phases is not written.
+     - ``xient_two_phases`` in ``top_xient``: phase management sheds to two phases at 10 A,
+       and the 10 A to 50 A step from that set has every allowed phase active one clock after
+       the entry, deviates 102.1 mV and never leaves 1%.
    * - 9
      - A continuous configuration CRC raises a false fault on an ordinary commit.
      - high
@@ -329,8 +333,8 @@ proofs and the review of the code.
      - The transient add aborts a change in progress and makes every candidate active at once
        (phase manager document, Transient add).
      - ``xient_shed`` in ``top_xient``: the step comes once the bank load of the shed to two
-       phases is requested, from three active phases. Not reached yet, because the start
-       latches (known issues).
+       phases is requested, from three active phases. The shed is never applied, every allowed
+       phase is active one clock after the entry, and the step deviates 107.3 mV.
    * - 31
      - A compensator bank commit whose copy lands inside a transient must not change the
        coefficients under the pinned duty.
@@ -338,7 +342,8 @@ proofs and the review of the code.
      - ``hold_swap`` holds the swap until the handback, and the swap is applied at the commit of
        the first sample after it (compensator document, Commit).
      - ``xient_commit`` in ``top_xient``: the copy is timed into the transient from a trial step.
-       Not reached yet, because the start latches (known issues).
+       Bank 0 stays until the handback, and bank 1 is taken at the commit of the first sample
+       after it.
    * - 32
      - The expected-slope coefficients reach the fault manager only through bank loads of the
        offset optimizer, which it makes only while ``OFS_CTRL.EN`` is set, so the saturation

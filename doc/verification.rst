@@ -384,7 +384,8 @@ register block (sequencer state, power good, fault, active and allowed masks) an
 The plant has four fault injections, each off by default so that every other case runs as
 before: shorted turns that scale one winding's inductance, the saturating winding switched on at
 run time, an overvoltage source (a source voltage through a resistance and a diode into the
-output node), and the trapezoidal Vin dip. The prebias is the plant's start voltage. The
+output node), and the trapezoidal Vin dip. The source voltage can step or ramp at a set rate
+from a start voltage to a final one, and it then holds. The prebias is the plant's start voltage. The
 comparator models take a forced level on every overcurrent pin and on the overvoltage pin, which a
 case raises at any fine step of a clock.
 
@@ -400,7 +401,9 @@ timers, as the parallel verification FSM of the paper Comprehensive & Configurab
 Verification Strategy (section V) does. It follows the state at the register port and checks
 every transition against the transition table, predicts the soft-start level and the reference
 at every master period start from the active configuration and checks the compensator's
-``vref_i`` exactly two clocks later, predicts the clock in which the soft-start ramp is done and
+``vref_i`` exactly two clocks later, checks the ramp start against its own window of the 16
+newest clean codes as it stands in the first clock of prebias (codes with their valid up to the
+clock before), predicts the clock in which the soft-start ramp is done and
 soft stop is empty, checks that the handover to regulation ends within 4,000 clocks of the ramp,
 and predicts power good clock by clock from its own count of master periods inside the
 window. A transition or power-good edge more than two clocks away from its prediction fails the
@@ -547,6 +550,17 @@ fault_spike_target     10% full-scale spikes for 2 ms with the fault manager   S
 fault_strobe_          Continuous inverter strobes while a real overvoltage    Corner case            top-fault-spike
 overvoltage            rises: the fast comparator trips within 2 us, no
                        tainted sample counts
+fault_ov_sampled_ramp  Fast comparator threshold at 4095, sampled threshold    Spike target           top-fault-spike
+                       at 13.8 V, 10% spikes: Vout rising behind a 1 V/us
+                       source trips the raw-sample rule within 2 us of 13.8 V
+                       and within 8 clocks of the faulting sample's valid
+fault_ov_sampled\_     The same with the fast comparator at its reset          Spike target           top-fault-spike
+ignore                 threshold and the ignore response
+fault_ov_sampled\_     The same with inverter edges at the crossing and at     Corner case            top-fault-spike
+strobe                 the next Vout conversion
+fault_ov_sampled\_     Source held at 13.78 V for 50 us, Vout just below       Spike target           top-fault-spike
+below                  13.8 V: no fault event; the rise then goes on to
+                       14 V and trips within 2 us
 fault_adc_steady       2 ms noiseless closed loop: no ADC fault; a Vout code   Review 2               top-fault-long
                        stuck at mid-scale while the duty moves trips
 fault_vin_dip          Dip to 16.5 V holds the duty at its clamp: no input     Corner case            top-fault-long
@@ -602,7 +616,7 @@ diode_emulation_light    Diode emulation at 1.5 A: no phase current below       
 =======================  ======================================================  =====================  ==============
 
 The planned cases below are not written as cases of their own yet. ``top_trn_step`` covers part
-of the first two.
+of both.
 
 ========================  ======================================================  =================
 Planned case              What it checks                                          Finding
@@ -612,8 +626,6 @@ handback_charge_balance   After a 10 A to 50 A step, force-on ends by charge    
                           the load, and the rail settles within 1% in 30 us
                           without a second transient
 handback_first_duty       The first duty after handback equals the handback duty  Review 5
-step_from_two_phases      10 A to 50 A from two active phases, every allowed      Review 8
-                          phase joins the force-on at once
 ========================  ======================================================  =================
 
 The same-clock rules of the register document that need a fault event or a bank load (fault log
@@ -677,6 +689,9 @@ xient_commit      A trial step measures the entry delay and length of a transien
                   swap is then committed so that the copy lands inside the next transient:
                   bank 0 until the handback, bank 1 from the commit of the first sample after
                   it, ``STATUS.BANK`` 1 after it
+xient_two_phases  Phase management sheds to two phases at 10 A, and the step to 50 A then
+                  comes from that set: every allowed phase is active within 4 clocks of the
+                  entry, and the step meets 360 mV and 30 us
 ================  ==========================================================================
 
 Every case except ``xient_fault`` also checks zero missed updates, no fault event and the gate
@@ -727,9 +742,18 @@ xient_shed         pass    107.3 mV with a shed to 0x03 pending, every allowed p
                            active one clock after the entry
 xient_commit       pass    trial entry 572 clocks after the step; the commit inside
                            the transient takes bank 1 after the handback, 108.2 mV
+xient_two_phases   pass    two active phases at 10 A, 102.1 mV, every allowed phase
+                           active one clock after the entry, Vout never outside 1%
 =================  ======  =============================================================
 
 The reason of the failing case is listed in the known issues. No other seed was run.
+``xient_two_phases`` was added later. It and the other cases of ``top_xient`` were run again
+in their eight shards (``make run-top_xient@i``) after the change of the expectation FSM, with
+the same results as above. In ``xient_repeat`` the FSM's prebias measurement of both restarts
+equals the ramp start of the design (700768 and 629760 in 1/256 code). ``hiccup_clamp_restart``,
+``hiccup_retry_latch``, ``seq_prebias_below`` and ``seq_prebias_above``, which also restart
+through prebias, pass with the changed FSM. ``top_trn_step`` and the other sequencer cases were
+not run again.
 
 Results
 -------
@@ -820,6 +844,44 @@ than the kill, and only the all-phase figures above are kept. The sequencer case
 the output once power good has risen, because the output lags a fast reference ramp, and
 ``seq_cold_start`` now soft-stops at four times the reset step. ``run-top_loop``, ``run-top_spike``
 and ``run-macro_regs`` were not run against the merged design.
+
+The sampled overvoltage cases of ``top_fault_spike`` show the raw-sample rule on its own, with
+10% full-scale spikes at inverter edges from 100 us before the overvoltage to the end of the case.
+Each starts the loop at 45 A from a 12 V prebias and programs ``FLT_OV.OV_THR`` to 3450 (13.8 V,
+15% above the target) with ``OV_RUN`` 2. The fast comparator is taken out of reach by
+``FLT_OVP.CODE`` 4095, or in ``fault_ov_sampled_ignore`` by the ignore response at its reset
+threshold. The plant's overvoltage source then ramps through 0.5 mOhm from the present output at
+1 V/us to 14.0 V and holds there. The output follows it through the capacitor and the current
+that the converter sinks, so it crosses 13.8 V at about 0.07 V/us and settles just above it,
+which puts the first samples only a few codes over the threshold. The time is counted from the
+clock in which the plant's Vout first exceeds 13.8 V to the last gate fall of the safe state
+(limit 2 us). The sample that completes the run, found by the testbench's own taint decision, must
+also reach the safe state within 8 clocks of its valid. The cases run before power good, so the
+undervoltage and ADC stuck rules are not armed yet.
+
+=========================  ========================================================  ======
+Case                       Figure                                                    Result
+=========================  ========================================================  ======
+fault_ov_sampled_ramp      safe state 0.409 us after the crossing, faulting sample   pass
+                           191 clocks after it, safe state 5.50 clocks after its
+                           valid
+fault_ov_sampled_ignore    0.408 us after the crossing, 5.94 clocks after the        pass
+                           faulting valid, fast comparator pin high with no event
+fault_ov_sampled_strobe    edges at the crossing and at the next conversion: one     pass
+                           sample above the threshold tainted, safe state 0.562 us
+                           after the crossing, 5.81 clocks after the faulting valid
+fault_ov_sampled_below     Vout 13.604 V to 13.726 V in the 50 us hold (highest      pass
+                           untainted code 3431), no event; the rise to 14.0 V then
+                           trips 0.362 us after the crossing
+=========================  ========================================================  ======
+
+The cases were run on seed 1 in the two shards of ``make run-top_fault_spike``, where
+``fault_spike_target`` gave the same figures as before (9.8% of the samples spiked, Vout 11.986 to
+12.011 V, safe state 0.014 us after the onset). A run of ``fault_ov_sampled_strobe`` on its own
+tainted three samples above the threshold and reached the safe state 1.031 us after the crossing.
+``fault_ov_sampled_below`` first held the source at 13.82 V, where Vout reached 13.8035 V on the
+way up and the rule tripped as it should. Its hold level is now 13.78 V, and that version was run
+on its own with ``+CASE``, so its figures above come from that run.
 
 Every coupled top-level case sets ``SMP_LEAD.IPH_LEAD`` to 12, because with the reset lead of 8
 every valley sample falls in the blanking of the low-side turn-off (see the offset document), so
