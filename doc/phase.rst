@@ -100,11 +100,13 @@ Phase count decisions
 ---------------------
 
 With phase management on and ``enable_i`` high, the unit decides at every boundary clock b at
-which it has no change in progress (see `Bank-load handshake`_). It uses the values seen in
-clock b: the total ``T``, the count n of the mask in use, the number of candidates ``C``, the
-configuration and the dwell count D. The count n is the number of phases in ``ctrl_o.active`` plus
-those that a fault has removed since the last change, and never more than C (see `Faulted
-phases`_).
+which it has no change in progress (see `Bank-load handshake`_). The comparisons and the shedding
+order run in a two-stage pipeline ahead of the boundary, so the decision uses the values seen in
+clock b - 2: the total ``T``, the count n of the mask in use, the candidates ``C``, the thresholds
+and the shedding order. The dwell count D, ``dwell_periods``, ``enable_i``, ``transient_add_i``
+and the mask in use are those of clock b. The count n is the number of phases in ``ctrl_o.active``
+plus those that a fault has removed since the last change, and never more than the number of
+candidates (see `Faulted phases`_).
 
 =====  ===============================  =================================================
 n      Add one phase when               Shed one phase when
@@ -123,8 +125,10 @@ zero never sheds at a positive total. The new count is n + 1 on an add, n - 1 on
 otherwise. A change of the count is made only when ``D >= dwell_periods`` in clock b, and the
 count stays n otherwise.
 
-The target mask is ``K(new count)``. When it equals the mask in use the boundary changes nothing.
-Otherwise the unit starts a change. Note that a target with the same count can differ from the
+The target mask is ``K(new count)``, ranked over the candidates of clock b - 2. When it equals
+the mask in use the boundary changes nothing. When it holds a phase that is no longer a candidate
+in clock b, the boundary changes nothing either, and the next boundary decides again. Otherwise
+the unit starts a change. Note that a target with the same count can differ from the
 mask in use, when the shedding order or the candidates have changed, and this change is made
 without waiting for the dwell.
 
@@ -176,7 +180,9 @@ Faulted phases
 A phase that leaves ``allowed_i`` or ``phase_en_i`` leaves ``ctrl_o.active`` in the same clock,
 at any time, and leaves the mask in use from the next clock. Its banks are reloaded for the
 remaining set at once. The count n stays as it was, because the load has not changed, so the next
-boundary takes the next candidate in the shedding order in place of the lost phase. That change
+boundary takes the next candidate in the shedding order in place of the lost phase. A phase lost
+in the two clocks before a boundary is still in that boundary's target, so the replacement then
+comes one boundary later. That change
 runs through the bank-load handshake like any other and does not wait for the dwell. Where no
 candidate is left, n falls to C. A change in progress whose target has lost a phase is dropped,
 and the next boundary decides again. A phase that returns to the candidates does not join until a
@@ -204,7 +210,8 @@ boundary clock b whether the active phases run in diode emulation:
 * it turns off when ``T > DE_THR + DE_HYST``,
 * otherwise it keeps its state.
 
-The zero-cross condition makes sure that some phase current actually reverses before the low
+Both comparisons are registered, so they use ``T`` and the thresholds seen in clock b - 1. The
+zero-cross condition makes sure that some phase current actually reverses before the low
 sides are turned off. The change shows on ``ctrl_o.de_on`` in clock b + 1. ``ctrl_o.de_on``
 becomes 0 in the clock after one in which phase management is off, ``de_enable`` is 0,
 ``enable_i`` is low or ``transient_add_i`` is high. In diode emulation ``qd_dpwm`` turns the low
@@ -231,8 +238,8 @@ A phase leaving the candidates and a change   The change is applied without that
 being applied
 ``enable_i`` low and a boundary               No decision, a change in progress is dropped
 Load request and a boundary                   No change is applied in that clock
-Commit of a new shedding order or new         The decision uses the values seen in the boundary
-thresholds and a boundary                     clock
+Commit of a new shedding order or new         The decision uses the values seen in clock b - 2,
+thresholds and a boundary                     so the commit counts from the next boundary
 ============================================  ===================================================
 
 Reset

@@ -114,7 +114,7 @@ module qd_phase_formal
   assign mask_at_boundary = !steady || !mask_moved || past_ready_boundary_q;
   assign add_loaded = !steady || joined == '0 ||
       (past_ready_boundary_q && (ctrl.active & ~past_requested_q) == '0);
-  assign dwell_kept = !(u_phase.decide && u_phase.new_count != u_phase.count) ||
+  assign dwell_kept = !(u_phase.decide && u_phase.new_count != u_phase.base_count_q) ||
       since_q >= cfg_i.dwell_periods;
 
 `ifdef FORMAL

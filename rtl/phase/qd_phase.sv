@@ -87,23 +87,17 @@ module qd_phase
     end
   end
 
-  // Add and shed decision at a boundary
+  // Phase count and thresholds
   level_t                   total_level;
   count_t                   count;
   count_t                   candidate_count;
   level_t                   add_level;
   level_t                   shed_level;
-  logic                     add;
-  logic                     shed;
   logic        [DwellW-1:0] dwell_q;
   logic                     dwell_done;
-  count_t                   new_count;
-  phase_mask_t              target;
   logic                     changing_q;
   phase_mask_t              target_q;
   logic                     boundary;
-  logic                     decide;
-  logic                     start_change;
 
   // Keep the count of the mask in use when a fault removes one of its phases, so that the next
   // boundary puts the next phase of the shedding order in its place without waiting for the dwell
@@ -114,6 +108,7 @@ module qd_phase
   assign candidate_count = count_t'($countones(candidates));
   assign count           = (held_q > candidate_count) ? candidate_count : held_q;
 
+  // Select the add and shed thresholds of the count
   always_comb begin
     unique case (count)
       3'd1:    add_level = level(cfg_i.add_thr_1);
@@ -123,25 +118,12 @@ module qd_phase
       default: add_level = level(cfg_i.add_thr_5);
     endcase
     unique case (count)
-      3'd2:    shed_level = level(cfg_i.add_thr_1) - level(cfg_i.shed_hyst);
-      3'd3:    shed_level = level(cfg_i.add_thr_2) - level(cfg_i.shed_hyst);
-      3'd4:    shed_level = level(cfg_i.add_thr_3) - level(cfg_i.shed_hyst);
-      3'd5:    shed_level = level(cfg_i.add_thr_4) - level(cfg_i.shed_hyst);
-      default: shed_level = level(cfg_i.add_thr_5) - level(cfg_i.shed_hyst);
+      3'd2:    shed_level = level(cfg_i.add_thr_1);
+      3'd3:    shed_level = level(cfg_i.add_thr_2);
+      3'd4:    shed_level = level(cfg_i.add_thr_3);
+      3'd5:    shed_level = level(cfg_i.add_thr_4);
+      default: shed_level = level(cfg_i.add_thr_5);
     endcase
-  end
-
-  assign add = (count < candidate_count) && ((count == '0) || (total_level > add_level));
-  assign shed = !add && (count > count_t'(1)) && (total_level < shed_level);
-  assign dwell_done = dwell_q >= cfg_i.dwell_periods;
-
-  always_comb begin
-    new_count = count;
-    if (dwell_done && add) begin
-      new_count = count + count_t'(1);
-    end else if (dwell_done && shed) begin
-      new_count = count - count_t'(1);
-    end
   end
 
   // Keep rank of each phase, counted from the last shedding slot down
@@ -174,13 +156,92 @@ module qd_phase
     end
   end
 
-  always_comb begin
-    for (int k = 0; k < NumPhases; k++) begin
-      target[k] = ranked[k] && (rank[k] < new_count);
+  // Register the ranking, the count and its thresholds
+  phase_mask_t                 ranked_q;
+  count_t      [NumPhases-1:0] rank_q;
+  count_t                      count_q;
+  logic                        room_q;
+  level_t                      add_level_q;
+  level_t                      shed_level_q;
+  level_t                      total_level_q;
+  level_t                      raised_level_q;
+
+  // Add the hysteresis to the total instead of taking it off the threshold, to keep the adder
+  // off the count path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ranked_q       <= '0;
+      rank_q         <= '0;
+      count_q        <= '0;
+      room_q         <= 1'b0;
+      add_level_q    <= '0;
+      shed_level_q   <= '0;
+      total_level_q  <= '0;
+      raised_level_q <= '0;
+    end else begin
+      ranked_q       <= ranked;
+      rank_q         <= rank;
+      count_q        <= count;
+      room_q         <= count < candidate_count;
+      add_level_q    <= add_level;
+      shed_level_q   <= shed_level;
+      total_level_q  <= total_level;
+      raised_level_q <= total_level + level(cfg_i.shed_hyst);
     end
   end
-  assign decide = managed && enable_i && !transient_add_i && !changing_q && boundary;
-  assign start_change = decide && (target != active);
+
+  // Compare the total and prepare both keep masks
+  logic        add;
+  logic        shed;
+  count_t      step_count;
+  phase_mask_t keep_base;
+  phase_mask_t keep_step;
+  logic        step_q;
+  count_t      base_count_q;
+  count_t      step_count_q;
+  phase_mask_t keep_base_q;
+  phase_mask_t keep_step_q;
+
+  assign add        = room_q && ((count_q == '0) || (total_level_q > add_level_q));
+  assign shed       = !add && (count_q > count_t'(1)) && (raised_level_q < shed_level_q);
+  assign step_count = add ? (count_q + count_t'(1)) : (count_q - count_t'(1));
+
+  always_comb begin
+    for (int k = 0; k < NumPhases; k++) begin
+      keep_base[k] = ranked_q[k] && (rank_q[k] < count_q);
+      keep_step[k] = ranked_q[k] && (rank_q[k] < step_count);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q       <= 1'b0;
+      base_count_q <= '0;
+      step_count_q <= '0;
+      keep_base_q  <= '0;
+      keep_step_q  <= '0;
+    end else begin
+      step_q       <= add || shed;
+      base_count_q <= count_q;
+      step_count_q <= step_count;
+      keep_base_q  <= keep_base;
+      keep_step_q  <= keep_step;
+    end
+  end
+
+  // Decide at a boundary from the values of two clocks before
+  count_t      new_count;
+  phase_mask_t target;
+  logic        decide;
+  logic        start_change;
+
+  assign dwell_done   = dwell_q >= cfg_i.dwell_periods;
+  assign new_count    = (dwell_done && step_q) ? step_count_q : base_count_q;
+  assign target       = (dwell_done && step_q) ? keep_step_q : keep_base_q;
+  assign decide       = managed && enable_i && !transient_add_i && !changing_q && boundary;
+
+  // A target that holds a phase lost since it was ranked is skipped, and the next boundary decides
+  assign start_change = decide && (target != active) && ((target & ~candidates) == '0);
 
   // Apply a change once both banks are loaded
   bank_load_t  load_q;
@@ -261,12 +322,14 @@ module qd_phase
   logic   de_allowed;
   logic   zero_cross_q;
   logic   de_q;
+  logic   light_q;
+  logic   heavy_q;
   level_t de_enter;
   level_t de_exit;
 
   assign de_allowed = managed && cfg_i.de_enable && enable_i && !transient_add_i;
-  assign de_enter = level(cfg_i.de_thr);
-  assign de_exit = level(cfg_i.de_thr) + level(cfg_i.de_hyst);
+  assign de_enter   = level(cfg_i.de_thr);
+  assign de_exit    = level(cfg_i.de_thr) + level(cfg_i.de_hyst);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,15 +341,26 @@ module qd_phase
     end
   end
 
+  // Compare the total a clock ahead of the boundary
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      light_q <= 1'b0;
+      heavy_q <= 1'b0;
+    end else begin
+      light_q <= total_level < de_enter;
+      heavy_q <= total_level > de_exit;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       de_q <= 1'b0;
     end else if (!de_allowed) begin
       de_q <= 1'b0;
     end else if (boundary) begin
-      if (!de_q && total_level < de_enter && zero_cross_q) begin
+      if (!de_q && light_q && zero_cross_q) begin
         de_q <= 1'b1;
-      end else if (de_q && total_level > de_exit) begin
+      end else if (de_q && heavy_q) begin
         de_q <= 1'b0;
       end
     end
@@ -336,7 +410,7 @@ module qd_phase
       (ctrl_o.active)) != '0, $past(boundary && matrix_ready_i && offset_ready_i && !load_q.valid)
       && $past(requested_q) == $past(target_q) && (ctrl_o.active & ~$past(target_q)) == '0)
   `QD_ASSERT_IMPL(MaskAtBoundary_A, mask_changed && !past_transient_q, $past(boundary))
-  `QD_ASSERT_IMPL(DwellRespected_A, decide && new_count != count && !mask_changed,
+  `QD_ASSERT_IMPL(DwellRespected_A, decide && new_count != base_count_q && !mask_changed,
                   since_change_q >= cfg_i.dwell_periods)
   `QD_ASSERT_NEXT(TransientAddsAll_A, managed && transient_add_i, !managed || applied_q == $past
                   (candidates))
