@@ -37,6 +37,8 @@ Port                   Dir  Type or width           Description
 ``enable_i``           in   1                       The converter regulates
 ``transient_add_i``    in   1                       Add every allowed phase at once
 ``zcd_i``              in   ``phase_mask_t``        Synchronized zero-cross comparators
+``limit_i``            in   ``phase_mask_t``        Synchronized cycle-by-cycle current limit
+                                                    comparators
 ``matrix_ready_i``     in   1                       ``qd_matrix`` holds the requested bank
 ``offset_ready_i``     in   1                       ``qd_offset`` holds the requested bank
 ``ctrl_o``             out  ``phase_ctrl_t``        Active mask, diode-emulation mask and flag
@@ -50,8 +52,9 @@ and 0 otherwise. ``ctrl_o.de_on`` drives ``STATUS.DIODE_EMU`` and pauses ``qd_ma
 ``load_o`` is a register. ``ctrl_o.active`` is the AND of a register with ``phase_en_i`` and
 ``allowed_i``, so a phase that is removed from either leaves the active mask in the same clock.
 
-In the top level ``enable_i`` is high while the converter runs, and ``transient_add_i`` is tied
-low until the transient unit is part of the build.
+In the top level ``enable_i`` is the sequencer's regulate flag, ``transient_add_i`` is the add
+request of ``qd_transient``, and ``limit_i`` is the synchronized ``ocp_cmp_i``, the same flags that
+``qd_dpwm`` truncates on.
 
 Configuration
 -------------
@@ -124,6 +127,13 @@ An add also needs more candidates than n. The comparisons are signed, and a shed
 zero never sheds at a positive total. The new count is n + 1 on an add, n - 1 on a shed and n
 otherwise. A change of the count is made only when ``D >= dwell_periods`` in clock b, and the
 count stays n otherwise.
+
+A shed is also held, and the count stays n, when ``limit_i`` of a phase in ``ctrl_o.active`` has
+been seen high in a clock from the previous boundary clock to clock b - 1. A pulse that the
+cycle-by-cycle limit truncates ends before its peak sample, which then lies on the falling slope,
+so the total reads below the load. A shorted winding, for example, can pull the total of a
+six-phase set at 45 A below 20 A, and shedding then would leave the load to fewer healthy phases
+just before the fault manager removes the shorted one. An add is never held.
 
 The target mask is ``K(new count)``, ranked over the candidates of clock b - 2. When it equals
 the mask in use the boundary changes nothing. When it holds a phase that is no longer a candidate

@@ -17,6 +17,7 @@ module qd_phase_formal
     input logic                           enable_i,
     input logic                           transient_add_i,
     input phase_mask_t                    zcd_i,
+    input phase_mask_t                    limit_i,
     input logic                           matrix_ready_i,
     input logic                           offset_ready_i
 );
@@ -37,6 +38,7 @@ module qd_phase_formal
       .enable_i       (enable_i),
       .transient_add_i(transient_add_i),
       .zcd_i          (zcd_i),
+      .limit_i        (limit_i),
       .matrix_ready_i (matrix_ready_i),
       .offset_ready_i (offset_ready_i),
       .ctrl_o         (ctrl),

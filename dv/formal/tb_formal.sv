@@ -251,6 +251,7 @@ module tb_formal
   logic                           enable;
   logic                           transient_add;
   phase_mask_t                    zcd;
+  phase_mask_t                    limit;
   logic                           matrix_ready;
   logic                           offset_ready;
 
@@ -265,6 +266,7 @@ module tb_formal
       .enable_i       (enable),
       .transient_add_i(transient_add),
       .zcd_i          (zcd),
+      .limit_i        (limit),
       .matrix_ready_i (matrix_ready),
       .offset_ready_i (offset_ready)
   );
@@ -287,6 +289,7 @@ module tb_formal
     if (chance(1000)) enable = !enable;
     transient_add = chance(400);
     zcd = phase_mask_t'($urandom());
+    limit = chance(64) ? phase_mask_t'($urandom()) : '0;
     matrix_ready = !chance(4);
     offset_ready = !chance(4);
   endtask

@@ -17,6 +17,7 @@ module qd_phase
     input  logic                           enable_i,
     input  logic                           transient_add_i,
     input  phase_mask_t                    zcd_i,
+    input  phase_mask_t                    limit_i,
     input  logic                           matrix_ready_i,
     input  logic                           offset_ready_i,
     output phase_ctrl_t                    ctrl_o,
@@ -197,6 +198,7 @@ module qd_phase
   phase_mask_t keep_base;
   phase_mask_t keep_step;
   logic        step_q;
+  logic        shed_q;
   count_t      base_count_q;
   count_t      step_count_q;
   phase_mask_t keep_base_q;
@@ -216,12 +218,14 @@ module qd_phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_q       <= 1'b0;
+      shed_q       <= 1'b0;
       base_count_q <= '0;
       step_count_q <= '0;
       keep_base_q  <= '0;
       keep_step_q  <= '0;
     end else begin
       step_q       <= add || shed;
+      shed_q       <= shed;
       base_count_q <= count_q;
       step_count_q <= step_count;
       keep_base_q  <= keep_base;
@@ -229,15 +233,30 @@ module qd_phase
     end
   end
 
+  // Note a current limit of an active phase since the last boundary
+  logic limited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limited_q <= 1'b0;
+    end else begin
+      limited_q <= ((limit_i & active) != '0) || (limited_q && !boundary);
+    end
+  end
+
   // Decide at a boundary from the values of two clocks before
   count_t      new_count;
   phase_mask_t target;
+  logic        stepping;
   logic        decide;
   logic        start_change;
 
+  // Hold a shed after a cycle-by-cycle limit. A truncated pulse is sampled on its falling slope,
+  // so the total then reads below the load and would shed a phase that the load still needs.
+  assign stepping     = dwell_done && step_q && !(shed_q && limited_q);
   assign dwell_done   = dwell_q >= cfg_i.dwell_periods;
-  assign new_count    = (dwell_done && step_q) ? step_count_q : base_count_q;
-  assign target       = (dwell_done && step_q) ? keep_step_q : keep_base_q;
+  assign new_count    = stepping ? step_count_q : base_count_q;
+  assign target       = stepping ? keep_step_q : keep_base_q;
   assign decide       = managed && enable_i && !transient_add_i && !changing_q && boundary;
 
   // A target that holds a phase lost since it was ranked is skipped, and the next boundary decides

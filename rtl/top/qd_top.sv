@@ -379,6 +379,7 @@ module qd_top
       .enable_i       (seq_ctrl.regulate),
       .transient_add_i(transient.add_all),
       .zcd_i          (zcd_sync),
+      .limit_i        (ocp_sync),
       .matrix_ready_i (matrix_ready),
       .offset_ready_i (offset_ready),
       .ctrl_o         (phase_ctrl),
