@@ -123,10 +123,12 @@ Missed targets:
   each trial takes about 11 periods, so 300 periods are too few to reach the minimum. The
   estimate rule itself meets the target on the plant model (`make ripple-check`, 1.013 times),
   where the estimate of the plan reached 1.531 times.
-- The layout has run for `qd_phase` alone. Its slow-corner setup slack after routing, +74.8 ps,
-  is below a tenth of the period. The path runs from the configuration through the phase count,
-  threshold select, hysteresis and the six-slot ranking, and can be registered, because the
-  decision is taken only at a master boundary.
+- The layout has run for `qd_phase` alone, before its decision was registered. Its slow-corner
+  setup slack after routing, +74.8 ps, was below a tenth of the period, on the path from the
+  configuration through the phase count, threshold select, hysteresis and the six-slot ranking.
+  That path is now registered in two stages ahead of the boundary. A Yosys run of the unit alone
+  (`synth`, `abc` to simple gates, `ltp -noff`) gives a longest path of 44 gate levels against 66
+  before, and the longest one left is the total-current sum. The layout has not been run again.
 
 Open cases, all kept in `dv/known_issues.txt`:
 
@@ -141,11 +143,15 @@ Open cases, all kept in `dv/known_issues.txt`:
 - Load transients: `qd_transient` re-arms only inside its exit window, so of five steps 10 us
   apart the third is left to the compensator, and overcurrent hiccups follow (`xient_repeat`).
 - Protection: a Vout code frozen under a reference step of 100 codes is found 151.41 us after
-  the step, against 100 us (`fault_adc_steady`, which passed before this landing's sequencer,
-  transient and balancing changes; cause not found). After the phase-off of a shorted phase, the
-  Vout stuck rule of `qd_sample` latches while the duty falls and Vout sits outside its band (`fault_faulted_phase`). The
-  shorted winding reaches about -60 A at its valley before the phase-off, so the other phases run
-  at the 18 A threshold and truncate in the first periods after it. With phase management on,
+  the step, against 100 us (`fault_adc_steady`, which passed before this landing's sequencer
+  changes). The reference now slews at every clean sample instead of stepping once per master
+  period, so the duty no longer takes a kick of several hundred LSB at each ramp step. It moves
+  only by the compensator's response to the error (about 8 LSB per code, then about 13 LSB per
+  1,000 clocks), which passes the span of 1,024 after 151 us. After the phase-off of a shorted
+  phase, the five other phases keep the six-phase offsets, because `qd_offset` ignores bank loads
+  while the optimizer and the saturation check are off. They peak at the 18 A threshold, Vout
+  stays below its band, and either the Vout stuck rule of `qd_sample` latches or the other phases
+  reach their overcurrent runs (`fault_faulted_phase`). With phase management on,
   the phase manager keeps its count across a phase-off, but STATUS.ALLOWED still reads 0 and
   `fault_o` rises (`phase_fault_excluded`). The Vin dip to 16.5 V in 20 us outruns the loop,
   which has no Vin feed-forward: the inductor currents reverse past the current ADC range and its
