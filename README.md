@@ -148,14 +148,13 @@ Open cases, all kept in `dv/known_issues.txt`:
   period, so the duty no longer takes a kick of several hundred LSB at each ramp step. It moves
   only by the compensator's response to the error (about 8 LSB per code, then about 13 LSB per
   1,000 clocks), which passes the span of 1,024 after 151 us. After the phase-off of a shorted
-  phase, the five other phases keep the six-phase offsets, because `qd_offset` ignores bank loads
-  while the optimizer and the saturation check are off. They peak at the 18 A threshold (that the
-  offsets cause this is likely, not confirmed), Vout stays below its band, and either the Vout stuck rule of `qd_sample` latches or the other phases
-  reach their overcurrent runs (`fault_faulted_phase`). With phase management on,
-  the phase manager keeps its count across a phase-off, but STATUS.ALLOWED still reads 0 and
-  `fault_o` rises (`phase_fault_excluded`). The Vin dip to 16.5 V in 20 us outruns the loop,
-  which has no Vin feed-forward: the inductor currents reverse past the current ADC range and its
-  rail rule latches (`fault_vin_dip`). The saturation check trips at four phases, but at six
+  phase, the five other phases peak at the 18 A threshold, Vout stays below its band, and either
+  the Vout stuck rule of `qd_sample` latches or the other phases reach their overcurrent runs
+  (`fault_faulted_phase`). They keep the six-phase offsets, because `qd_offset` ignores bank loads
+  while the optimizer and the saturation check are off, but the same five phases with the same
+  offsets carry 45 A without a trip in `phase_fault_excluded`, so the cause is not confirmed.
+  The Vin dip to 16.5 V in 20 us outruns the loop, which has no Vin feed-forward: the inductor
+  currents reverse past the current ADC range and its rail rule latches (`fault_vin_dip`). The saturation check trips at four phases, but at six
   phases and 60 A the winding only passes its knee at the top of its rise and the sampled rise
   stays below the ratio of 1.25 (`fault_saturation`).
 - Diode emulation at light load engages with no negative current beyond the comparator delay,
