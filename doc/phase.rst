@@ -37,6 +37,8 @@ Port                   Dir  Type or width           Description
 ``enable_i``           in   1                       The converter regulates
 ``transient_add_i``    in   1                       Add every allowed phase at once
 ``zcd_i``              in   ``phase_mask_t``        Synchronized zero-cross comparators
+``limit_i``            in   ``phase_mask_t``        Synchronized cycle-by-cycle current limit
+                                                    comparators
 ``matrix_ready_i``     in   1                       ``qd_matrix`` holds the requested bank
 ``offset_ready_i``     in   1                       ``qd_offset`` holds the requested bank
 ``ctrl_o``             out  ``phase_ctrl_t``        Active mask, diode-emulation mask and flag
@@ -50,8 +52,9 @@ and 0 otherwise. ``ctrl_o.de_on`` drives ``STATUS.DIODE_EMU`` and pauses ``qd_ma
 ``load_o`` is a register. ``ctrl_o.active`` is the AND of a register with ``phase_en_i`` and
 ``allowed_i``, so a phase that is removed from either leaves the active mask in the same clock.
 
-In the top level ``enable_i`` is high while the converter runs, and ``transient_add_i`` is tied
-low until the transient unit is part of the build.
+In the top level ``enable_i`` is the sequencer's regulate flag, ``transient_add_i`` is the add
+request of ``qd_transient``, and ``limit_i`` is the synchronized ``ocp_cmp_i``, the same flags that
+``qd_dpwm`` truncates on.
 
 Configuration
 -------------
@@ -100,11 +103,13 @@ Phase count decisions
 ---------------------
 
 With phase management on and ``enable_i`` high, the unit decides at every boundary clock b at
-which it has no change in progress (see `Bank-load handshake`_). It uses the values seen in
-clock b: the total ``T``, the count n of the mask in use, the number of candidates ``C``, the
-configuration and the dwell count D. The count n is the number of phases in ``ctrl_o.active`` plus
-those that a fault has removed since the last change, and never more than C (see `Faulted
-phases`_).
+which it has no change in progress (see `Bank-load handshake`_). The comparisons and the shedding
+order run in a two-stage pipeline ahead of the boundary, so the decision uses the values seen in
+clock b - 2: the total ``T``, the count n of the mask in use, the candidates ``C``, the thresholds
+and the shedding order. The dwell count D, ``dwell_periods``, ``enable_i``, ``transient_add_i``
+and the mask in use are those of clock b. The count n is the number of phases in ``ctrl_o.active``
+plus those that a fault has removed since the last change, and never more than the number of
+candidates (see `Faulted phases`_).
 
 =====  ===============================  =================================================
 n      Add one phase when               Shed one phase when
@@ -123,8 +128,17 @@ zero never sheds at a positive total. The new count is n + 1 on an add, n - 1 on
 otherwise. A change of the count is made only when ``D >= dwell_periods`` in clock b, and the
 count stays n otherwise.
 
-The target mask is ``K(new count)``. When it equals the mask in use the boundary changes nothing.
-Otherwise the unit starts a change. Note that a target with the same count can differ from the
+A shed is also held, and the count stays n, when ``limit_i`` of a phase in ``ctrl_o.active`` has
+been seen high in a clock from the previous boundary clock to clock b - 1. A pulse that the
+cycle-by-cycle limit truncates ends before its peak sample, which then lies on the falling slope,
+so the total reads below the load. A shorted winding, for example, can pull the total of a
+six-phase set at 45 A below 20 A, and shedding then would leave the load to fewer healthy phases
+just before the fault manager removes the shorted one. An add is never held.
+
+The target mask is ``K(new count)``, ranked over the candidates of clock b - 2. When it equals
+the mask in use the boundary changes nothing. When it holds a phase that is no longer a candidate
+in clock b, the boundary changes nothing either, and the next boundary decides again. Otherwise
+the unit starts a change. Note that a target with the same count can differ from the
 mask in use, when the shedding order or the candidates have changed, and this change is made
 without waiting for the dwell.
 
@@ -176,7 +190,9 @@ Faulted phases
 A phase that leaves ``allowed_i`` or ``phase_en_i`` leaves ``ctrl_o.active`` in the same clock,
 at any time, and leaves the mask in use from the next clock. Its banks are reloaded for the
 remaining set at once. The count n stays as it was, because the load has not changed, so the next
-boundary takes the next candidate in the shedding order in place of the lost phase. That change
+boundary takes the next candidate in the shedding order in place of the lost phase. A phase lost
+in the two clocks before a boundary is still in that boundary's target, so the replacement then
+comes one boundary later. That change
 runs through the bank-load handshake like any other and does not wait for the dwell. Where no
 candidate is left, n falls to C. A change in progress whose target has lost a phase is dropped,
 and the next boundary decides again. A phase that returns to the candidates does not join until a
@@ -204,7 +220,8 @@ boundary clock b whether the active phases run in diode emulation:
 * it turns off when ``T > DE_THR + DE_HYST``,
 * otherwise it keeps its state.
 
-The zero-cross condition makes sure that some phase current actually reverses before the low
+Both comparisons are registered, so they use ``T`` and the thresholds seen in clock b - 1. The
+zero-cross condition makes sure that some phase current actually reverses before the low
 sides are turned off. The change shows on ``ctrl_o.de_on`` in clock b + 1. ``ctrl_o.de_on``
 becomes 0 in the clock after one in which phase management is off, ``de_enable`` is 0,
 ``enable_i`` is low or ``transient_add_i`` is high. In diode emulation ``qd_dpwm`` turns the low
@@ -231,8 +248,8 @@ A phase leaving the candidates and a change   The change is applied without that
 being applied
 ``enable_i`` low and a boundary               No decision, a change in progress is dropped
 Load request and a boundary                   No change is applied in that clock
-Commit of a new shedding order or new         The decision uses the values seen in the boundary
-thresholds and a boundary                     clock
+Commit of a new shedding order or new         The decision uses the values seen in clock b - 2,
+thresholds and a boundary                     so the commit counts from the next boundary
 ============================================  ===================================================
 
 Reset

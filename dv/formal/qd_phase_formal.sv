@@ -17,6 +17,7 @@ module qd_phase_formal
     input logic                           enable_i,
     input logic                           transient_add_i,
     input phase_mask_t                    zcd_i,
+    input phase_mask_t                    limit_i,
     input logic                           matrix_ready_i,
     input logic                           offset_ready_i
 );
@@ -37,6 +38,7 @@ module qd_phase_formal
       .enable_i       (enable_i),
       .transient_add_i(transient_add_i),
       .zcd_i          (zcd_i),
+      .limit_i        (limit_i),
       .matrix_ready_i (matrix_ready_i),
       .offset_ready_i (offset_ready_i),
       .ctrl_o         (ctrl),
@@ -114,7 +116,7 @@ module qd_phase_formal
   assign mask_at_boundary = !steady || !mask_moved || past_ready_boundary_q;
   assign add_loaded = !steady || joined == '0 ||
       (past_ready_boundary_q && (ctrl.active & ~past_requested_q) == '0);
-  assign dwell_kept = !(u_phase.decide && u_phase.new_count != u_phase.count) ||
+  assign dwell_kept = !(u_phase.decide && u_phase.new_count != u_phase.base_count_q) ||
       since_q >= cfg_i.dwell_periods;
 
 `ifdef FORMAL
