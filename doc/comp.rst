@@ -2,18 +2,21 @@ Compensator
 ===========
 
 ``qd_comp`` is the voltage compensator of the main control path. It is a direct-form 3-pole,
-3-zero filter that turns each clean Vout sample into a common duty word, clamped to the duty
-limits. The error is taken from a boxcar of one master period (the 12 newest samples), so
+3-zero filter that turns each clean Vout sample into a control value u, the duty that the stage
+would need at the nominal input of 48 V. An output stage multiplies u by the ratio of the nominal
+input to the present one and clamps the product to the duty limits, which gives the common duty
+word of the phases (see Input feed-forward). The loop gain and the coefficients therefore do not
+depend on Vin. The error is taken from a boxcar of one master period (the 12 newest samples), so
 output ripple that repeats every master period gives every grid sample the same error, and it
 passes a dead band of half a Vout code before it reaches the filter (see Dead band). Two
 coefficient banks are held in the configuration, and a swap between them is bumpless. A preload
-port lets the transient handler, the sequencer and the fault restart set the next duty.
+port lets the transient handler, the sequencer and the fault restart set the next value of u.
 
 One two-stage 24 x 18 multiplier is shared by every product of the unit. Only the product of b0
 and the new error lies on the latency path. The history products (three for the error history
 and two for each of the three output history values) are summed into a 40-bit partial sum after
-each sample, well before the next one arrives, so the duty word leaves exactly 7 clocks after its
-sample. The output history keeps 16 fraction bits, so the small increments of the integrator
+each sample, well before the next one arrives, so u leaves exactly 7 clocks after its sample
+and the duty word 10 clocks after it. The output history keeps 16 fraction bits, so the small increments of the integrator
 accumulate from sample to sample instead of being rounded away.
 
 This document gives every rule that a bit-exact, clock-exact model of the unit needs. Clock c is
@@ -23,29 +26,41 @@ that edge, and a register "in clock c" holds its value during the cycle.
 Ports
 -----
 
-===================  ===  ==================  =====================================================
-Port                 Dir  Type or width       Description
-===================  ===  ==================  =====================================================
-``clk_i``            in   1                   Clock, 480 MHz
-``rst_ni``           in   1                   Asynchronous active-low reset
-``cfg_i``            in   ``cfg_comp_t``      Active compensator configuration (``bank_sel``,
-                                              ``bank0`` and ``bank1``, but not ``vref``)
-``vref_i``           in   ``ref_t``           Reference, Vout codes with 8 fraction bits
-``duty_min_i``       in   ``duty_t``          Lower duty clamp (``cfg.dpwm.duty_min``)
-``duty_max_i``       in   ``duty_t``          Upper duty clamp (``cfg.dpwm.duty_max``)
-``sample_i``         in   ``vout_sample_t``   Clean Vout stream (``valid``, ``code``, ``tag``)
-``preload_i``        in   ``preload_t``       Preload request, one clock per request
-``hold_swap_i``      in   1                   Holds a pending bank swap
-``freeze_i``         in   1                   Gates are in the safe state, state does not advance
-``duty_o``           out  ``duty_word_t``     Common duty word and its sample's tag
-``duty_preload_o``   out  1                   ``duty_o`` is the first word computed after a preload
-``bank_o``           out  1                   Active coefficient bank
-===================  ===  ==================  =====================================================
+====================  ===  ==================  ====================================================
+Port                  Dir  Type or width       Description
+====================  ===  ==================  ====================================================
+``clk_i``             in   1                   Clock, 480 MHz
+``rst_ni``            in   1                   Asynchronous active-low reset
+``cfg_i``             in   ``cfg_comp_t``      Active compensator configuration (``bank_sel``,
+                                               ``vin_jump``, ``bank0`` and ``bank1``, but not
+                                               ``vref``)
+``vref_i``            in   ``ref_t``           Reference, Vout codes with 8 fraction bits
+``duty_min_i``        in   ``duty_t``          Lower duty clamp (``cfg.dpwm.duty_min``)
+``duty_max_i``        in   ``duty_t``          Upper duty clamp (``cfg.dpwm.duty_max``)
+``vin_low_i``         in   ``aux_code_t``      Input undervoltage threshold
+                                               (``cfg.fault.vin_uv_thr``)
+``sample_i``          in   ``vout_sample_t``   Clean Vout stream (``valid``, ``code``, ``tag``)
+``aux_i``             in   ``aux_sample_t``    Auxiliary stream of ``qd_sample``, Vin is used
+``vin_hold_i``        in   1                   Auxiliary ADC fault (``adc_fault.aux_stuck``)
+``preload_i``         in   ``preload_t``       Preload request in u, one clock per request
+``hold_swap_i``       in   1                   Holds a pending bank swap
+``freeze_i``          in   1                   Gates are in the safe state, state does not advance
+``pin_i``             in   1                   Replaces u in the output stage (``transient.pin``)
+``pin_duty_i``        in   ``duty_t``          Value of u used while pinned (``transient.pin_duty``)
+``duty_o``            out  ``duty_word_t``     Control value u and its sample's tag
+``duty_preload_o``    out  1                   ``duty_o`` is the first word computed after a preload
+``scaled_duty_o``     out  ``duty_word_t``     Duty word of the phases and its sample's tag
+``input_limited_o``   out  1                   u sits at its upper limit
+``vin_gain_o``        out  ``vin_gain_t``      Gain G of the present input over the nominal one
+``bank_o``            out  1                   Active coefficient bank
+====================  ===  ==================  ====================================================
 
-``qd_top`` connects ``vref_i`` to the reference of the sequencer.
-Every output is driven from a register and is 0 in reset. ``duty_o.duty`` and ``duty_o.tag``
-hold their last values between valid clocks. ``duty_preload_o`` is high only together with
-``duty_o.valid``. The flags ``substituted`` and ``missing`` of ``sample_i`` are not used.
+``qd_top`` connects ``vref_i`` to the reference of the sequencer and ``scaled_duty_o`` to
+``qd_dpwm``. The users that watch the loop (the stuck-span rule of ``qd_sample``, ``qd_seq`` and
+the handback of ``qd_transient``) take ``duty_o``, because u does not move with Vin.
+Every output is driven from a register. ``vin_gain_o`` is 65536 in reset and every other output
+is 0. The duty and tag of ``duty_o`` and ``scaled_duty_o`` hold their last values between valid
+clocks. ``duty_preload_o`` is high only together with ``duty_o.valid``. The flags ``substituted`` and ``missing`` of ``sample_i`` are not used.
 
 Arithmetic
 ----------
@@ -71,7 +86,9 @@ Quantity           Format      Meaning
 ``H``              40 bits     Signed precomputed history sum, 20 fraction bits
 ``acc``            40 bits     Signed accumulator, 20 fraction bits
 ``y``              integer     Rounded filter output before the clamp
-``u``              16 bits     Clamped duty output
+``u``              16 bits     Clamped control value, duty at the nominal input
+``u_min``          16 bits     Lower limit of u, ``duty_min`` carried back through the ratio
+``u_max``          16 bits     Upper limit of u, ``duty_max`` carried back through the ratio
 ``D``              16 bits     Unsigned duty, fraction of the period in 1/65536
 =================  ==========  ================================================================
 
@@ -87,22 +104,23 @@ For each accepted sample the output is computed as follows::
     e   = sat_18(band(x))
     acc = sat_40(b0 * e + H)
     y   = floor((acc + 2^19) / 2^20)
-    u   = duty_max  if y > duty_max
-          duty_min  else if y < duty_min
-          y         otherwise
-    c   = duty_max * 2^20  if acc > duty_max * 2^20
-          duty_min * 2^20  else if acc < duty_min * 2^20
-          acc              otherwise
+    u   = u_max  if y > u_max
+          u_min  else if y < u_min
+          y      otherwise
+    c   = u_max * 2^20  if acc > u_max * 2^20
+          u_min * 2^20  else if acc < u_min * 2^20
+          acc           otherwise
     U   = floor(c / 2^4)
 
-``band`` is defined in Dead band. ``duty_o.duty`` is ``u``, rounded to the nearest duty LSB with half rounded up. The value ``U``
+``band`` is defined in Dead band, and ``u_min`` and ``u_max`` in Input feed-forward.
+``duty_o.duty`` is ``u``, rounded to the nearest duty LSB with half rounded up. The value ``U``
 that enters the output history is not rounded. It is the accumulator clamped to the same limits
 and truncated (rounded toward minus infinity) from 20 to 16 fraction bits. Both clamps compare
-against ``duty_max`` first, so with ``duty_min > duty_max`` a value above ``duty_max`` gives
-``duty_max`` and every other value gives ``duty_min``. Clamping the history value is the
+against ``u_max`` first, so with ``u_min > u_max`` a value above ``u_max`` gives
+``u_max`` and every other value gives ``u_min``. Clamping the history value is the
 anti-windup. Note that ``y`` and ``U`` are clamped separately, so ``acc`` just above
-``duty_max * 2^20`` gives ``u = duty_max`` from the rounding and ``U = duty_max * 2^16`` from the
-clamp. With ``duty_min <= duty_max`` the whole part of ``U`` is always ``u`` or ``u - 1``.
+``u_max * 2^20`` gives ``u = u_max`` from the rounding and ``U = u_max * 2^16`` from the
+clamp. With ``u_min <= u_max`` the whole part of ``U`` is always ``u`` or ``u - 1``.
 
 The precomputed sum for the next sample is formed from the state as follows::
 
@@ -191,6 +209,128 @@ band the loop gain is unchanged. In steady state the mean of the grid samples si
 half a code (2 mV) of the reference, and the duty then stays constant until the clean codes
 change.
 
+Input feed-forward
+------------------
+
+The filter output u is the duty that the stage needs at the nominal input, Vin code 3000
+(``VinNominal``, 48 V at 16 mV per code). The output stage turns u into the duty word by one
+multiply with the ratio K of the nominal input to the present one, so the loop gain stays the
+same over the input range and a step of Vin moves the duty at once. The Vin channel of the
+auxiliary ADC must therefore read 16 mV per code. At Vin code 3000 the ratio is exactly 1 and
+the duty word equals u.
+
+The limits of u are the duty limits carried back through the gain G, the inverse of K, so the
+output history holds the value that was applied. The clamp on the duty word stays in place for
+the small differences between K and 1 / G.
+
+================  ===========  ===============================================================
+Quantity          Format       Meaning
+================  ===========  ===============================================================
+``A0`` to ``A3``  12 bits      Taps of the Vin filter, ``A0`` the newest
+``Vu``            12 bits      Vin code in use, filtered and clamped
+``K``             18 bits      Ratio ``3000 / Vu``, unsigned with 16 fraction bits
+``G``             17 bits      Gain ``Vu / 3000``, unsigned with 16 fraction bits
+                               (``vin_gain_t``)
+``J``             12 bits      Largest plausible change of the Vin code per sample
+                               (``cfg_i.vin_jump``, ``CMP_CTRL.VIN_JUMP``, reset 256)
+================  ===========  ===============================================================
+
+Vin filter
+~~~~~~~~~~
+
+A Vin sample is a candidate when, in clock a, ``aux_i.valid`` is 1, ``aux_i.chan`` is
+``AuxVin``, ``aux_i.tainted`` is 0, the code x is neither 0 nor 4095, and ``vin_hold_i`` is 0.
+Other samples change nothing, so rail codes never enter the filter and the last good value is
+held while the auxiliary ADC is faulted. A candidate updates the taps by the first rule that
+applies:
+
+1. The first candidate after reset loads x into all four taps.
+2. A candidate with ``|x - A0| <= J`` (J of clock a) shifts into the taps (``A3 = A2``,
+   ``A2 = A1``, ``A1 = A0``, ``A0 = x``) and clears the jump count.
+3. Any other candidate increments the jump count. When the count reaches 3
+   (``VinEscapeRun``), x is loaded into all four taps and the count is cleared. Otherwise the taps
+   keep their values.
+
+The taps hold their new values from clock a + 1. The escape makes sure that a real step of Vin
+larger than J is followed after three master periods. The reset value of J, 256 codes (4.1 V per
+master period), passes a source that falls by 1.6 V/us.
+
+Reset sets every tap to 3000 and clears the jump count. The value in use follows the taps
+through two registers, with these values in clock t::
+
+    S(t)   = A0 + A1 + A2 + A3                      taps of clock t - 1
+    L(t)   = max(vin_low_i, 1016)                   vin_low_i of clock t - 1
+    Vu(t)  = min(max(floor((S(t - 1) + 2) / 4), L(t - 1)), 3750)
+
+The lower limit is the input undervoltage threshold, and never below 1016 (16.3 V), the first
+entry of the table. The upper limit, 3750, is the top of the specification's input range
+(60 V). Reset loads S with 12000, L with 1016 and Vu with 3000.
+
+Ratio and gain
+~~~~~~~~~~~~~~
+
+K comes from one constant table of 172 entries, spaced 16 codes apart from code 1016, and from
+linear interpolation between two neighbouring entries::
+
+    v(i) = 1016 + 16 i                                   i = 0 .. 171
+    T(i) = floor((2 * 3000 * 2^16 + v(i)) / (2 * v(i)))
+    i    = floor((Vu - 1016) / 16)
+    f    = (Vu - 1016) mod 16
+    K    = T(i) - floor(((T(i) - T(i + 1)) * f + 8) / 16)
+
+``T(i)`` is ``3000 * 2^16 / v(i)`` rounded to the nearest integer with halves rounded up, which
+``vin_ratio_entry`` of ``qd_pkg`` gives. ``T(0)`` is 193512, ``T(124)`` is 65536 (code 3000)
+and ``T(171)`` is 52401. Code 3000 falls on entry 124 with f = 0, so K is exactly 65536 there.
+The relative error of K is below 2.1 x 10^-5 from 36 V to 60 V and below 6.3 x 10^-5 over the
+whole table.
+
+The gain is a multiply by the Vin code with the constant ``1431656 = ceil(2^32 / 3000)``::
+
+    G = floor(Vu * 1431656 / 2^16)
+
+G is exactly 65536 at code 3000 and 81920 at 3750. The limits of u follow from G::
+
+    u_max = min(65535, floor(duty_max * G / 2^16))
+    u_min = min(65535, floor(duty_min * G / 2^16))
+
+At code 3000 they equal the duty limits. Each quantity is a register with these values in clock
+t:
+
+==============  ===========================================================================
+Register        Value in clock t
+==============  ===========================================================================
+K               K of ``Vu`` of clock t - 3
+G               G of ``Vu`` of clock t - 3 (``vin_gain_o``)
+u_max, u_min    Limits from ``duty_max_i``, ``duty_min_i`` and G of clock t - 3
+==============  ===========================================================================
+
+Reset loads K and G with 65536 and the limits with 0. The limits then follow the formula from
+the third clock after reset, which is before any sample can read them.
+
+Duty word
+~~~~~~~~~
+
+For the sample accepted in clock c, with ``p`` equal to ``pin_duty_i`` if ``pin_i`` is 1 and to
+u otherwise, both sampled in clock c + 6, and K of clock c + 6::
+
+    w = floor((p * K + 2^15) / 2^16)
+    D = duty_max  if w > duty_max
+        duty_min  else if w < duty_min
+        w         otherwise
+
+with ``duty_min_i`` and ``duty_max_i`` sampled in clock c + 9. ``scaled_duty_o`` carries D and
+the tag of the sample in clock c + 10. Pinning changes only the duty word. u, the histories and
+``duty_o`` keep following the filter.
+
+Input-limited flag
+~~~~~~~~~~~~~~~~~~
+
+``input_limited_o`` takes a new value in clock c + 7 for every accepted sample and holds it
+until the next one. It is 1 when u equals ``u_max`` of clock c + 5, that is when the filter
+output sits at its upper limit, and 0 otherwise. Reset clears it. ``qd_transient`` neither enters
+on an undershoot nor forces a pulse while the flag is 1, so a dip of Vin that holds the duty at
+its clamp is left to the compensator.
+
 Timing of a sample
 ------------------
 
@@ -202,9 +342,10 @@ closer than 55 clocks, so no sample is dropped in operation.
 ``sample_i.code`` and b0 of the active bank are sampled in clock c, and ``vref_i`` in clock
 c - 1. The reference is taken one clock early because it enters the part of the error that is
 formed before the sample arrives. This holds also when clock c - 1 is in reset, so a sample in
-the first clock after reset uses the reference of the last clock of reset. ``duty_min_i`` and
-``duty_max_i`` are sampled in clock c + 5. ``duty_o.valid`` is high in clock c + 7
-(``CompLatency``) and carries the tag of the sample.
+the first clock after reset uses the reference of the last clock of reset. ``u_min`` and
+``u_max`` are read in clock c + 5. ``duty_o.valid`` is high in clock c + 7 (``ControlLatency``)
+and ``scaled_duty_o.valid`` in clock c + 10 (``CompLatency``). Both carry the tag of the
+sample.
 
 =======  ========================================================================
 Clock    Step
@@ -216,8 +357,13 @@ c + 2    Second multiplier stage
 c + 3    Low 20 bits of the sum with ``H``
 c + 4    High part of the sum, ``y`` and ``floor(acc / 2^20)`` registered
 c + 5    Clamp of ``u`` and of the history value ``U``
-c + 6    Output register loaded
-c + 7    ``duty_o.valid`` high, commit
+c + 6    Output register of u loaded, first stage of the output multiplier on u (or
+         ``pin_duty_i``) and the ratio K
+c + 7    ``duty_o.valid`` high, commit, ``input_limited_o`` of this sample, second stage
+         of the output multiplier
+c + 8    Rounded product registered
+c + 9    Clamp to ``duty_min_i`` and ``duty_max_i``, duty register loaded
+c + 10   ``scaled_duty_o.valid`` high
 =======  ========================================================================
 
 ``H`` is read in clocks c + 3 and c + 4, and nothing writes it while a sample is in flight.
@@ -290,7 +436,8 @@ such a preload follow the preloaded state.
 Preload
 -------
 
-The state is replaced by runs of a small sequencer that shares the multiplier with the sample
+The preload duty is a value of u, so a preload for an output voltage is the duty of that output
+at the nominal input. The state is replaced by runs of a small sequencer that shares the multiplier with the sample
 path. The results of a run are written together at its end.
 
 ===========  =====================================================  ======  =======================
@@ -395,7 +542,9 @@ Reset
 
 Reset clears the histories, ``H``, ``bank``, any pending preload, the sample spacing and the
 error window. The first sample after reset is therefore accepted, fills the window, and gives
-``sat_40(b0 * e)`` rounded and clamped, with ``W`` equal to 12 times its code.
+``sat_40(b0 * e)`` rounded and clamped, with ``W`` equal to 12 times its code. The reset of the
+feed-forward is given in Input feed-forward. K and G start at exactly 1, so until the first good
+Vin sample the duty word equals u.
 
 Implementation notes
 --------------------
@@ -408,8 +557,8 @@ The sum with ``H`` is split at bit 20 over clocks c + 3 and c + 4. The low half 
 bits of ``acc`` and a carry. In clock c + 4 two 23-bit adders work side by side on the upper 22
 bits of the product and the upper 20 bits of ``H``. One adds the carry and forms
 ``floor(acc / 2^20)``. The other also adds bit 19 of the low half, which is the carry of the
-rounding constant, and forms ``y``. In clock c + 5, ``acc > duty_max * 2^20`` is decided from
-``floor(acc / 2^20)`` and whether the low 20 bits are zero, and ``acc < duty_min * 2^20`` from
+rounding constant, and forms ``y``. In clock c + 5, ``acc > u_max * 2^20`` is decided from
+``floor(acc / 2^20)`` and whether the low 20 bits are zero, and ``acc < u_min * 2^20`` from
 ``floor(acc / 2^20)`` alone. The unsaturated sum is used throughout, which gives the same ``u``
 and ``U`` as the saturated ``acc`` because both clamp limits lie inside ``[0, 2^16)``. The history
 value from the sample path is therefore never negative and fits in 32 bits.
@@ -435,6 +584,14 @@ by 16 bits before it is added. The six whole products lie within ``+-2^40`` and 
 fraction terms within ``+-2^23``, so the exact sum always fits in 44 bits. The rewrite forms
 ``D - R`` in 24 bits and saturates it to 18.
 
+The feed-forward uses three more two-stage multipliers. The output multiplier takes u
+zero-extended to 17 bits and K to 19 bits. G is formed from ``Vu`` and the constant 1431656, and
+each limit of u from a duty limit and G, each in one ``qd_mul_2s``. The Vin pipelines run in every
+clock and are not on the path of a sample. The table lookup, the interpolation step and the final
+subtraction of K take one clock each. In the output stage the rounding add and the clamp sit in
+clocks of their own, so no stage holds more than one carry chain of about 20 bits after the
+multiplier.
+
 Assertions
 ----------
 
@@ -443,15 +600,26 @@ The unit checks these properties in simulation.
 ==========================  ===================================================================
 Assertion                   Property
 ==========================  ===================================================================
-``CompLatency_A``           ``duty_o.valid`` follows each accepted sample by exactly 7 clocks
+``CompControlLatency_A``    ``duty_o.valid`` follows each accepted sample by exactly 7 clocks
+``CompLatency_A``           ``scaled_duty_o.valid`` follows each accepted sample by exactly 10
+                            clocks
+``CompScaledSource_A``      Every ``scaled_duty_o.valid`` has a ``duty_o.valid`` 3 clocks earlier
+                            with the same tag
+``CompScaledClamp_A``       The duty word lies within ``[duty_min, duty_max]`` when
+                            ``duty_min <= duty_max``
+``CompLimitedAtMax_A``      ``input_limited_o`` is 1 only while u equals the ``u_max`` that
+                            clamped it
+``CompVinHeld_A``           The Vin taps do not change in a clock after ``vin_hold_i`` was 1
+``CompVinRange_A``          ``Vu`` lies within ``[max(vin_low, 1016), 3750]``, or is 3750 when
+                            that range is empty
+``CompRatioNominal_A``      K and G are 65536 three clocks after ``Vu`` was 3000
 ``CompValidSource_A``       Every ``duty_o.valid`` has an accepted sample 7 clocks earlier
 ``CompSpacing_A``           No input sample is dropped
-``CompClamp_A``             The clamped duty lies within ``[duty_min, duty_max]`` when
-                            ``duty_min <= duty_max``
-``CompHistoryClamp_A``      The history value lies within ``[duty_min, duty_max] * 2^16`` when
-                            ``duty_min <= duty_max``
+``CompClamp_A``             u lies within ``[u_min, u_max]`` when ``u_min <= u_max``
+``CompHistoryClamp_A``      The history value lies within ``[u_min, u_max] * 2^16`` when
+                            ``u_min <= u_max``
 ``CompHistoryNearDuty_A``   The whole part of the history value is ``u`` or ``u - 1`` when
-                            ``duty_min <= duty_max``
+                            ``u_min <= u_max``
 ``CompMulShare_A``          The sample path and the run sequencer never load the multiplier in
                             the same clock
 ``CompRunQuiet_A``          No run is active while a sample is in flight

@@ -170,14 +170,16 @@ Input register, taint check, median, slew, substitution        6           6
 (``qd_sample``)
 Error, b0 multiply in two stages, precomputed sum, round,      7           13
 clamp and anti-windup (``qd_comp``)
-Per-phase trim add and duty clamp into the next-duty           2           15
+Input feed-forward, multiply by the Vin ratio in two stages,   3           16
+round and duty clamp (``qd_comp``)
+Per-phase trim add and duty clamp into the next-duty           2           18
 register (``qd_dpwm``)
 =============================================================  ==========  ===========
 
-The total is 15 clocks against a limit of 48. A Vout conversion whose valid has not arrived by
-40 clocks after its request is declared missing at request plus 41 clocks and then takes the same
-15 clocks with the predictor's value. Every grid request carries an 8-bit tag. The tag of a
-request becomes due at request plus 57 clocks. At its update point a phase whose next-duty register
+The total is 18 clocks (``MainPathLatency``) against a limit of 48. A Vout conversion whose valid
+has not arrived by 40 clocks after its request is declared missing at request plus 41 clocks and
+then takes the same 18 clocks with the predictor's value. Every grid request carries an 8-bit
+tag. The tag of a request becomes due at request plus 60 clocks. At its update point a phase whose next-duty register
 holds a tag older than the due tag keeps its previous duty, and the missed-update counter
 (``CNT_MISSED``) increments.
 
@@ -453,7 +455,7 @@ Word  Address  Name          Reset
 11    0x14C    SMP_FILTER    0x08030020
 12    0x150    SMP_STUCK     0x04001010
 13    0x154    SMP_STUCK_ON  0x100F0140
-14    0x180    CMP_CTRL      0x00000000
+14    0x180    CMP_CTRL      0x01000000
 15    0x184    CMP_VREF      0x000BB800
 16    0x188    CMP_B0_B0     0x00000000
 17    0x18C    CMP_B0_B1     0x00000000
@@ -540,6 +542,7 @@ SMP_STUCK_ON  11:0     IPH_ON        320         ``sample.iph_stuck_on``
 SMP_STUCK_ON  19:16    TEMP_EVERY    15          ``sample.temp_every``
 SMP_STUCK_ON  31:24    VOUT_MARGIN   16          ``sample.vout_margin``
 CMP_CTRL      0        BANK          0           ``comp.bank_sel``
+CMP_CTRL      27:16    VIN_JUMP      256         ``comp.vin_jump``
 CMP_VREF      19:0     VREF          0xBB800     ``comp.vref``
 CMP_B0_B0     23:0     COEF          0           ``comp.bank0.b0``
 CMP_B0_B1     23:0     COEF          0           ``comp.bank0.b1``
@@ -661,9 +664,16 @@ Code  Fault          Reset response
 
 Several reset values leave a check inactive until you program it:
 ``FLT_VIN.UV_THR`` is 0, ``FLT_OT.THR`` and ``FLT_OT.WARN`` are full scale,
-and ``FLT_OT_HYST.SAT_FACTOR`` is at its largest value. The ADC scales of the
-auxiliary channel are not fixed by this block, so you must program these
-registers for your board before enabling the converter.
+and ``FLT_OT_HYST.SAT_FACTOR`` is at its largest value. The temperature scale
+of the auxiliary channel is not fixed by this block, so you must program these
+registers for your board before enabling the converter. The Vin scale is fixed
+at 16 mV per code, because the input feed-forward of ``qd_comp`` takes code
+3000 as the nominal 48 V. ``FLT_VIN.UV_THR`` is also the lower limit of the Vin
+value that the feed-forward uses.
+
+``TRN_HANDBACK.DUTY``, the preloads and every value that ``qd_seq`` and
+``qd_transient`` pass to the compensator are given in u, the duty at the
+nominal input. ``PWM_DUTY_LIM`` limits the duty word that reaches the phases.
 
 Commit
 ^^^^^^
