@@ -42,6 +42,8 @@ rtl/comp/qd_comp_window.sv
 rtl/comp/qd_comp_acc.sv
 rtl/comp/qd_comp_run.sv
 rtl/comp/qd_comp_out.sv
+rtl/comp/qd_comp_vin.sv
+rtl/comp/qd_comp_scale.sv
 rtl/comp/qd_comp.sv
 rtl/transient/qd_transient_error.sv
 rtl/transient/qd_transient_load.sv

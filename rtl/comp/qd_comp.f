@@ -5,4 +5,6 @@ rtl/comp/qd_comp_window.sv
 rtl/comp/qd_comp_acc.sv
 rtl/comp/qd_comp_run.sv
 rtl/comp/qd_comp_out.sv
+rtl/comp/qd_comp_vin.sv
+rtl/comp/qd_comp_scale.sv
 rtl/comp/qd_comp.sv

@@ -11,19 +11,27 @@ module qd_comp
     input  ref_t         vref_i,
     input  duty_t        duty_min_i,
     input  duty_t        duty_max_i,
+    input  aux_code_t    vin_low_i,
     input  vout_sample_t sample_i,
+    input  aux_sample_t  aux_i,
+    input  logic         vin_hold_i,
     input  preload_t     preload_i,
     input  logic         hold_swap_i,
     input  logic         freeze_i,
+    input  logic         pin_i,
+    input  duty_t        pin_duty_i,
     output duty_word_t   duty_o,
     output logic         duty_preload_o,
+    output duty_word_t   scaled_duty_o,
+    output logic         input_limited_o,
+    output vin_gain_t    vin_gain_o,
     output logic         bank_o
 );
 
   localparam int unsigned MinSampleSpacing = 32;
   localparam int unsigned GapW = $clog2(MinSampleSpacing + 1);
   localparam int unsigned ProductW = CoefW + ErrorW;
-  localparam int unsigned FlightW = CompLatency;
+  localparam int unsigned FlightW = ControlLatency;
   localparam int unsigned HistoryFracW = 16;
   localparam int unsigned HistoryW = ErrorW + HistoryFracW;
 
@@ -51,6 +59,12 @@ module qd_comp
   logic                       run_preloaded;
   logic                       run_busy;
   logic signed [HistoryW-1:0] history;
+
+  vin_ratio_t                 ratio;
+  duty_t                      limit_min;
+  duty_t                      limit_max;
+  logic                       control_valid;
+  duty_t                      control;
 
   // Accept a sample at most once per spacing window
   assign accept = sample_i.valid && (gap_q == GapW'(MinSampleSpacing));
@@ -125,23 +139,57 @@ module qd_comp
       .product_o(product)
   );
 
+  // Follow the input voltage
+  qd_comp_vin u_vin (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .aux_i      (aux_i),
+      .hold_i     (vin_hold_i),
+      .jump_i     (cfg_i.vin_jump),
+      .low_i      (vin_low_i),
+      .duty_min_i (duty_min_i),
+      .duty_max_i (duty_max_i),
+      .ratio_o    (ratio),
+      .gain_o     (vin_gain_o),
+      .limit_min_o(limit_min),
+      .limit_max_o(limit_max)
+  );
+
   qd_comp_out #(
       .ProductW    (ProductW),
       .HistoryFracW(HistoryFracW),
       .HistoryW    (HistoryW)
   ) u_out (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .valid_i       (flight_q[2]),
-      .product_i     (product),
-      .sum_i         (sum),
-      .tag_i         (tag_q),
-      .preloaded_i   (preloaded_q),
-      .duty_min_i    (duty_min_i),
-      .duty_max_i    (duty_max_i),
-      .duty_o        (duty_o),
-      .duty_preload_o(duty_preload_o),
-      .history_o     (history)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (flight_q[2]),
+      .product_i      (product),
+      .sum_i          (sum),
+      .tag_i          (tag_q),
+      .preloaded_i    (preloaded_q),
+      .limit_min_i    (limit_min),
+      .limit_max_i    (limit_max),
+      .duty_o         (duty_o),
+      .duty_preload_o (duty_preload_o),
+      .control_valid_o(control_valid),
+      .control_o      (control),
+      .limited_o      (input_limited_o),
+      .history_o      (history)
+  );
+
+  // Scale u to the present input
+  qd_comp_scale u_scale (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (control_valid),
+      .control_i (control),
+      .tag_i     (tag_q),
+      .pin_i     (pin_i),
+      .pin_duty_i(pin_duty_i),
+      .ratio_i   (ratio),
+      .duty_min_i(duty_min_i),
+      .duty_max_i(duty_max_i),
+      .duty_o    (scaled_duty_o)
   );
 
   qd_comp_run #(
@@ -177,8 +225,12 @@ module qd_comp
   logic unused_sample_flags;
   assign unused_sample_flags = sample_i.substituted ^ sample_i.missing;
 
-  `QD_ASSERT(CompLatency_A, accept |-> ##CompLatency duty_o.valid)
-  `QD_ASSERT(CompValidSource_A, duty_o.valid |-> $past(accept, CompLatency))
+  `QD_ASSERT(CompControlLatency_A, accept |-> ##ControlLatency duty_o.valid)
+  `QD_ASSERT(CompValidSource_A, duty_o.valid |-> $past(accept, ControlLatency))
+  `QD_ASSERT(CompLatency_A, accept |-> ##CompLatency scaled_duty_o.valid)
+  `QD_ASSERT(CompScaledSource_A,
+             scaled_duty_o.valid |-> ($past(duty_o.valid, CompLatency - ControlLatency)
+             && (scaled_duty_o.tag == $past(duty_o.tag, CompLatency - ControlLatency))))
   `QD_ASSERT(CompSpacing_A, sample_i.valid |-> accept)
   `QD_ASSERT(CompMulShare_A, !(accept && run_issue))
   `QD_ASSERT(CompRunQuiet_A, !(run_busy && (|flight_q)))

@@ -16,10 +16,13 @@ module qd_comp_out
     input  acc_t                       sum_i,
     input  tag_t                       tag_i,
     input  logic                       preloaded_i,
-    input  duty_t                      duty_min_i,
-    input  duty_t                      duty_max_i,
+    input  duty_t                      limit_min_i,
+    input  duty_t                      limit_max_i,
     output duty_word_t                 duty_o,
     output logic                       duty_preload_o,
+    output logic                       control_valid_o,
+    output duty_t                      control_o,
+    output logic                       limited_o,
     output logic signed [HistoryW-1:0] history_o
 );
 
@@ -56,6 +59,8 @@ module qd_comp_out
   logic        [      ValueW-1:0] history_max;
   duty_word_t                     out_q;
   logic                           out_preload_q;
+  logic                           at_max_q;
+  logic                           limited_q;
 
   // Add the low halves
   assign low_sum = {1'b0, sum_i[SplitW-1:0]} + {1'b0, product_i[SplitW-1:0]};
@@ -75,23 +80,23 @@ module qd_comp_out
       {{(LevelW - 1) {1'b0}}, low_carry_q}
   );
 
-  // Clamp to the duty limits, upper limit first
-  assign duty_min_level = $signed({{(LevelW - DutyW) {1'b0}}, duty_min_i});
-  assign duty_max_level = $signed({{(LevelW - DutyW) {1'b0}}, duty_max_i});
+  // Clamp to the limits of u, upper limit first
+  assign duty_min_level = $signed({{(LevelW - DutyW) {1'b0}}, limit_min_i});
+  assign duty_max_level = $signed({{(LevelW - DutyW) {1'b0}}, limit_max_i});
 
   always_comb begin
     if (level_q > duty_max_level) begin
-      duty_d = duty_max_i;
+      duty_d = limit_max_i;
     end else if (level_q < duty_min_level) begin
-      duty_d = duty_min_i;
+      duty_d = limit_min_i;
     end else begin
       duty_d = level_q[DutyW-1:0];
     end
   end
 
   // Clamp the unrounded sum for the output history
-  assign history_min = {duty_min_i, {HistoryFracW{1'b0}}};
-  assign history_max = {duty_max_i, {HistoryFracW{1'b0}}};
+  assign history_min = {limit_min_i, {HistoryFracW{1'b0}}};
+  assign history_max = {limit_max_i, {HistoryFracW{1'b0}}};
 
   always_comb begin
     if ((floor_q > duty_max_level) || ((floor_q == duty_max_level) && fraction_nonzero_q)) begin
@@ -119,6 +124,8 @@ module qd_comp_out
       duty_valid_q       <= 1'b0;
       out_q              <= '0;
       out_preload_q      <= 1'b0;
+      at_max_q           <= 1'b0;
+      limited_q          <= 1'b0;
     end else begin
       low_valid_q   <= valid_i;
       level_valid_q <= low_valid_q;
@@ -139,25 +146,48 @@ module qd_comp_out
       if (level_valid_q) begin
         duty_q    <= duty_d;
         history_q <= history_d;
+        at_max_q  <= duty_d == limit_max_i;
       end
       if (duty_valid_q) begin
         out_q.duty <= duty_q;
         out_q.tag  <= tag_i;
+        limited_q  <= at_max_q;
       end
     end
   end
 
-  assign duty_o         = out_q;
-  assign duty_preload_o = out_preload_q;
+  assign duty_o          = out_q;
+  assign duty_preload_o  = out_preload_q;
+  assign control_valid_o = duty_valid_q;
+  assign control_o       = duty_q;
+  assign limited_o       = limited_q;
 
   // The history value is held from clock c + 6 until the next sample, so it is valid at the commit
-  assign history_o      = HistoryW'(history_q);
+  assign history_o       = HistoryW'(history_q);
 
-  `QD_ASSERT_IMPL(CompClamp_A, level_valid_q && (duty_min_i <= duty_max_i),
-                  (duty_d >= duty_min_i) && (duty_d <= duty_max_i))
-  `QD_ASSERT_IMPL(CompHistoryClamp_A, level_valid_q && (duty_min_i <= duty_max_i),
+  // Keep the upper limit of each output for the flag check
+`ifndef QD_NO_ASSERT
+  duty_t max_used_q;
+  duty_t out_max_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      max_used_q <= '0;
+      out_max_q  <= '0;
+    end else begin
+      if (level_valid_q) max_used_q <= limit_max_i;
+      if (duty_valid_q) out_max_q <= max_used_q;
+    end
+  end
+`endif
+
+  `QD_ASSERT_IMPL(CompLimitedAtMax_A, limited_q, out_q.duty == out_max_q)
+  `QD_COVER(CompLimited_C, limited_q && !$past(limited_q))
+  `QD_ASSERT_IMPL(CompClamp_A, level_valid_q && (limit_min_i <= limit_max_i),
+                  (duty_d >= limit_min_i) && (duty_d <= limit_max_i))
+  `QD_ASSERT_IMPL(CompHistoryClamp_A, level_valid_q && (limit_min_i <= limit_max_i),
                   (history_d >= history_min) && (history_d <= history_max))
-  `QD_ASSERT_IMPL(CompHistoryNearDuty_A, level_valid_q && (duty_min_i <= duty_max_i),
+  `QD_ASSERT_IMPL(CompHistoryNearDuty_A, level_valid_q && (limit_min_i <= limit_max_i),
                   DutyW'(duty_d - history_d[ValueW-1:HistoryFracW]) <= DutyW'(1))
   `QD_ASSERT_KNOWN(CompKnown_A, duty_o)
 

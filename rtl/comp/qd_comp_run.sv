@@ -337,7 +337,7 @@ module qd_comp_run
 
   // The reference comes in on its own port
   logic unused_cfg_vref;
-  assign unused_cfg_vref = ^cfg_i.vref;
+  assign unused_cfg_vref = ^{cfg_i.vref, cfg_i.vin_jump};
 
   assign sum_o           = sum_q;
   assign sum_write_o     = run_end;

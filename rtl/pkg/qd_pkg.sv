@@ -46,6 +46,21 @@ package qd_pkg;
   // Half width of the compensator's error dead band, half a Vout code in window error units
   localparam int unsigned CompDeadBand = 192;
 
+  // Input feed-forward: Vin codes of 16 mV, u is the duty at VinNominal (48 V)
+  localparam int unsigned VinNominal = 3000;
+  localparam int unsigned VinFloor = 1016;
+  localparam int unsigned VinTop = 3750;
+  localparam int unsigned VinTaps = 4;
+  localparam int unsigned VinEscapeRun = 3;
+  localparam int unsigned VinJumpReset = 256;
+  localparam int unsigned VinRatioStepW = 4;
+  localparam int unsigned VinRatioEntries = ((VinTop - VinFloor) >> VinRatioStepW) + 2;
+  localparam int unsigned VinRatioW = 18;
+  localparam int unsigned VinRatioFracW = 16;
+  localparam int unsigned VinGainW = 17;
+  localparam int unsigned VinInverse = 1431656;
+  localparam int unsigned VinInverseW = 21;
+
   // Compensator run steps. A rewrite run starts at StepRewriteB0 and a shift run at
   // StepShiftA1, and a product issued in one step is added three steps later.
   typedef enum logic [4:0] {
@@ -71,9 +86,10 @@ package qd_pkg;
     StepLast = 5'd19
   } comp_step_e;
 
-  // Main path latency in clocks
+  // Main path latency in clocks, the duty word leaving qd_comp three clocks after u
   localparam int unsigned SampleLatency = 6;
-  localparam int unsigned CompLatency = 7;
+  localparam int unsigned ControlLatency = 7;
+  localparam int unsigned CompLatency = ControlLatency + 3;
   localparam int unsigned DutyPathLatency = 2;
   localparam int unsigned MainPathLatency = SampleLatency + CompLatency + DutyPathLatency;
 
@@ -108,6 +124,8 @@ package qd_pkg;
   typedef logic [MinTimeW-1:0] min_time_t;
   typedef logic signed [MatrixCoefW-1:0] matrix_coef_t;
   typedef logic [15:0] slope_t;
+  typedef logic [VinRatioW-1:0] vin_ratio_t;
+  typedef logic [VinGainW-1:0] vin_gain_t;
 
   // Modulation
   typedef enum logic [1:0] {
@@ -237,6 +255,7 @@ package qd_pkg;
   typedef struct packed {
     ref_t       vref;
     logic       bank_sel;
+    aux_code_t  vin_jump;
     comp_bank_t bank0;
     comp_bank_t bank1;
   } cfg_comp_t;
@@ -612,6 +631,26 @@ package qd_pkg;
 
   function automatic dead_t dead_time_effective(dead_t programmed);
     return (programmed < DeadTimeMin) ? DeadTimeMin : programmed;
+  endfunction
+
+  // Entry i of the Vin ratio table, round(VinNominal * 2^16 / v) at v = VinFloor + 16 i, halves up
+  function automatic vin_ratio_t vin_ratio_entry(int unsigned index);
+    longint unsigned code;
+    longint unsigned scaled;
+    code   = 64'(VinFloor) + (64'(index) << VinRatioStepW);
+    scaled = 64'(VinNominal) << (VinRatioFracW + 1);
+    return vin_ratio_t'((scaled + code) / (2 * code));
+  endfunction
+
+  // Preload reciprocal of the nominal Vin code, round(2^26 / VinNominal), halves up
+  localparam int unsigned VinNominalRecip = ((1 << 27) / VinNominal + 1) / 2;
+
+  // Reciprocal of an active phase count, round(2^shift / count) with halves up, 0 outside 1 to 6
+  function automatic logic [31:0] count_reciprocal(int unsigned count, int unsigned shift);
+    if (count == 0 || count > NumPhases) begin
+      return '0;
+    end
+    return 32'(((64'd1 << (shift + 1)) / 64'(count) + 64'd1) / 64'd2);
   endfunction
 
   // verilator lint_on UNUSEDPARAM
