@@ -7,11 +7,12 @@ pulses that end at its current limit or at a programmable maximum, and it tells 
 add every allowed phase, which joins the pulses at once. It ends the forced-on interval by charge
 balance, once about Vout/Vin of the dip has been recovered, and then holds the phases off until
 the inductor current is back at the load. Only then does it release the gates. The phases run on
-at a handback duty that follows the new load and the present input voltage, and the compensator
-continues from that duty without a bump. An overshoot is handled the same way with on and off exchanged.
+at a handback duty that follows the new load, and the compensator continues from that duty
+without a bump. The handback duty is a value of u, the duty at the nominal input, and the output
+stage of ``qd_comp`` scales it to the present input voltage like every other value of u. An overshoot is handled the same way with on and off exchanged.
 
-While the unit owns the gates, the compensator is preloaded after every duty word with the
-handback duty, and the unit puts the same duty on the words that reach ``qd_dpwm``, so the pulses
+While the unit owns the gates, the compensator is preloaded after every value of u with the
+handback duty, and the unit pins the output stage of ``qd_comp`` to the same value, so the pulses
 that are scheduled in the meantime carry exactly that duty and there is no wound-up state to undo
 at handback. A pending compensator bank swap is held, and current balancing and the offset
 optimizer pause.
@@ -34,8 +35,10 @@ Port                Dir  Type or width              Description
 ``vref_i``          in   ``ref_t``                  Reference, Vout codes with 8 fraction bits
 ``sample_i``        in   ``vout_sample_t``          Clean Vout stream of ``qd_sample``
 ``current_i``       in   ``phase_current_t`` x6     Valley and peak per phase, for the load term
-``aux_i``           in   ``aux_sample_t``           Auxiliary samples, Vin for the load term
-``duty_i``          in   ``duty_word_t``            Common duty words of ``qd_comp``
+``vin_gain_i``      in   ``vin_gain_t``             Gain G of ``qd_comp``, for the load term
+``control_i``       in   ``duty_word_t``            Control value u of ``qd_comp`` (``duty_o``)
+``duty_i``          in   ``duty_word_t``            Duty words of ``qd_comp`` (``scaled_duty_o``)
+``limited_i``       in   1                          ``input_limited_o`` of ``qd_comp``
 ``timing_i``        in   ``phase_timing_t`` x6      Timing bus of ``qd_dpwm``, not used by these rules
 ``active_i``        in   ``phase_mask_t``           Active phases
 ``allowed_i``       in   ``phase_mask_t``           Phases that ``qd_phase`` may add
@@ -58,8 +61,8 @@ Field of ``ctrl_o``    Meaning
 ``force_off``          Per phase, end the high-side pulse and hold it off (``gate_ctrl.force_off``)
 ``add_all``            High in drive and hold, asks ``qd_phase`` to add every allowed phase
 ``hold_swap``          Equal to ``active``, holds a compensator bank swap
-``pin``                Equal to ``active``, replaces the duty of the words into ``qd_dpwm``
-``pin_duty``           The pinned duty H (see Handback duty)
+``pin``                Equal to ``active``, replaces u in the output stage of ``qd_comp``
+``pin_duty``           The pinned value H of u (see Handback duty)
 =====================  ==============================================================================
 
 In ``qd_top``, ``force_on`` and ``force_off`` drive ``gate_ctrl``, ``hold_swap`` drives
@@ -69,10 +72,11 @@ sequencer's preload, and ``active`` drives ``transient_i`` of ``qd_regs`` (``STA
 reference, ``enable_i`` is its regulate flag, ``pgood_i`` is its power good, and ``allowed_i`` is ``PWM_MODE.PHASE_EN`` and the
 allowed mask of ``qd_fault``.
 
-The words of ``qd_comp`` reach ``qd_dpwm`` through a multiplexer in ``qd_top``. In a clock with
-``pin`` set, the duty of the word is replaced by ``pin_duty``, and its valid and tag pass
-unchanged, so the path latency and the missed-update rule are not affected. The other users of
-the compensator words (``qd_seq``, ``qd_sample``, ``qd_telem`` and this unit) see them unchanged.
+``pin`` and ``pin_duty`` drive ``pin_i`` and ``pin_duty_i`` of ``qd_comp``. For a sample whose u
+enters the output multiplier in a clock with ``pin`` set, the duty word is formed from
+``pin_duty`` instead of u, and its valid and tag are unchanged, so the path latency and the
+missed-update rule are not affected. u itself, which ``qd_seq``, ``qd_sample`` and this unit
+watch, is not pinned.
 
 Configuration
 -------------
@@ -84,7 +88,8 @@ Field                           Reset        Use
 ``TRN_CTRL.MAX_ON``             2400         Longest forced pulse, fine steps
 ``TRN_ENTER.ENTER_THR``         6400         Entry threshold, 1/256 Vout code (25 codes, 100 mV)
 ``TRN_EXIT.EXIT_THR``           3200         Arming threshold, 1/256 Vout code (12.5 codes, 50 mV)
-``TRN_HANDBACK.DUTY``           16384        Handback duty until two duty blocks have been averaged
+``TRN_HANDBACK.DUTY``           16384        Handback value of u, and duty reference, until two
+                                             blocks have been averaged
 ==============================  ===========  ========================================================
 
 The thresholds are signed 18-bit fields, and you should program positive values. The unit runs
@@ -111,10 +116,11 @@ joins the pulses in the clock in which ``qd_phase`` adds it.
 From              To                Condition seen in clock t (state changes at the end of clock t)
 ================  ================  ======================================================================
 any               ``TrnIdle``       run is 0 (abort, no final preload)
-``TrnIdle``       ``TrnDrive``      run, armed, and a sample's flags valid with ``under`` or ``over``
+``TrnIdle``       ``TrnDrive``      run, armed, and a sample's flags valid with ``over``, or with
+                                    ``under`` while ``limited_i`` is 0
 ``TrnDrive``      ``TrnHold``       charge balance reached, or 4,096 clocks in drive and hold together
 ``TrnHold``       ``TrnHandback``   excess current removed, or 4,096 clocks in drive and hold together
-``TrnHandback``   ``TrnIdle``       the second duty word after the currents of the new load are in (see
+``TrnHandback``   ``TrnIdle``       the second value of u after the currents of the new load are in (see
                                     Handback), or 4,096 clocks in handback
 ================  ================  ======================================================================
 
@@ -159,6 +165,11 @@ the overshoot handback, which kept Vout outside 1% for longer.
 
 The directed error s of a sample is ``err`` for an undershoot and ``-err`` for an overshoot.
 
+An undershoot never starts a transient while ``limited_i`` is 1 in the clock of the flags.
+``qd_comp`` raises it while u sits at its upper limit, which is the duty clamp carried back to
+the nominal input. A dip of Vin that holds the duty at its clamp sags the output with no windup,
+and forced pulses past the clamp would only draw more current from a weak source.
+
 Drive
 -----
 
@@ -180,6 +191,11 @@ In clock t the timer register decides ``force_on`` and ``force_off`` of clock t 
 end seen in clock t changes the force masks in clock t + 2. The force masks of the first pulse
 are set from the clock after the state is entered, one clock ahead of the timer, so the first
 pulse lasts ON + 1 clocks.
+
+While ``limited_i`` is 1, no pulse state forces anything (neither ``force_on`` nor the
+``force_off`` of the rests), so the phases run on the pinned duty. The pulse timers keep running,
+and the forces resume with them when the flag falls. The flag seen in clock t acts on the force
+masks of clock t + 1.
 
 Charge balance
 ~~~~~~~~~~~~~~
@@ -265,8 +281,8 @@ Handback
 --------
 
 The compensator is pinned to the handback duty H (see Handback duty) while the unit owns the
-gates. In drive, in hold, and in handback until the final preload, every ``duty_i.valid`` in clock
-v is followed by ``preload_o.valid`` in clock v + 1, with
+gates. In drive, in hold, and in handback until the final preload, every ``control_i.valid`` in
+clock v is followed by ``preload_o.valid`` in clock v + 1, with
 
     preload_o.duty  = H as held in clock v (``pin_duty``)
     preload_o.error = e_h
@@ -274,11 +290,11 @@ v is followed by ``preload_o.valid`` in clock v + 1, with
 where ``e_h`` is the window error that the compensator will form for its next sample if that
 sample repeats the newest code (see Handback error). The preload is sampled by ``qd_comp`` 8
 clocks after its sample and is always visible to the next sample (see the compensator document,
-Preload). Every duty word that the compensator computes after the first preload is therefore
+Preload). Every value of u that the compensator computes after the first preload is therefore
 ``H + b0 * (e - e_h)``, rounded, with e the window error of its sample, as long as neither the
-history nor the accumulator saturates. Because ``pin`` replaces the duty of every word into
-``qd_dpwm`` while the unit is active, the phases load exactly H at their update points, whatever
-the error of the sample.
+history nor the accumulator saturates. Because ``pin`` replaces u in the output stage while the
+unit is active, the phases load exactly H scaled to the present input at their update points,
+whatever the error of the sample.
 
 At the end of hold the forces fall to 0 in the clock in which handback is entered, and every
 phase continues at once on its own schedule at the pinned duty. The gates are not held until each
@@ -293,10 +309,10 @@ phase of ``active_i`` has two. The second sample of a phase was taken wholly aft
 then reflects the new load. Meanwhile H follows every new sample, and the preloads and the pinned
 words carry it.
 
-The first duty word seen in a clock after ``fresh`` is followed by the final preload. H is frozen
+The first value of u seen in a clock after ``fresh`` is followed by the final preload. H is frozen
 from that word on, so the final preload and every later pinned word carry the same value. The next
-duty word ends the transient. ``active``, ``pin`` and ``hold_swap`` fall in the clock after that
-word, and the first word that reaches ``qd_dpwm`` unchanged is the second one after the final
+value of u ends the transient. ``active``, ``pin`` and ``hold_swap`` fall in the clock after that
+word, and the first word that leaves the output stage unpinned is the second one after the final
 preload, which ``qd_comp`` has always computed from the preloaded state. A held bank swap is
 applied at the commit of the next sample. If the currents are not in after 4,096 clocks in
 handback, for example because every valley sample is tainted, the transient ends at that bound,
@@ -310,85 +326,74 @@ Duty reference
 
 D is the duty at which the phases carried the load before the step. The charge-balance rule and
 the volt-second step use it as the estimate of Vout/Vin, since the duty of a buck stage is
-Vout/Vin plus its losses. The unit averages the duty words in blocks of 16 while it is idle and
-running: the words of a block are summed, and at the sixteenth word the block value
+Vout/Vin plus its losses. The unit averages the duty words of ``duty_i`` in blocks of 16 while it
+is idle and running: the words of a block are summed, and at the sixteenth word the block value
 ``floor(sum / 16)`` becomes the newest block and the previous newest block becomes the older one.
-The load term L (below) of the clock of the sixteenth word is kept with each block. A block
-restarts when the unit leaves idle, and both blocks are forgotten while run is 0. At the entry, D
-and its load term ``L_ref`` are taken from the older block, which ended at least 16 words (1.3
-master periods) before it, so the reaction of the loop to the step does not enter D. Before two
-blocks have been averaged, D is ``TRN_HANDBACK.DUTY``.
+A block restarts when the unit leaves idle, and both blocks are forgotten while run is 0. At the
+entry, D is taken from the older block, which ended at least 16 words (1.3 master periods) before
+it, so the reaction of the loop to the step does not enter D. Before two blocks have been
+averaged, D is ``TRN_HANDBACK.DUTY``.
 
 Handback duty
 ~~~~~~~~~~~~~
 
-The duty at the new load and input differs from D in two ways. The part of D that stands for
-Vout/Vin scales with the input voltage, so it must follow a source step that comes with the load
-step or causes the entry. The losses that depend on the load move the rest. On this stage the
-largest part is the dead time before the high-side turn-on: where a phase's valley current is
-below zero, the high-side body diode carries it through that dead time, and the switch node sits
-at Vin instead of ground, which adds ``dead_rise / (16 P)`` to the effective duty (327 duty LSB at
-the reset dead time of 96 fine steps). At 10 A and six phases every valley is negative, and at
-50 A none is, so the duty at 10 A is about 350 LSB lower. The resistance of the phases adds about
-40 LSB between 10 A and 50 A at 48 V.
+The handback duty H is a value of u. The unit averages the values of ``control_i`` in blocks of
+16 in the same way, and keeps with each block the load term L (below) of the clock of its
+sixteenth value. ``U_ref`` and its load term ``L_ref`` are taken from the older block. Because u
+does not move with Vin, a source step that comes with the load step needs no correction here, and
+``qd_comp`` scales H to the present input.
 
-The unit therefore keeps a load term L, in duty LSB, formed from the newest phase currents, and
-with each duty block the kept Vin code ``V_ref`` of the clock of the block's first word. With R
-the interpolated reciprocal of the newest Vin code (see Load term), the handback duty is
+The losses that depend on the load move the duty. On this stage the largest part is the dead time
+before the high-side turn-on: where a phase's valley current is below zero, the high-side body
+diode carries it through that dead time, and the switch node sits at Vin instead of ground, which
+adds ``dead_rise / (16 P)`` to the effective duty (327 duty LSB at the reset dead time of 96 fine
+steps). At 10 A and six phases every valley is negative, and at 50 A none is, so the duty at 10 A
+is about 350 LSB lower. The resistance of the phases adds about 40 LSB between 10 A and 50 A at
+48 V. The handback duty is
 
-    G = floor((V_ref * R + 2^11) / 2^12)        2^14 when either Vin code is missing
-    H = clamp(floor(((D - L_ref) * G + 2^13) / 2^14) + L, 0, 65535)
+    H = clamp(U_ref - L_ref + L, 0, 65535)
 
-with D, ``L_ref`` and ``V_ref`` of the entry (all follow the older block while the unit is idle).
-G is the ratio of the two input voltages in units of 2^-14. At a steady source G is 2^14 or
-2^14 + 1 over the input range of 36 V to 60 V, so H then lies within 2 LSB above
-``D + L - L_ref``. The load term itself is not scaled,
-because its resistive part already divides by the newest Vin and its dead-time part does not
-depend on Vin. Before two blocks have been averaged, H is ``TRN_HANDBACK.DUTY``.
-
-H is registered every clock (``pin_duty``). H in clock t follows L of clock t - 1, and D,
-``L_ref``, ``V_ref`` and R of clock t - 5, through one register stage, the two-stage multiplier
-and a rounding stage. H is frozen by the final preload (see Handback).
+with ``U_ref`` and ``L_ref`` of the entry (both follow the older block while the unit is idle).
+Before two blocks of u have been averaged, H is ``TRN_HANDBACK.DUTY``. H is registered every
+clock (``pin_duty``). H in clock t follows L of clock t - 1 and ``U_ref`` and ``L_ref`` of clock
+t - 2. H is frozen by the final preload (see Handback).
 
 Load term
 ~~~~~~~~~
 
 For every phase the unit keeps the newest valley code and the newest peak code whose taint flag
-is clear (512 after reset), and the newest untainted Vin code V (none after reset). With N the
-number of phases in ``active_i``, and for the active phases,
+is clear (512 after reset). With N the number of phases in ``active_i``, and for the active
+phases,
 
     S   = sum of (peak + valley - 1024)
     M   = floor(S * F(N) / 2^15)                 mean phase current, 31.25 mA per unit
     Z   = number of phases with valley < 512
-    R   = interpolated 2^26 / V
-    Lr  = floor(floor(M * 435 / 16) * R / 2^22)  resistive term, 0 before the first Vin sample
-    Ld  = floor(floor(dr * Q(P) * Z / 256) * F(N) / 2^15)   dead-time term
-    L   = sat_16(Lr - Ld)
+    Lr  = floor(floor(M * 435 / 16) * 22370 / 2^22)          resistive term
+    Ld  = floor(floor(dr * Q(P) * Z / 256) * F(N) / 2^15)   dead-time term as a duty
+    L   = sat_16(Lr - floor(Ld * G / 2^16))
 
 with the constant tables
 
     F(N) = round(2^15 / N) for N = 1 to 6, and F(0) = 0
     Q(P) = round(2^20 / (32 j + 16)) with j = max(16, floor(P / 32))
-    T(i) = min(65535, round(2^26 / (16 i))) for i = 64 to 256, and 65535 for i below 64
 
-where P is ``cfg_dpwm_i.period`` and ``dr = max(dead_rise, 16)`` the effective rise dead time of
-``qd_dpwm``. R interpolates T between the entries on either side of V, with ``i = floor(V / 16)``
-and ``f = V mod 16``:
+where P is ``cfg_dpwm_i.period``, ``dr = max(dead_rise, 16)`` the effective rise dead time of
+``qd_dpwm``, and G the gain ``vin_gain_i`` of ``qd_comp``, the present input over the nominal
+one in units of 2^-16. F is ``count_reciprocal`` of ``qd_pkg``, which also gives the table of
+``qd_matrix``. L is in units of u. The resistive drop over the nominal input (22370 is
+``round(2^26 / 3000)``) is already a value of u, and the dead time, a fixed fraction of the
+period, is carried over to u by G. At Vin code 3000, G is 65536 and L is the duty term itself.
+``dr * Q(P) / 256`` is the duty of one dead time, ``dr * 4096 / P``, to within 1.4% for periods
+of 1,152 to 1,248 clocks. The factor 435 stands for the phase resistance of the stage, 3.4 mOhm
+(winding 1.0 mOhm, high-side switch 4.0 mOhm at a duty of 0.25, low-side switch 1.8 mOhm at
+0.75): 3.4 mOhm times 31.25 mA (one unit of M) over 16 mV (one Vin code), times 65536, is 435.2.
+A stage with other switches needs another factor.
 
-    R = T(i) - floor((T(i) - T(i + 1)) * f / 16)
-
-The relative error of R is about 10^-5 over the input range of 36 V to 60 V. ``dr * Q(P) / 256``
-is the duty of one dead time, ``dr * 4096 / P``, to within 1.4% for periods of 1,152 to 1,248
-clocks. The factor 435 stands for the phase resistance of the stage, 3.4 mOhm (winding 1.0 mOhm,
-high-side switch 4.0 mOhm at a duty of 0.25, low-side switch 1.8 mOhm at 0.75): 3.4 mOhm times
-31.25 mA (one unit of M) over 16 mV (one Vin code), times 65536, is 435.2. A stage with other
-switches needs another factor.
-
-A sample seen in clock c enters the kept codes in clock c + 1, and Vin likewise. L in clock t
-follows the kept codes and ``active_i`` of clock t - 6, and the kept Vin code, ``dead_rise`` and
-``period`` of clock t - 5. A high side that turns off into a negative current (``peak < 512``)
-also raises the effective duty by up to one fall dead time. This term is not formed, so at such
-light loads H is too high by that amount.
+A sample seen in clock c enters the kept codes in clock c + 1. L in clock t follows the kept
+codes and ``active_i`` of clock t - 8, ``dead_rise`` and ``period`` of clock t - 7, and G of
+clock t - 3. L is 0 in the first two clocks after reset. A high side that turns off into a
+negative current (``peak < 512``) also raises the effective duty by up to one fall dead time.
+This term is not formed, so at such light loads H is too high by that amount.
 
 Handback error
 ~~~~~~~~~~~~~~
@@ -450,7 +455,8 @@ Assertion                   Property
 ``TrnBalanceSpacing_A``     The balance pipeline is idle when a new sample's flags arrive
 ``TrnPreloadPin_A``         Every preload carries ``pin_duty`` of the clock before
 ``TrnPinFinal_A``           H is frozen only in handback, after the currents are in
-``TrnLoadRecipOrder_A``     The two reciprocal entries of the interpolation never increase with V
+``TrnLimitedNoPulse_A``     ``force_on`` is never set in the clock after ``limited_i`` was 1
+``TrnLimitedNoUnder_A``     No undershoot entry while ``limited_i`` is 1
 ``TrnLoadPhaseCount_A``     The negative valleys never outnumber the active phases
 ==========================  ========================================================================
 

@@ -12,8 +12,10 @@ module qd_transient
     input  ref_t                            vref_i,
     input  vout_sample_t                    sample_i,
     input  phase_current_t  [NumPhases-1:0] current_i,
-    input  aux_sample_t                     aux_i,
+    input  vin_gain_t                       vin_gain_i,
+    input  duty_word_t                      control_i,
     input  duty_word_t                      duty_i,
+    input  logic                            limited_i,
     input  phase_timing_t   [NumPhases-1:0] timing_i,
     input  phase_mask_t                     active_i,
     input  phase_mask_t                     allowed_i,
@@ -43,6 +45,7 @@ module qd_transient
   assign unused_inputs = ^{
     timing_i,
     timebase_i,
+    control_i.tag,
     duty_i.tag,
     sample_i.tag,
     sample_i.substituted,
@@ -109,56 +112,47 @@ module qd_transient
   logic                    handback_start;
   logic                    fresh;
   logic signed [DutyW-1:0] load_term;
-  aux_code_t               vin;
-  logic                    vin_valid;
-  logic        [DutyW-1:0] vin_recip;
-  logic                    vin_recip_valid;
 
   qd_transient_load u_load (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .current_i    (current_i),
-      .aux_i        (aux_i),
-      .active_i     (active_i),
-      .dead_rise_i  (cfg_dpwm_i.dead_rise),
-      .period_i     (cfg_dpwm_i.period),
-      .restart_i    (handback_start),
-      .fresh_o      (fresh),
-      .term_o       (load_term),
-      .vin_o        (vin),
-      .vin_valid_o  (vin_valid),
-      .recip_o      (vin_recip),
-      .recip_valid_o(vin_recip_valid)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .current_i  (current_i),
+      .gain_i     (vin_gain_i),
+      .active_i   (active_i),
+      .dead_rise_i(cfg_dpwm_i.dead_rise),
+      .period_i   (cfg_dpwm_i.period),
+      .restart_i  (handback_start),
+      .fresh_o    (fresh),
+      .term_o     (load_term)
   );
 
-  // Average the duty words and form the handback duty
+  // Average u and the duty words, and form the handback duty
   duty_t duty_ref;
   duty_t pin_duty;
 
   qd_transient_duty u_duty (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .collect_i    (state_q == TrnIdle),
-      .clear_i      (!run),
-      .duty_valid_i (duty_i.valid),
-      .duty_i       (duty_i.duty),
-      .term_i       (load_term),
-      .vin_i        (vin),
-      .vin_valid_i  (vin_valid),
-      .recip_i      (vin_recip),
-      .recip_valid_i(vin_recip_valid),
-      .fallback_i   (cfg_i.handback_duty),
-      .duty_o       (duty_ref),
-      .handback_o   (pin_duty)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .collect_i      (state_q == TrnIdle),
+      .clear_i        (!run),
+      .control_valid_i(control_i.valid),
+      .control_i      (control_i.duty),
+      .duty_valid_i   (duty_i.valid),
+      .duty_i         (duty_i.duty),
+      .term_i         (load_term),
+      .fallback_i     (cfg_i.handback_duty),
+      .duty_o         (duty_ref),
+      .handback_o     (pin_duty)
   );
 
   // Decide the entry
   logic entry;
   logic entry_under;
 
+  // A dip of Vin that holds u at its limit is left to the compensator
   assign entry       = (state_q == TrnIdle) && run && armed_q && error_valid &&
-      (error_under || error_over);
-  assign entry_under = error_under;
+      ((error_under && !limited_i) || error_over);
+  assign entry_under = error_under && !limited_i;
 
   // Track charge balance and volt-seconds
   logic                    in_drive;
@@ -217,7 +211,7 @@ module qd_transient
           if (settled || timeout) state_d = TrnHandback;
         end
         TrnHandback: begin
-          if ((duty_i.valid && !handback_pinned) || timeout) state_d = TrnIdle;
+          if ((control_i.valid && !handback_pinned) || timeout) state_d = TrnIdle;
         end
         default: state_d = TrnIdle;
       endcase
@@ -283,6 +277,11 @@ module qd_transient
   assign forceable  = active_i | allowed_i;
   assign pulse_high = pulse_start ? '1 : pulse_on;
 
+  // Force no pulse while u is held at its limit, the phases then run on the pinned duty
+  logic pulse_force;
+
+  assign pulse_force = pulse_mode_d && !limited_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pulse_mode_q <= 1'b0;
@@ -290,8 +289,8 @@ module qd_transient
       force_off_q  <= '0;
     end else begin
       pulse_mode_q <= pulse_mode_d;
-      force_on_q   <= pulse_mode_d ? (forceable & pulse_high) : '0;
-      force_off_q  <= off_mode_d ? forceable : (pulse_mode_d ? (forceable & ~pulse_high) : '0);
+      force_on_q   <= pulse_force ? (forceable & pulse_high) : '0;
+      force_off_q  <= off_mode_d ? forceable : (pulse_force ? (forceable & ~pulse_high) : '0);
     end
   end
 
@@ -354,7 +353,7 @@ module qd_transient
       end
       if (state_q != TrnHandback) begin
         handback_words_q <= '0;
-      end else if (duty_i.valid && fresh_q && handback_pinned) begin
+      end else if (control_i.valid && fresh_q && handback_pinned) begin
         handback_words_q <= handback_words_q + WordCountW'(1);
       end
       if (state_q != TrnHandback) begin
@@ -377,8 +376,8 @@ module qd_transient
     if (!rst_ni) begin
       preload_q <= '0;
     end else begin
-      preload_q.valid <= pin && duty_i.valid;
-      if (pin && duty_i.valid) begin
+      preload_q.valid <= pin && control_i.valid;
+      if (pin && control_i.valid) begin
         preload_q.duty  <= pin_duty_q;
         preload_q.error <= handback_error;
       end
@@ -388,7 +387,7 @@ module qd_transient
   // Hold the duty that stands in for the compensator words, frozen by the final preload
   logic pin_last;
 
-  assign pin_last = (state_q == TrnHandback) && pin && duty_i.valid && fresh_q;
+  assign pin_last = (state_q == TrnHandback) && pin && control_i.valid && fresh_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -437,6 +436,8 @@ module qd_transient
              active_clocks_q < (ClockCountW + 1)'(TransientClocksMax + HandbackClocksMax + 2))
   `QD_ASSERT_IMPL(TrnPreloadActive_A, preload_o.valid, ctrl_o.active || $past(ctrl_o.active))
   `QD_ASSERT_IMPL(TrnOnlyPulseOn_A, ctrl_o.force_on != '0, pulse_mode_q)
+  `QD_ASSERT_IMPL(TrnLimitedNoPulse_A, ctrl_o.force_on != '0, !$past(limited_i))
+  `QD_ASSERT_IMPL(TrnLimitedNoUnder_A, entry && limited_i, !entry_under)
   `QD_ASSERT_IMPL(TrnPinFinal_A, pin_final_q, state_q == TrnHandback && fresh_q)
   `QD_ASSERT_IMPL(TrnPreloadPin_A, preload_o.valid, preload_o.duty == $past(pin_duty_q))
   `QD_ASSERT_IMPL(TrnIdleQuiet_A, !ctrl_o.active,

@@ -8,25 +8,19 @@ module qd_transient_load
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  phase_current_t [NumPhases-1:0] current_i,
-    input  aux_sample_t                    aux_i,
+    input  vin_gain_t                      gain_i,
     input  phase_mask_t                    active_i,
     input  dead_t                          dead_rise_i,
     input  period_t                        period_i,
     input  logic                           restart_i,
     output logic                           fresh_o,
-    output logic signed    [    DutyW-1:0] term_o,
-    output aux_code_t                      vin_o,
-    output logic                           vin_valid_o,
-    output logic           [    DutyW-1:0] recip_o,
-    output logic                           recip_valid_o
+    output logic signed    [    DutyW-1:0] term_o
 );
 
   localparam int unsigned ZeroCode = 2 ** (IphCodeW - 1);
   localparam int unsigned PairW = IphCodeW + 2;
   localparam int unsigned SumW = IphCodeW + 4;
   localparam int unsigned RecipW = 16;
-  localparam int unsigned RecipEntries = 2 ** (AuxCodeW - FineW);
-  localparam int unsigned RecipLow = 64;
   localparam int unsigned PeriodShift = 5;
   localparam int unsigned PeriodEntries = 2 ** (PeriodW - PeriodShift);
   localparam int unsigned PeriodLow = 16;
@@ -50,20 +44,8 @@ module qd_transient_load
   // 3.4 mOhm, and one current unit of the mean (peak + valley - 1024) is 31.25 mA.
   localparam int unsigned ResistCoef = 435;
 
-  typedef logic [RecipEntries:0][RecipW-1:0] recip_table_t;
   typedef logic [PeriodEntries-1:0][PeriodRecipW-1:0] period_table_t;
   typedef logic [NumPhases:0][PhaseRecipW-1:0] phase_table_t;
-
-  // Reciprocal of the Vin code at the start of each entry, round(2^26 / (16 i))
-  function automatic recip_table_t recip_table();
-    recip_table_t table_value;
-    for (int i = 0; i <= RecipEntries; i++) begin
-      longint entry;
-      entry = (i < RecipLow) ? 64'hFFFF : ((64'd1 << 27) / (64'd16 * i) + 1) / 2;
-      table_value[i] = (entry > 64'hFFFF) ? RecipW'(16'hFFFF) : RecipW'(entry);
-    end
-    return table_value;
-  endfunction
 
   // Clocks per period as 2^20 / P at the middle of each entry, round(2^20 / (32 i + 16))
   function automatic period_table_t period_table();
@@ -79,14 +61,11 @@ module qd_transient_load
   // Reciprocal of the active phase count, round(2^15 / N)
   function automatic phase_table_t phase_table();
     phase_table_t table_value;
-    table_value[0] = '0;
-    for (int n = 1; n <= NumPhases; n++) begin
-      table_value[n] = PhaseRecipW'(((64'd1 << (PhaseRecipShift + 1)) / 64'(n) + 1) / 2);
+    for (int n = 0; n <= NumPhases; n++) begin
+      table_value[n] = PhaseRecipW'(count_reciprocal(n, PhaseRecipShift));
     end
     return table_value;
   endfunction
-
-  localparam recip_table_t RecipTable = recip_table();
 
   // Only the entry of the period is needed
   logic unused_period;
@@ -130,20 +109,6 @@ module qd_transient_load
 
   assign fresh_o = ((fresh_mask | ~active_i) == '1) && !restart_i;
 
-  // Keep the newest untainted Vin code
-  aux_code_t vin_q;
-  logic      vin_seen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vin_q      <= '0;
-      vin_seen_q <= 1'b0;
-    end else if (aux_i.valid && aux_i.chan == AuxVin && !aux_i.tainted) begin
-      vin_q      <= aux_i.code;
-      vin_seen_q <= 1'b1;
-    end
-  end
-
   // Sum the phase currents in pairs and count the negative valleys
   logic signed [      PairW-1:0] phase_term       [  NumPhases];
   logic signed [      PairW-1:0] pair_q           [NumPhases/2];
@@ -170,52 +135,34 @@ module qd_transient_load
     end
   end
 
-  // Look up the reciprocals and total the current
+  // Look up the reciprocal of the count and total the current
   logic signed [        SumW-1:0] sum_q;
   logic        [ PhaseRecipW-1:0] phase_recip_q;
-  logic        [      RecipW-1:0] recip_low_q;
-  logic        [      RecipW-1:0] recip_high_q;
-  logic        [       FineW-1:0] vin_frac_q;
   logic        [PeriodRecipW-1:0] period_recip_q;
   dead_t                          dead_q;
   logic        [ PhaseCountW-1:0] negative_b_q;
-  logic                           vin_seen_b_q;
-  logic        [AuxCodeW-FineW:0] vin_index;
-
-  assign vin_index = {1'b0, vin_q[AuxCodeW-1:FineW]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_q          <= '0;
       phase_recip_q  <= '0;
-      recip_low_q    <= '0;
-      recip_high_q   <= '0;
-      vin_frac_q     <= '0;
       period_recip_q <= '0;
       dead_q         <= '0;
       negative_b_q   <= '0;
-      vin_seen_b_q   <= 1'b0;
     end else begin
       sum_q          <= SumW'(pair_q[0]) + SumW'(pair_q[1]) + SumW'(pair_q[2]);
       phase_recip_q  <= PhaseTable[active_count_q];
-      recip_low_q    <= RecipTable[vin_index];
-      recip_high_q   <= RecipTable[vin_index+(AuxCodeW-FineW+1)'(1)];
-      vin_frac_q     <= vin_q[FineW-1:0];
       period_recip_q <= PeriodTable[period_i[PeriodW-1:PeriodShift]];
       dead_q         <= (dead_rise_i > DeadFloor) ? dead_rise_i : DeadFloor;
       negative_b_q   <= negative_count_q;
-      vin_seen_b_q   <= vin_seen_q;
     end
   end
 
-  // Form the mean phase current, the interpolation step and the dead-time duty of one phase
+  // Form the mean phase current and the dead-time duty of one phase
   logic signed [             MeanW-1:0] mean_q;
-  logic        [      RecipW+FineW-1:0] recip_step_q;
-  logic        [            RecipW-1:0] recip_low_c_q;
   logic        [DeadW+PeriodRecipW-1:0] dead_duty_q;
   logic        [       PhaseRecipW-1:0] phase_recip_c_q;
   logic        [       PhaseCountW-1:0] negative_c_q;
-  logic                                 vin_seen_c_q;
   logic signed [    SumW+PhaseRecipW:0] mean_product;
 
   assign mean_product = $signed(sum_q) * $signed({1'b0, phase_recip_q});
@@ -223,58 +170,46 @@ module qd_transient_load
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mean_q          <= '0;
-      recip_step_q    <= '0;
-      recip_low_c_q   <= '0;
       dead_duty_q     <= '0;
       phase_recip_c_q <= '0;
       negative_c_q    <= '0;
-      vin_seen_c_q    <= 1'b0;
     end else begin
-      mean_q <= MeanW'(mean_product >>> PhaseRecipShift);
-      recip_step_q <= (RecipW + FineW)'(recip_low_q - recip_high_q) * (RecipW + FineW)'(vin_frac_q);
-      recip_low_c_q <= recip_low_q;
-      dead_duty_q <= (DeadW + PeriodRecipW)'(dead_q) * (DeadW + PeriodRecipW)'(period_recip_q);
+      mean_q          <= MeanW'(mean_product >>> PhaseRecipShift);
+      dead_duty_q     <= (DeadW + PeriodRecipW)'(dead_q) * (DeadW + PeriodRecipW)'(period_recip_q);
       phase_recip_c_q <= phase_recip_q;
-      negative_c_q <= negative_b_q;
-      vin_seen_c_q <= vin_seen_b_q;
+      negative_c_q    <= negative_b_q;
     end
   end
 
-  // Interpolate the reciprocal, scale the resistive drop, weigh the negative valleys
-  logic        [     RecipW-1:0] recip_q;
+  // Scale the resistive drop, weigh the negative valleys
   logic signed [      DropW-1:0] drop_q;
   logic        [   DeadSumW-1:0] dead_total_q;
   logic        [PhaseRecipW-1:0] phase_recip_d_q;
-  logic                          vin_seen_d_q;
   logic signed [     MeanW+10:0] drop_product;
 
   assign drop_product = $signed(mean_q) * $signed((MeanW + 11)'(ResistCoef));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      recip_q         <= '0;
       drop_q          <= '0;
       dead_total_q    <= '0;
       phase_recip_d_q <= '0;
-      vin_seen_d_q    <= 1'b0;
     end else begin
-      recip_q         <= recip_low_c_q - RecipW'(recip_step_q >> FineW);
       drop_q          <= DropW'(drop_product >>> DropShift);
       dead_total_q    <= DeadSumW'(dead_duty_q) * DeadSumW'(negative_c_q);
       phase_recip_d_q <= phase_recip_c_q;
-      vin_seen_d_q    <= vin_seen_c_q;
     end
   end
 
-  // Divide by Vin and by the phase count through the reciprocals
+  // Divide the drop by the nominal Vin and the dead time by the phase count
   localparam int unsigned DeadDutyW = DeadSumW - DeadFracW;
 
-  logic signed [DropW+RecipW:0] resist_product;
-  logic signed [TermW-1:0] resist_q;
-  logic [DeadDutyW+PhaseRecipW-1:0] dead_product;
-  logic [TermW-1:0] dead_avg_q;
+  logic signed [           DropW+RecipW:0] resist_product;
+  logic signed [                TermW-1:0] resist_q;
+  logic        [DeadDutyW+PhaseRecipW-1:0] dead_product;
+  logic        [                TermW-1:0] dead_avg_q;
 
-  assign resist_product = $signed(drop_q) * $signed({1'b0, recip_q});
+  assign resist_product = $signed(drop_q) * $signed({1'b0, RecipW'(VinNominalRecip)});
   assign dead_product = (DeadDutyW + PhaseRecipW)'(dead_total_q >> DeadFracW) *
       (DeadDutyW + PhaseRecipW)'(phase_recip_d_q);
 
@@ -283,8 +218,39 @@ module qd_transient_load
       resist_q   <= '0;
       dead_avg_q <= '0;
     end else begin
-      resist_q   <= vin_seen_d_q ? TermW'(resist_product >>> ResistShift) : '0;
+      resist_q   <= TermW'(resist_product >>> ResistShift);
       dead_avg_q <= TermW'(dead_product >> PhaseRecipShift);
+    end
+  end
+
+  // Carry the dead-time duty over to u through the Vin gain
+  localparam int unsigned GainProductW = (TermW + 1) + (VinGainW + 1);
+
+  logic signed [GainProductW-1:0] dead_gain_product;
+  logic                           dead_gain_valid;
+  logic signed [       TermW-1:0] resist_e_q;
+  logic signed [       TermW-1:0] resist_f_q;
+
+  qd_mul_2s #(
+      .AWidth(TermW + 1),
+      .BWidth(VinGainW + 1)
+  ) u_dead_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (1'b1),
+      .a_i      ($signed({1'b0, dead_avg_q})),
+      .b_i      ($signed({1'b0, gain_i})),
+      .valid_o  (dead_gain_valid),
+      .product_o(dead_gain_product)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resist_e_q <= '0;
+      resist_f_q <= '0;
+    end else begin
+      resist_e_q <= resist_q;
+      resist_f_q <= resist_e_q;
     end
   end
 
@@ -292,31 +258,32 @@ module qd_transient_load
   localparam logic signed [TermW-1:0] TermMax = TermW'(2 ** (DutyW - 1) - 1);
   localparam logic signed [TermW-1:0] TermMin = -TermMax - 1;
 
-  logic signed [TermW-1:0] term;
+  localparam int unsigned WideW = TermW + 2;
+
+  logic signed [WideW-1:0] dead_scaled;
+  logic signed [WideW-1:0] term;
   logic signed [DutyW-1:0] term_q;
 
-  assign term = resist_q - $signed(dead_avg_q);
+  assign dead_scaled = WideW'(dead_gain_product >>> VinRatioFracW);
+  assign term = WideW'(resist_f_q) - dead_scaled;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       term_q <= '0;
-    end else if (term > TermMax) begin
+    end else if (!dead_gain_valid) begin
+      term_q <= '0;
+    end else if (term > WideW'(TermMax)) begin
       term_q <= DutyW'(TermMax);
-    end else if (term < TermMin) begin
+    end else if (term < WideW'(TermMin)) begin
       term_q <= DutyW'(TermMin);
     end else begin
       term_q <= DutyW'(term);
     end
   end
 
-  assign term_o        = term_q;
-  assign vin_o         = vin_q;
-  assign vin_valid_o   = vin_seen_q;
-  assign recip_o       = recip_q;
-  assign recip_valid_o = vin_seen_d_q;
+  assign term_o = term_q;
 
-  `QD_ASSERT(TrnLoadRecipOrder_A, recip_low_q >= recip_high_q)
   `QD_ASSERT(TrnLoadPhaseCount_A, negative_count_q <= active_count_q)
-  `QD_ASSERT_KNOWN(TrnLoadKnown_A, {fresh_o, term_o, vin_valid_o, recip_valid_o})
+  `QD_ASSERT_KNOWN(TrnLoadKnown_A, {fresh_o, term_o})
 
 endmodule
