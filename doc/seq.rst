@@ -10,8 +10,9 @@ belong to ``qd_fault``.
 
 The sequencer is the only source of ``run``. While ``run`` is low, ``qd_top`` kills every channel
 of ``qd_dpwm`` and freezes ``qd_comp``. Before ``run`` rises, the sequencer measures the output,
-preloads the compensator with a duty that matches it, and waits until that duty has reached the
-compensator output. It then raises ``run`` and pulses ``rearm`` in the same clock, so every
+preloads the compensator with a value of u that matches it (u is the duty at the nominal input of
+48 V, see the compensator document), and waits until that value has reached the compensator
+output. It then raises ``run`` and pulses ``rearm`` in the same clock, so every
 channel is re-armed at its own update point with a duty computed from the preload. Soft start runs
 in diode emulation. At its end the sequencer preloads the compensator a second time, with the duty
 of continuous conduction, and takes each channel out of diode emulation during the first high-side
@@ -37,7 +38,8 @@ Port                   Dir  Type or width         Description
 ``fault_i``            in   ``fault_ctrl_t``      Kill, hiccup, restart, latched and fault from
                                                   ``qd_fault``
 ``vout_i``             in   ``vout_sample_t``     Clean Vout stream from ``qd_sample``
-``aux_i``              in   ``aux_sample_t``      Auxiliary stream from ``qd_sample`` (Vin is used)
+``aux_i``              in   ``aux_sample_t``      Auxiliary stream from ``qd_sample`` (a Vin code
+                                                    is awaited)
 ``track_code_i``       in   ``vout_code_t``       Tracking code, Vout codes
 ``track_valid_i``      in   1                     ``track_code_i`` is valid
 ``timebase_i``         in   ``timebase_t``        Master timebase from ``qd_dpwm`` (``master_start``)
@@ -45,7 +47,7 @@ Port                   Dir  Type or width         Description
                             x 6                   ``update`` and ``period_start`` are used)
 ``hs_i``               in   ``phase_mask_t``      High-side gates, ``hs_o``
 ``armed_i``            in   ``phase_mask_t``      Armed channels from ``qd_dpwm``
-``duty_i``             in   ``duty_word_t``       Common duty from ``qd_comp`` (``valid`` is used)
+``duty_i``             in   ``duty_word_t``       Control value u of ``qd_comp`` (``duty_o``)
 ``transient_i``        in   1                     ``qd_transient`` owns the gates
 ``ctrl_o``             out  ``seq_ctrl_t``        State, run, reference, rearm, soft start, regulate
                                                   and power good
@@ -257,8 +259,8 @@ usually the first clock of the state.
 =========  =====================================================================================
 Clock      Step
 =========  =====================================================================================
-a          W16 and the Vin code V are captured, and the reciprocal ``R(V)`` is looked up
-a + 1      The product ``W16 * R(V)`` is formed, level is loaded with ``min(16 * W16, goal)``
+a          W16 is captured
+a + 1      The product ``W16 * 22370`` is formed, level is loaded with ``min(16 * W16, goal)``
 a + 2      vref is loaded with the level, limited by the tracking code (below)
 a + 3      12 * vref is formed, and the product is cleared if ``16 * W16`` is above vref
 a + 4      The preload error is formed from W12 as it is in clock a + 4
@@ -278,22 +280,17 @@ tracking code and level at the prebias.
 Preload duty and error
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The preload duty is the prebias over Vin. The block has no divider, so it uses a 256-entry
-constant table of reciprocals, indexed by the upper 8 bits of the Vin code, and one 16 x 16
-multiply::
+The preload duty is the prebias as a duty at the nominal input, because ``qd_comp`` scales its
+output to the present Vin itself::
 
-    i    = floor(V / 16)
-    R(V) = min(65535, floor((2^27 / (16 i + 8) + 1) / 2))
-    D    = floor(W16 * R(V) / 2^16)
+    D = floor(W16 * 22370 / 2^16)
 
-``2^27 / (16 i + 8)`` is an integer division of constants, so ``R(i)`` is ``round(2^26 / (16 i +
-8))`` with halves rounded up. ``16 i + 8`` is the Vin code at the middle of entry i, so the duty
-error from the table is at most 8 Vin codes, 0.27% at 48 V. With the plant scales (4 mV per Vout
-code and 16 mV per Vin code), the duty fraction Vout / Vin is ``4 c / (16 V)`` for a Vout code c.
-W16 is 16 c and R is about 2^26 / V, so ``W16 * R(V) / 2^16`` is that fraction in 1/65536. For
-example, 16 codes of 3000 (12 V) and a Vin code of 3000 (48 V, i = 187, R = 22370) give
-``D = floor(48000 * 22370 / 65536) = 16384``. Entries 0 to 63 (Vin codes below 1024, 16.4 V)
-saturate at 65535, where D is far above any duty limit.
+22370 is ``round(2^26 / 3000)`` (``VinNominalRecip`` of ``qd_pkg``), the reciprocal of the nominal
+Vin code. With 4 mV per Vout code and 16 mV per Vin code, the duty fraction Vout / 48 V is
+``4 c / (16 * 3000)`` for a Vout code c. W16 is 16 c, so ``W16 * 22370 / 2^16`` is that fraction in
+1/65536. For example, 16 codes of 3000 (12 V) give ``D = floor(48000 * 22370 / 65536) = 16384``
+at every input voltage. The Vin code is still awaited before clock a, so that the feed-forward of
+``qd_comp`` has a measured input before the first pulse.
 D fits in 16 bits without a clamp, and ``qd_comp`` clamps its output to the duty limits.
 
 When ``16 * W16`` is above vref in clock a + 3, that is above goal or above the tracking code,
@@ -385,7 +382,7 @@ the reference before the duty caught up (to about 9.5 V from a start at 11.3 V a
 clock of ``SeqSoftStart`` outside the handover, with a restore pending, no clamp running and the
 ramp not done, a newest clean sample at or below the reference (as in the ramp-done rule) starts
 a restore in the next clock. The restore runs the same steps as a clamp with the preload duty
-``D = floor(W16 * R(V) / 2^16)`` of `Prebias`_, so the compensator continues from the duty of
+``D = floor(W16 * 22370 / 2^16)`` of `Prebias`_, so the compensator continues from the duty of
 the measured output. It ends like a clamp, and it clears the pending restore. A sample over the
 reference starts a clamp first, and a ramp that is done starts the handover instead, which
 clears the pending restore too.
@@ -404,10 +401,10 @@ duty, the low sides would sink current, the output would fall and overcurrent wo
 sequencer therefore stays in ``SeqSoftStart`` for a handover:
 
 1. In the clock after the ramp is done, the measurement of `Prebias`_ runs again, from step a. The
-   preload duty is ``D = floor(W16 * R(V) / 2^16)`` from the same reciprocal table, never 0, and
+   preload duty is ``D = floor(W16 * 22370 / 2^16)`` as in prebias, never 0, and
    level and vref are not loaded. The preload error is formed as in prebias, with vref of clock
    a + 3 and W12 of clock a + 4, and ``preload_o.valid`` is high in clock a + 5. When the newest
-   duty word (the last ``duty_i`` with ``valid`` up to clock a + 1) is at or above D, no preload
+   value of u (the last ``duty_i`` with ``valid`` up to clock a + 1) is at or above D, no preload
    is sent. The converter then already conducts continuously, as at heavy load, and the
    compensator keeps its state.
 2. The duty words after clock a + 5 are counted as in prebias. In the clock w in which the count

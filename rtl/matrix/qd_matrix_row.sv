@@ -60,9 +60,17 @@ module qd_matrix_row
   typedef logic [ColumnW-1:0] column_t;
 
   // Reciprocal of the active count, round(2^16 / N)
-  localparam logic [7:0][RecipW-1:0] Reciprocal = {
-    17'd0, 17'd10923, 17'd13107, 17'd16384, 17'd21845, 17'd32768, 17'd65536, 17'd0
-  };
+  typedef logic [7:0][RecipW-1:0] reciprocal_table_t;
+
+  function automatic reciprocal_table_t reciprocal_table();
+    reciprocal_table_t table_value;
+    for (int n = 0; n < 8; n++) begin
+      table_value[n] = RecipW'(count_reciprocal(n, 16));
+    end
+    return table_value;
+  endfunction
+
+  localparam reciprocal_table_t Reciprocal = reciprocal_table();
 
   // Row tag that travels with each stage
   typedef struct packed {

@@ -12,6 +12,7 @@ module qd_sample
     input  timebase_t                      timebase_i,
     input  phase_timing_t  [NumPhases-1:0] timing_i,
     input  phase_mask_t                    active_i,
+    // Control value u of qd_comp, which stays put while the duty word follows Vin
     input  duty_word_t                     duty_i,
     input  ref_t                           vref_i,
     output logic                           vout_req_o,

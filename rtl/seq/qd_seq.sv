@@ -42,9 +42,7 @@ module qd_seq
     StepRelease  = 3'd7
   } prebias_step_e;
 
-  localparam int unsigned RecipEntries = 256;
   localparam int unsigned RecipW = 16;
-  localparam int unsigned RecipIndexLsb = AuxCodeW - $clog2(RecipEntries);
   localparam int unsigned ProductW = SeqSumW + RecipW;
   localparam int unsigned StartShift = RefW - SeqSumW;
   localparam int unsigned ScaledRefW = RefW + 4;
@@ -52,20 +50,8 @@ module qd_seq
   localparam int unsigned ErrorShift = 3;
   localparam int unsigned WordsW = $clog2(PreloadWords + 1);
 
-  typedef logic [RecipEntries-1:0][RecipW-1:0] recip_table_t;
-
-  // Reciprocal of the Vin code at the middle of each entry, round(2^26 / (16 i + 8))
-  function automatic recip_table_t recip_table();
-    recip_table_t table_value;
-    longint unsigned entry;
-    for (int i = 0; i < RecipEntries; i++) begin
-      entry = ((64'd1 << 27) / (64'(i) * 64'd16 + 64'd8) + 64'd1) / 64'd2;
-      table_value[i] = (entry > 64'hFFFF) ? RecipW'(16'hFFFF) : RecipW'(entry);
-    end
-    return table_value;
-  endfunction
-
-  localparam recip_table_t RecipTable = recip_table();
+  // The preload is u, the prebias as a duty at the nominal input
+  localparam logic [RecipW-1:0] NominalRecip = RecipW'(VinNominalRecip);
 
   seq_state_e                                state_q;
   seq_state_e                                state_d;
@@ -81,7 +67,6 @@ module qd_seq
   logic                                      clamp_zero_q;
   logic                                      restore_q;
   seq_sum_t                                  start_sum_q;
-  logic          [               RecipW-1:0] recip_q;
   logic          [             ProductW-1:0] product_q;
   logic          [           ScaledRefW-1:0] scaled_ref_q;
   error_t                                    error_q;
@@ -207,6 +192,7 @@ module qd_seq
   assign hiccup_request = fault_i.hiccup && !fault_i.restart;
   assign wait_over = fault_i.restart || !fault_i.hiccup;
   assign fault_any = fault_i.fault || fault_i.hiccup || fault_i.latched || (fault_i.kill != '0);
+  // Wait for a Vin code too, so the feed-forward of qd_comp holds a measured input at the start
   assign captured = filled && vin_valid;
   assign words_done = step_q == StepWords && duty_i.valid && words_q == WordsW'(PreloadWords - 1);
   assign ramp_done = at_goal && ramp_go_q && below && near && !clamp_q;
@@ -300,7 +286,6 @@ module qd_seq
       clamp_zero_q    <= 1'b0;
       restore_q       <= 1'b0;
       start_sum_q     <= '0;
-      recip_q         <= '0;
       product_q       <= '0;
       scaled_ref_q    <= '0;
       error_q         <= '0;
@@ -355,12 +340,11 @@ module qd_seq
           StepCapture: begin
             if (captured) begin
               start_sum_q <= sum16;
-              recip_q     <= RecipTable[vin[AuxCodeW-1:RecipIndexLsb]];
               step_q      <= StepMultiply;
             end
           end
           StepMultiply: begin
-            product_q <= start_sum_q * recip_q;
+            product_q <= start_sum_q * NominalRecip;
             step_q    <= StepRef;
           end
           StepRef: begin
@@ -406,7 +390,7 @@ module qd_seq
 
   assign unused_inputs = ^{fault_i.allowed, timebase_i.now, timebase_i.period,
                            timebase_i.master_index, duty_i.tag,
-                           product_q[ProductW-DutyW-1:0], vin[RecipIndexLsb-1:0],
+                           product_q[ProductW-DutyW-1:0], vin,
                            error_diff[ErrorShift-1:0]};
 
   // Outputs
