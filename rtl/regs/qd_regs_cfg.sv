@@ -166,6 +166,7 @@ module qd_regs_cfg
   // Unpack the compensator words
   assign cfg_o.comp.vref               = active_q[CfgCmpVref][RefW-1:0];
   assign cfg_o.comp.bank_sel           = active_q[CfgCmpCtrl][0];
+  assign cfg_o.comp.vin_jump           = active_q[CfgCmpCtrl][27:16];
   assign cfg_o.comp.bank0.b0           = coef_t'(active_q[CfgCmpB0B0][CoefW-1:0]);
   assign cfg_o.comp.bank0.b1           = coef_t'(active_q[CfgCmpB0B1][CoefW-1:0]);
   assign cfg_o.comp.bank0.b2           = coef_t'(active_q[CfgCmpB0B2][CoefW-1:0]);

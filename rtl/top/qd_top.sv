@@ -82,6 +82,9 @@ module qd_top
   sample_event_t                  sample_event;
   due_tag_t                       due_tag;
   duty_word_t                     common_duty;
+  duty_word_t                     scaled_duty;
+  logic                           input_limited;
+  vin_gain_t                      vin_gain;
   logic                           comp_preload_out;
   logic                           comp_bank;
   preload_t                       preload;
@@ -334,15 +337,23 @@ module qd_top
       .rst_ni        (rst_sync_n),
       .cfg_i         (cfg.comp),
       .vref_i        (seq_ctrl.vref),
-      .duty_min_i    (cfg.dpwm.duty_min),
-      .duty_max_i    (cfg.dpwm.duty_max),
-      .sample_i      (vout_clean),
-      .preload_i     (preload),
-      .hold_swap_i   (transient.hold_swap),
-      .freeze_i      (~seq_ctrl.run | fault_ctrl.fault),
-      .duty_o        (common_duty),
-      .duty_preload_o(comp_preload_out),
-      .bank_o        (comp_bank)
+      .duty_min_i     (cfg.dpwm.duty_min),
+      .duty_max_i     (cfg.dpwm.duty_max),
+      .vin_low_i      (cfg.fault.vin_uv_thr),
+      .sample_i       (vout_clean),
+      .aux_i          (aux_sample),
+      .vin_hold_i     (adc_fault.aux_stuck),
+      .preload_i      (preload),
+      .hold_swap_i    (transient.hold_swap),
+      .freeze_i       (~seq_ctrl.run | fault_ctrl.fault),
+      .pin_i          (transient.pin),
+      .pin_duty_i     (transient.pin_duty),
+      .duty_o         (common_duty),
+      .duty_preload_o (comp_preload_out),
+      .scaled_duty_o  (scaled_duty),
+      .input_limited_o(input_limited),
+      .vin_gain_o     (vin_gain),
+      .bank_o         (comp_bank)
   );
 
   // Load-step response
@@ -354,8 +365,10 @@ module qd_top
       .vref_i    (seq_ctrl.vref),
       .sample_i  (vout_clean),
       .current_i (phase_current),
-      .aux_i     (aux_sample),
-      .duty_i    (common_duty),
+      .vin_gain_i(vin_gain),
+      .control_i (common_duty),
+      .duty_i    (scaled_duty),
+      .limited_i (input_limited),
       .timing_i  (timing),
       .active_i  (active_mask),
       .allowed_i (cfg.dpwm.phase_en & fault_ctrl.allowed),
@@ -405,19 +418,12 @@ module qd_top
       .late_o      (matrix_late)
   );
 
-  // Put the transient unit's duty on the modulator's words while it owns the gates
-  duty_word_t modulator_duty;
-
-  assign modulator_duty.valid = common_duty.valid;
-  assign modulator_duty.duty  = transient.pin ? transient.pin_duty : common_duty.duty;
-  assign modulator_duty.tag   = common_duty.tag;
-
   // Modulator
   qd_dpwm u_dpwm (
       .clk_i       (clk_i),
       .rst_ni      (rst_sync_n),
       .cfg_i       (cfg.dpwm),
-      .duty_i      (modulator_duty),
+      .duty_i      (scaled_duty),
       .trim_i      (trim),
       .offset_i    (offset),
       .active_i    (active_mask),
