@@ -584,7 +584,7 @@ by 16 bits before it is added. The six whole products lie within ``+-2^40`` and 
 fraction terms within ``+-2^23``, so the exact sum always fits in 44 bits. The rewrite forms
 ``D - R`` in 24 bits and saturates it to 18.
 
-The feed-forward uses three more two-stage multipliers. The output multiplier takes u
+The feed-forward uses four more two-stage multipliers. The output multiplier takes u
 zero-extended to 17 bits and K to 19 bits. G is formed from ``Vu`` and the constant 1431656, and
 each limit of u from a duty limit and G, each in one ``qd_mul_2s``. The Vin pipelines run in every
 clock and are not on the path of a sample. The table lookup, the interpolation step and the final

@@ -90,7 +90,7 @@ module qd_comp_scale
 
   `QD_ASSERT_IMPL(CompScaledClamp_A, word_valid_q && (duty_min_i <= duty_max_i),
                   (duty_d >= duty_min_i) && (duty_d <= duty_max_i))
-  `QD_ASSERT(CompScaledFlight_A, valid_i |-> ##3 duty_o.valid)
+  `QD_ASSERT(CompScaledFlight_A, valid_i |-> ##4 duty_o.valid)
   `QD_ASSERT_KNOWN(CompScaledKnown_A, duty_o)
 
 endmodule

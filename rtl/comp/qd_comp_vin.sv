@@ -40,7 +40,19 @@ module qd_comp_vin
     return table_value;
   endfunction
 
+  typedef logic [VinRatioEntries-2:0][StepW-1:0] slope_table_t;
+
+  // Keep the difference to the next entry beside each entry, so no subtraction follows the lookup
+  function automatic slope_table_t slope_table();
+    slope_table_t table_value;
+    for (int i = 0; i < VinRatioEntries - 1; i++) begin
+      table_value[i] = StepW'(vin_ratio_entry(i) - vin_ratio_entry(i + 1));
+    end
+    return table_value;
+  endfunction
+
   localparam ratio_table_t RatioTable = ratio_table();
+  localparam slope_table_t SlopeTable = slope_table();
 
   // Check the table against its step field
   if (RatioTable[0] - RatioTable[1] >= (1 << StepW)) begin : gen_step_error
@@ -105,7 +117,7 @@ module qd_comp_vin
     end
   end
 
-  // Look up the two entries around the code
+  // Look up the entry and its slope
   aux_code_t                      offset;
   logic       [       IndexW-1:0] index;
   vin_ratio_t                     entry_q;
@@ -114,11 +126,9 @@ module qd_comp_vin
   vin_ratio_t                     base_q;
   logic       [        StepW-1:0] step_q;
   vin_ratio_t                     ratio_q;
-  vin_ratio_t                     next_entry;
 
   assign offset = vin_q - aux_code_t'(VinFloor);
-  assign index = IndexW'(offset >> VinRatioStepW);
-  assign next_entry = RatioTable[index+IndexW'(1)];
+  assign index  = IndexW'(offset >> VinRatioStepW);
 
   // Interpolate and subtract the step
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -131,7 +141,7 @@ module qd_comp_vin
       ratio_q    <= RatioOne;
     end else begin
       entry_q <= RatioTable[index];
-      slope_q <= StepW'(RatioTable[index] - next_entry);
+      slope_q <= SlopeTable[index];
       fraction_q <= offset[VinRatioStepW-1:0];
       base_q <= entry_q;
       step_q     <= StepW'((StepProductW'(slope_q) * StepProductW'(fraction_q) +
