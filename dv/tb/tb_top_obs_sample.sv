@@ -315,7 +315,7 @@ module tb_top_obs_sample
         request.code = 0;
         request.decided = 1'b0;
         requests.push_back(request);
-        dues.push_back('{cycle + 57, tag_next});
+        dues.push_back('{cycle + longint'(AdcLatencyMax + 1 + MainPathLatency + 1), tag_next});
         tag_next++;
         sample_requests++;
       end
