@@ -142,6 +142,139 @@ void qd_comp_shift(qd_comp_core_t *core, const int64_t coef[6], int64_t error, i
 }
 
 /* ------------------------------------------------------------------------ */
+/* Input feed-forward                                                        */
+/* ------------------------------------------------------------------------ */
+
+/* 3000 * 2^16 / v rounded to nearest, halves up */
+int64_t qd_comp_vin_entry(int index) {
+  int64_t code = QD_COMP_VIN_FIRST + QD_COMP_VIN_STEP * (int64_t)index;
+
+  return (2LL * QD_COMP_VIN_NOMINAL * QD_COMP_UNITY + code) / (2 * code);
+}
+
+int64_t qd_comp_vin_ratio(int64_t vin_used) {
+  int64_t offset = vin_used - QD_COMP_VIN_FIRST;
+  int64_t index = offset / QD_COMP_VIN_STEP;
+  int64_t fraction = offset % QD_COMP_VIN_STEP;
+  int64_t low = qd_comp_vin_entry((int)index);
+  int64_t high = qd_comp_vin_entry((int)index + 1);
+
+  return low - floor_shift((low - high) * fraction + 8, 4);
+}
+
+int64_t qd_comp_vin_gain(int64_t vin_used) {
+  return floor_shift(vin_used * QD_COMP_GAIN_CONSTANT, 16);
+}
+
+int64_t qd_comp_u_limit(int64_t duty_limit, int64_t gain) {
+  int64_t limit = floor_shift(duty_limit * gain, 16);
+
+  return limit > 65535 ? 65535 : limit;
+}
+
+int64_t qd_comp_scale(int64_t value, int64_t ratio) {
+  return floor_shift(value * ratio + (1LL << 15), 16);
+}
+
+int64_t qd_comp_vin_used(int64_t tap_sum, int64_t vin_low) {
+  int64_t value = floor_shift(tap_sum + 2, 2);
+  int64_t low = vin_low > QD_COMP_VIN_FIRST ? vin_low : QD_COMP_VIN_FIRST;
+
+  if (value < low) value = low;
+  return value > QD_COMP_VIN_TOP ? QD_COMP_VIN_TOP : value;
+}
+
+static void feed_reset(qd_comp_feed_t *feed) {
+  int i;
+
+  memset(feed, 0, sizeof(*feed));
+  for (i = 0; i < 4; i++) feed->tap[i] = QD_COMP_VIN_NOMINAL;
+  feed->tap_sum = 4 * QD_COMP_VIN_NOMINAL;
+  feed->low = QD_COMP_VIN_FIRST;
+  feed->vin_used = QD_COMP_VIN_NOMINAL;
+  feed->ratio = QD_COMP_UNITY;
+  feed->gain = QD_COMP_UNITY;
+}
+
+/* Advance the Vin filter and the ratio pipelines by one clock */
+static void feed_clock(qd_comp_feed_t *feed, const qd_comp_in_t *in) {
+  int64_t next_tap[4];
+  int64_t next_sum;
+  int64_t next_low;
+  int64_t next_used;
+  int64_t next_ratio;
+  int64_t next_gain;
+  int64_t next_max;
+  int64_t next_min;
+  int64_t code = in->aux_code;
+  int i;
+
+  /* record this clock's Vu, G and duty limits */
+  for (i = 2; i > 0; i--) {
+    feed->vin_used_past[i] = feed->vin_used_past[i - 1];
+    feed->gain_past[i] = feed->gain_past[i - 1];
+    feed->duty_max_past[i] = feed->duty_max_past[i - 1];
+    feed->duty_min_past[i] = feed->duty_min_past[i - 1];
+  }
+  feed->vin_used_past[0] = feed->vin_used;
+  feed->gain_past[0] = feed->gain;
+  feed->duty_max_past[0] = in->duty_max;
+  feed->duty_min_past[0] = in->duty_min;
+  if (feed->past_count < 3) feed->past_count++;
+
+  /* registers of the next clock from this one */
+  next_sum = feed->tap[0] + feed->tap[1] + feed->tap[2] + feed->tap[3];
+  next_low = in->vin_low > QD_COMP_VIN_FIRST ? in->vin_low : QD_COMP_VIN_FIRST;
+  next_used = qd_comp_vin_used(feed->tap_sum, feed->low);
+
+  /* the clocks of reset held Vu at 3000, so K and G stay at 1 until three clocks have passed */
+  if (feed->past_count == 3) {
+    next_ratio = qd_comp_vin_ratio(feed->vin_used_past[2]);
+    next_gain = qd_comp_vin_gain(feed->vin_used_past[2]);
+    next_max = qd_comp_u_limit(feed->duty_max_past[2], feed->gain_past[2]);
+    next_min = qd_comp_u_limit(feed->duty_min_past[2], feed->gain_past[2]);
+  } else {
+    next_ratio = QD_COMP_UNITY;
+    next_gain = QD_COMP_UNITY;
+    next_max = 0;
+    next_min = 0;
+  }
+
+  /* take a clean Vin sample into the taps */
+  if (in->aux_valid && in->aux_chan == 0 && !in->aux_tainted && code != 0 &&
+      code != QD_COMP_VIN_RAIL && !in->vin_hold) {
+    int64_t step = code - feed->tap[0];
+
+    if (step < 0) step = -step;
+    if (!feed->loaded) {
+      for (i = 0; i < 4; i++) next_tap[i] = code;
+      feed->loaded = 1;
+      feed->jump_count = 0;
+    } else if (step <= in->vin_jump) {
+      next_tap[3] = feed->tap[2];
+      next_tap[2] = feed->tap[1];
+      next_tap[1] = feed->tap[0];
+      next_tap[0] = code;
+      feed->jump_count = 0;
+    } else if (++feed->jump_count >= QD_COMP_VIN_ESCAPE) {
+      for (i = 0; i < 4; i++) next_tap[i] = code;
+      feed->jump_count = 0;
+    } else {
+      for (i = 0; i < 4; i++) next_tap[i] = feed->tap[i];
+    }
+    for (i = 0; i < 4; i++) feed->tap[i] = next_tap[i];
+  }
+
+  feed->tap_sum = next_sum;
+  feed->low = next_low;
+  feed->vin_used = next_used;
+  feed->ratio = next_ratio;
+  feed->gain = next_gain;
+  feed->u_max = next_max;
+  feed->u_min = next_min;
+}
+
+/* ------------------------------------------------------------------------ */
 /* Clock-level sequencing                                                    */
 /* ------------------------------------------------------------------------ */
 
@@ -154,6 +287,8 @@ void qd_comp_reset(qd_comp_t *comp) {
   memset(comp, 0, sizeof(*comp));
   memcpy(comp->banks, banks, sizeof(banks));
   comp->clock = clock;
+  feed_reset(&comp->feed);
+  comp->out.vin_gain = QD_COMP_UNITY;
 }
 
 void qd_comp_set_coef(qd_comp_t *comp, int bank, int index, int value) {
@@ -237,6 +372,7 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
 
   comp->out.valid = 0;
   comp->out.preload = 0;
+  comp->out.scaled_valid = 0;
 
   /* the reference of the clock before; the caller does not step the model in reset, so the
      first clock after reset stands in for the last clock of reset */
@@ -276,18 +412,37 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
     comp->preload_applied = 0;
   }
 
-  /* clamp with the limits of clock c + 5 */
+  /* clamp with the limits of u of clock c + 5 */
   if (comp->in_flight && clock == comp->flight_clock + 5) {
-    comp->flight_u = qd_comp_clamp(comp->flight_y, in->duty_min, in->duty_max);
-    comp->flight_history = qd_comp_history(comp->flight_acc, in->duty_min, in->duty_max);
+    int64_t u_min = comp->feed.u_min;
+    int64_t u_max = comp->feed.u_max;
+
+    comp->flight_u = qd_comp_clamp(comp->flight_y, u_min, u_max);
+    comp->flight_history = qd_comp_history(comp->flight_acc, u_min, u_max);
+    comp->flight_u_max = u_max;
   }
 
-  /* load the output register in clock c + 6 */
+  /* load the output register in clock c + 6, and scale u or the pinned value by K */
   if (comp->in_flight && clock == comp->flight_clock + 6) {
+    int64_t value = in->pin ? (in->pin_duty & 0xFFFF) : comp->flight_u;
+
     comp->out.valid = 1;
     comp->out.duty = (int)comp->flight_u;
     comp->out.tag = comp->flight_tag;
     comp->out.preload = comp->flight_preload;
+    comp->out.input_limited = comp->flight_u == comp->flight_u_max;
+    comp->scale_active = 1;
+    comp->scale_clock = comp->flight_clock;
+    comp->scale_word = qd_comp_scale(value, comp->feed.ratio);
+    comp->scale_tag = comp->flight_tag;
+  }
+
+  /* clamp the duty word to the duty limits of clock c + 9 */
+  if (comp->scale_active && clock == comp->scale_clock + 9) {
+    comp->out.scaled_valid = 1;
+    comp->out.scaled_duty = (int)qd_comp_clamp(comp->scale_word, in->duty_min, in->duty_max);
+    comp->out.scaled_tag = comp->scale_tag;
+    comp->scale_active = 0;
   }
 
   /* take a preload request */
@@ -338,6 +493,8 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
     comp->in_flight = 0;
   }
 
+  feed_clock(&comp->feed, in);
+  comp->out.vin_gain = (int)comp->feed.gain;
   comp->out.bank = comp->core.bank;
   comp->clock = clock + 1;
 }
@@ -349,6 +506,7 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
 #define QD_COMP_INSTANCES 4
 
 static qd_comp_t comp_state[QD_COMP_INSTANCES];
+static qd_comp_in_t comp_feed_in[QD_COMP_INSTANCES];
 
 static qd_comp_t *comp_instance(int instance) {
   return &comp_state[(instance >= 0 && instance < QD_COMP_INSTANCES) ? instance : 0];
@@ -362,12 +520,60 @@ void qd_dpi_comp_coef(int instance, int bank, int index, int value) {
   qd_comp_set_coef(comp_instance(instance), bank, index, value);
 }
 
+static int instance_index(int instance) {
+  return (instance >= 0 && instance < QD_COMP_INSTANCES) ? instance : 0;
+}
+
+void qd_dpi_comp_vin(int instance, int aux_valid, int aux_chan, int aux_code, int aux_tainted,
+                     int vin_hold, int vin_low, int vin_jump, int pin, int pin_duty) {
+  qd_comp_in_t *in = &comp_feed_in[instance_index(instance)];
+
+  in->aux_valid = aux_valid;
+  in->aux_chan = aux_chan;
+  in->aux_code = aux_code & 0xFFF;
+  in->aux_tainted = aux_tainted;
+  in->vin_hold = vin_hold;
+  in->vin_low = vin_low & 0xFFF;
+  in->vin_jump = vin_jump & 0xFFF;
+  in->pin = pin;
+  in->pin_duty = pin_duty & 0xFFFF;
+}
+
+int qd_dpi_comp_out(int instance, int field) {
+  const qd_comp_t *comp = comp_instance(instance);
+
+  switch (field) {
+    case 0: return comp->out.scaled_valid;
+    case 1: return comp->out.scaled_duty;
+    case 2: return comp->out.scaled_tag;
+    case 3: return comp->out.input_limited;
+    case 4: return comp->out.vin_gain;
+    case 5: return (int)comp->feed.vin_used;
+    case 6: return (int)comp->feed.ratio;
+    case 7: return (int)comp->feed.u_max;
+    case 8: return (int)comp->feed.u_min;
+    default: return -1;
+  }
+}
+
+long long qd_dpi_comp_feed_math(int function, long long a, long long b) {
+  switch (function) {
+    case 0: return qd_comp_vin_entry((int)a);
+    case 1: return qd_comp_vin_ratio(a);
+    case 2: return qd_comp_vin_gain(a);
+    case 3: return qd_comp_vin_used(a, b);
+    case 4: return qd_comp_u_limit(a, b);
+    case 5: return qd_comp_scale(a, b);
+    default: return -1;
+  }
+}
+
 long long qd_dpi_comp_clock(int instance, int sample_valid, int code, int tag, int vref,
                             int preload_valid, int preload_duty, int preload_error,
                             int hold_swap, int freeze, int bank_sel, int duty_min,
                             int duty_max) {
   qd_comp_t *comp = comp_instance(instance);
-  qd_comp_in_t in;
+  qd_comp_in_t in = comp_feed_in[instance_index(instance)];
 
   in.sample_valid = sample_valid;
   in.code = code & 0xFFF;

@@ -357,6 +357,19 @@ long long qd_sched_after_clock(int rise, long long coarse, int fine, int own_aft
 #define QD_COMP_REWRITE_RUN 20
 #define QD_COMP_WINDOW 12
 #define QD_COMP_DEAD_BAND 192
+#define QD_COMP_CONTROL_LATENCY 7
+#define QD_COMP_SCALED_LATENCY 10
+
+/* Input feed-forward */
+#define QD_COMP_VIN_NOMINAL 3000
+#define QD_COMP_VIN_FIRST 1016
+#define QD_COMP_VIN_TOP 3750
+#define QD_COMP_VIN_STEP 16
+#define QD_COMP_VIN_ENTRIES 172
+#define QD_COMP_VIN_ESCAPE 3
+#define QD_COMP_VIN_RAIL 4095
+#define QD_COMP_GAIN_CONSTANT 1431656
+#define QD_COMP_UNITY 65536
 
 /* Coefficients, sign-extended from 24 bits */
 typedef struct {
@@ -400,6 +413,16 @@ void qd_comp_rewrite(qd_comp_core_t *core, const int64_t b[4], const int64_t coe
                      int64_t duty, int64_t error);
 void qd_comp_shift(qd_comp_core_t *core, const int64_t coef[6], int64_t error, int64_t output);
 
+/* Feed-forward arithmetic: table entry i, ratio K and gain G of a Vin code in use, limit of u
+   from a duty limit, and the duty word of u */
+int64_t qd_comp_vin_entry(int index);
+int64_t qd_comp_vin_ratio(int64_t vin_used);
+int64_t qd_comp_vin_gain(int64_t vin_used);
+int64_t qd_comp_u_limit(int64_t duty_limit, int64_t gain);
+int64_t qd_comp_scale(int64_t value, int64_t ratio);
+/* Vin code in use from the sum of the four taps and the undervoltage threshold */
+int64_t qd_comp_vin_used(int64_t tap_sum, int64_t vin_low);
+
 /* Inputs sampled in one clock */
 typedef struct {
   int sample_valid;
@@ -414,16 +437,50 @@ typedef struct {
   int bank_sel;
   int duty_min;
   int duty_max;
+  int aux_valid;
+  int aux_chan;
+  int aux_code;
+  int aux_tainted;
+  int vin_hold;
+  int vin_low;
+  int vin_jump;
+  int pin;
+  int pin_duty;
 } qd_comp_in_t;
 
-/* Registered outputs of one clock */
+/* Registered outputs of one clock: u on duty, the duty word on scaled_duty */
 typedef struct {
   int valid;
   int duty;
   int tag;
   int preload;
   int bank;
+  int scaled_valid;
+  int scaled_duty;
+  int scaled_tag;
+  int input_limited;
+  int vin_gain;
 } qd_comp_out_t;
+
+/* Vin filter, ratio and limits of u, each register with the value of the present clock */
+typedef struct {
+  int64_t tap[4];
+  int loaded;
+  int jump_count;
+  int64_t tap_sum;
+  int64_t low;
+  int64_t vin_used;
+  int64_t ratio;
+  int64_t gain;
+  int64_t u_max;
+  int64_t u_min;
+  /* Vu, G and the duty limits of the present clock and the two before, newest first */
+  int64_t vin_used_past[3];
+  int64_t gain_past[3];
+  int64_t duty_max_past[3];
+  int64_t duty_min_past[3];
+  int past_count;
+} qd_comp_feed_t;
 
 typedef struct {
   int active;
@@ -472,6 +529,13 @@ typedef struct {
 
   qd_comp_run_t run;
   int preload_applied;
+
+  qd_comp_feed_t feed;
+  int64_t flight_u_max;
+  int scale_active;
+  long long scale_clock;
+  int64_t scale_word;
+  int scale_tag;
 
   qd_comp_out_t out;
 
@@ -887,11 +951,22 @@ int qd_dpi_sched_own(int instance, long long clock);
 /* Compensator; coefficient index 0..3 b0..b3, 4..6 a1..a3 */
 void qd_dpi_comp_reset(int instance);
 void qd_dpi_comp_coef(int instance, int bank, int index, int value);
+/* Feed-forward inputs of the next qd_dpi_comp_clock call; they hold until set again */
+void qd_dpi_comp_vin(int instance, int aux_valid, int aux_chan, int aux_code, int aux_tainted,
+                     int vin_hold, int vin_low, int vin_jump, int pin, int pin_duty);
 /* Returns valid | preload << 1 | bank << 2 | tag << 8 | duty << 16 for the next clock */
 long long qd_dpi_comp_clock(int instance, int sample_valid, int code, int tag, int vref,
                             int preload_valid, int preload_duty, int preload_error,
                             int hold_swap, int freeze, int bank_sel, int duty_min,
                             int duty_max);
+/* Outputs of the last qd_dpi_comp_clock call that its return value leaves out:
+   0 scaled valid, 1 scaled duty, 2 scaled tag, 3 input limited, 4 vin_gain_o,
+   5 Vu, 6 K, 7 u_max, 8 u_min (the last four for the present clock) */
+int qd_dpi_comp_out(int instance, int field);
+/* Feed-forward arithmetic for hand-computed checks: 0 entry, 1 ratio, 2 gain, 3 Vu from a tap
+   sum with argument b as the threshold, 4 limit of u from duty limit a and gain b,
+   5 duty word of u a and ratio b */
+long long qd_dpi_comp_feed_math(int function, long long a, long long b);
 /* Rewrite check: output at error e_h right after a rewrite to duty, unclamped */
 long long qd_dpi_comp_rewrite_output(long long b0, long long b1, long long b2, long long b3,
                                      long long a1, long long a2, long long a3, int duty,

@@ -103,6 +103,27 @@ import "DPI-C" function void qd_dpi_comp_coef(
   input int index,
   input int value
 );
+import "DPI-C" function void qd_dpi_comp_vin(
+  input int unit_index,
+  input int aux_valid,
+  input int aux_chan,
+  input int aux_code,
+  input int aux_tainted,
+  input int vin_hold,
+  input int vin_low,
+  input int vin_jump,
+  input int pin,
+  input int pin_duty
+);
+import "DPI-C" function int qd_dpi_comp_out(
+  input int unit_index,
+  input int field
+);
+import "DPI-C" function longint qd_dpi_comp_feed_math(
+  input int     function_index,
+  input longint a,
+  input longint b
+);
 import "DPI-C" function longint qd_dpi_comp_clock(
   input int unit_index,
   input int sample_valid,

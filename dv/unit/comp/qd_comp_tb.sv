@@ -7,6 +7,9 @@ module qd_comp_tb;
 
   localparam int unsigned Spacing = 32;
   localparam int unsigned DutyMaxDefault = 45875;
+  localparam int unsigned ScaledLatency = 10;
+  localparam int unsigned VinNominal = 3000;
+  localparam int unsigned VinJumpDefault = 256;
 
   logic clk_i;
   logic rst_ni;
@@ -18,8 +21,16 @@ module qd_comp_tb;
   preload_t preload;
   logic hold_swap;
   logic freeze;
+  aux_sample_t aux;
+  logic vin_hold;
+  aux_code_t vin_low;
+  logic pin;
+  duty_t pin_duty;
   duty_word_t duty;
   logic duty_preload;
+  duty_word_t scaled_duty;
+  logic input_limited;
+  logic [16:0] vin_gain;
   logic bank;
 
   qd_comp dut (
@@ -27,15 +38,23 @@ module qd_comp_tb;
       .rst_ni        (rst_ni),
       .cfg_i         (cfg),
       .vref_i        (vref),
-      .duty_min_i    (duty_min),
-      .duty_max_i    (duty_max),
-      .sample_i      (sample),
-      .preload_i     (preload),
-      .hold_swap_i   (hold_swap),
-      .freeze_i      (freeze),
-      .duty_o        (duty),
-      .duty_preload_o(duty_preload),
-      .bank_o        (bank)
+      .duty_min_i     (duty_min),
+      .duty_max_i     (duty_max),
+      .vin_low_i      (vin_low),
+      .sample_i       (sample),
+      .aux_i          (aux),
+      .vin_hold_i     (vin_hold),
+      .preload_i      (preload),
+      .hold_swap_i    (hold_swap),
+      .freeze_i       (freeze),
+      .pin_i          (pin),
+      .pin_duty_i     (pin_duty),
+      .duty_o         (duty),
+      .duty_preload_o (duty_preload),
+      .scaled_duty_o  (scaled_duty),
+      .input_limited_o(input_limited),
+      .vin_gain_o     (vin_gain),
+      .bank_o         (bank)
   );
 
   // Clock
@@ -57,6 +76,16 @@ module qd_comp_tb;
   logic exp_bank = 1'b0;
   int exp_tag = 0;
   int exp_duty = 0;
+  logic exp_scaled_valid = 1'b0;
+  int exp_scaled_duty = 0;
+  int exp_scaled_tag = 0;
+  logic exp_limited = 1'b0;
+  int exp_gain = 65536;
+
+  // Feed-forward registers of the model in the present clock
+  int model_vin_used = 3000;
+  int model_ratio = 65536;
+  int model_u_max = 0;
 
   // Second model instance, held on one bank to predict a word without a swap
   logic shadow_hold = 1'b0;
@@ -66,8 +95,9 @@ module qd_comp_tb;
   int shadow_duty = 0;
   int shadow_word = 0;
 
-  // Accepted sample clocks, for the latency check
+  // Accepted sample clocks, for the latency checks
   longint accept_queue[$];
+  longint scaled_queue[$];
   longint last_sent = -1000;
 
   // Error window rebuilt from the rules of the compensator document, newest code first
@@ -83,6 +113,10 @@ module qd_comp_tb;
   int last_word_tag = 0;
   logic last_word_preload = 1'b0;
   int word_history[$];
+  int scaled_count = 0;
+  int last_scaled = 0;
+  int last_scaled_tag = 0;
+  logic last_limited = 1'b0;
 
   function automatic void fail(string what);
     errors++;
@@ -166,7 +200,9 @@ module qd_comp_tb;
       shadow_bank  <= 1'b0;
       shadow_duty  <= 0;
       if (reset_seen) begin
-        check(duty == '0 && duty_preload == 1'b0 && bank == 1'b0, "outputs not 0 in reset");
+        check(duty == '0 && duty_preload == 1'b0 && bank == 1'b0 && scaled_duty == '0 &&
+              input_limited == 1'b0, "outputs not 0 in reset");
+        check(vin_gain == 17'd65536, $sformatf("vin_gain_o %0d in reset", vin_gain));
       end
       reset_seen <= 1'b1;
       window_codes.delete();
@@ -177,7 +213,13 @@ module qd_comp_tb;
       exp_bank <= 1'b0;
       exp_tag <= 0;
       exp_duty <= 0;
+      exp_scaled_valid <= 1'b0;
+      exp_scaled_duty <= 0;
+      exp_scaled_tag <= 0;
+      exp_limited <= 1'b0;
+      exp_gain <= 65536;
       accept_queue.delete();
+      scaled_queue.delete();
     end else begin
       // compare this clock
       check(duty.valid == exp_valid, $sformatf("valid %0b expected %0b", duty.valid, exp_valid));
@@ -186,6 +228,15 @@ module qd_comp_tb;
       check(duty_preload == exp_preload, $sformatf(
             "duty_preload %0b expected %0b", duty_preload, exp_preload));
       check(bank == exp_bank, $sformatf("bank %0b expected %0b", bank, exp_bank));
+      check(scaled_duty.valid == exp_scaled_valid, $sformatf(
+            "scaled valid %0b expected %0b", scaled_duty.valid, exp_scaled_valid));
+      check(int'(scaled_duty.duty) == exp_scaled_duty, $sformatf(
+            "duty word %0d expected %0d", scaled_duty.duty, exp_scaled_duty));
+      check(int'(scaled_duty.tag) == exp_scaled_tag, $sformatf(
+            "duty word tag %0d expected %0d", scaled_duty.tag, exp_scaled_tag));
+      check(input_limited == exp_limited, $sformatf(
+            "input_limited %0b expected %0b", input_limited, exp_limited));
+      check(int'(vin_gain) == exp_gain, $sformatf("vin_gain %0d expected %0d", vin_gain, exp_gain));
 
       // measure the latency of every sample independently
       if (accept_queue.size() > 0 && accept_queue[0] == cycle - longint'(CompLatency)) begin
@@ -194,7 +245,16 @@ module qd_comp_tb;
       end else begin
         check(!duty.valid, "duty word without a sample 7 clocks earlier");
       end
-      if (sample.valid) accept_queue.push_back(cycle);
+      if (scaled_queue.size() > 0 && scaled_queue[0] == cycle - longint'(ScaledLatency)) begin
+        check(scaled_duty.valid, "no duty word 10 clocks after a sample");
+        void'(scaled_queue.pop_front());
+      end else begin
+        check(!scaled_duty.valid, "duty word without a sample 10 clocks earlier");
+      end
+      if (sample.valid) begin
+        accept_queue.push_back(cycle);
+        scaled_queue.push_back(cycle);
+      end
 
       // check the error of the sample accepted one clock earlier against the window
       if (error_pending) begin
@@ -216,6 +276,12 @@ module qd_comp_tb;
         last_word_preload = duty_preload;
         word_history.push_back(int'(duty.duty));
       end
+      if (scaled_duty.valid) begin
+        scaled_count++;
+        last_scaled = int'(scaled_duty.duty);
+        last_scaled_tag = int'(scaled_duty.tag);
+      end
+      last_limited = input_limited;
       if (shadow_valid) shadow_word = shadow_duty;
 
       // step the model with the inputs of this clock
@@ -224,6 +290,11 @@ module qd_comp_tb;
           qd_dpi_comp_coef(model_id, 0, index, coef_value(cfg.bank0, index));
           qd_dpi_comp_coef(model_id, 1, index, coef_value(cfg.bank1, index));
         end
+      end
+      for (int model_id = 0; model_id < 2; model_id++) begin
+        qd_dpi_comp_vin(model_id, int'(aux.valid), int'(aux.chan), int'(aux.code),
+                        int'(aux.tainted), int'(vin_hold), int'(vin_low), int'(cfg.vin_jump),
+                        int'(pin), int'(pin_duty));
       end
       result = qd_dpi_comp_clock(
         0,
@@ -245,6 +316,14 @@ module qd_comp_tb;
       exp_bank <= result[2];
       exp_tag <= int'(result[15:8]);
       exp_duty <= int'(result[31:16]);
+      exp_scaled_valid <= qd_dpi_comp_out(0, 0) != 0;
+      exp_scaled_duty <= qd_dpi_comp_out(0, 1);
+      exp_scaled_tag <= qd_dpi_comp_out(0, 2);
+      exp_limited <= qd_dpi_comp_out(0, 3) != 0;
+      exp_gain <= qd_dpi_comp_out(0, 4);
+      model_vin_used = qd_dpi_comp_out(0, 5);
+      model_ratio = qd_dpi_comp_out(0, 6);
+      model_u_max = qd_dpi_comp_out(0, 7);
 
       // step the second instance with its own bank select
       shadow_result = qd_dpi_comp_clock(
@@ -314,6 +393,7 @@ module qd_comp_tb;
   task automatic idle_inputs();
     sample  <= '0;
     preload <= '0;
+    aux     <= '0;
   endtask
 
   task automatic wait_clocks(int count);
@@ -350,6 +430,7 @@ module qd_comp_tb;
     rst_ni  <= 1'b0;
     sample  <= '0;
     preload <= '0;
+    aux     <= '0;
     wait_clocks(clocks);
     rst_ni <= 1'b1;
     @(posedge clk_i);
@@ -367,6 +448,12 @@ module qd_comp_tb;
     freeze <= 1'b0;
     sample <= '0;
     preload <= '0;
+    cfg.vin_jump <= 12'(VinJumpDefault);
+    aux <= '0;
+    vin_hold <= 1'b0;
+    vin_low <= '0;
+    pin <= 1'b0;
+    pin_duty <= '0;
   endtask
 
   task automatic begin_test(string name);
@@ -375,6 +462,7 @@ module qd_comp_tb;
     errors = 0;
     word_count = 0;
     word_history.delete();
+    scaled_count = 0;
     $display("test %s", name);
     default_config();
     apply_reset(3);
@@ -384,7 +472,8 @@ module qd_comp_tb;
     wait_clocks(40);
     if (errors == 0 && checks > 0) begin
       tests_passed++;
-      $display("  PASS %s: %0d checks, %0d duty words", test_name, checks, word_count);
+      $display("  PASS %s: %0d checks, %0d words of u, %0d duty words", test_name, checks,
+               word_count, scaled_count);
     end else begin
       tests_failed++;
       $display("  FAIL %s: %0d checks, %0d mismatches, %0d duty words", test_name, checks, errors,
@@ -668,7 +757,9 @@ module qd_comp_tb;
     check(reversal != 0 && recovered != 0 && recovered <= reversal + 2, $sformatf(
           "left the lower clamp after %0d, error reversed at %0d", recovered, reversal));
 
-    // limits that cross, and limits changed around clock c + 5
+    // Limits that cross, and limits changed around the clock that feeds the limits of u. The
+    // limits of u read in clock c + 5 come from the duty limits of clock c + 2 through the gain,
+    // and the duty word is clamped with those of clock c + 9.
     duty_min <= duty_t'(40000);
     duty_max <= duty_t'(30000);
     repeat (20) sample_and_wait(code_for_error(random_range(-40, 40)), 40);
@@ -681,8 +772,10 @@ module qd_comp_tb;
       duty_min <= duty_t'(50000 + offset);
       duty_max <= duty_t'(50000 + offset);
       wait_clocks(40 - offset);
-      check(last_word == ((offset <= 5) ? 50000 : 10000) + offset, $sformatf(
-            "limits changed at c + %0d gave %0d", offset, last_word));
+      check(last_word == ((offset <= 2) ? 50000 : 10000) + offset, $sformatf(
+            "limits changed at c + %0d gave u %0d", offset, last_word));
+      check(last_scaled == 50000 + offset, $sformatf(
+            "limits changed at c + %0d gave the duty word %0d", offset, last_scaled));
     end
     end_test();
   endtask
@@ -875,6 +968,391 @@ module qd_comp_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Input feed-forward
+  // ---------------------------------------------------------------------------
+
+  // Drive one auxiliary sample now
+  task automatic send_aux(int code, aux_chan_e chan = AuxVin, bit tainted = 1'b0);
+    aux.valid <= 1'b1;
+    aux.chan <= chan;
+    aux.code <= aux_code_t'(code);
+    aux.tainted <= tainted;
+    @(posedge clk_i);
+    aux <= '0;
+  endtask
+
+  // Vin samples of one code, enough for the escape from any tap value, then the pipelines
+  task automatic vin_settle(int code);
+    repeat (4) begin
+      send_aux(code);
+      wait_clocks(20);
+    end
+    wait_clocks(12);
+  endtask
+
+  // Gain of the specification formula, computed here apart from the model
+  function automatic int gain_of(int vin_used);
+    return int'((longint'(vin_used) * 64'd1431656) >> 16);
+  endfunction
+
+  // Vin code in use once every tap holds this code
+  function automatic int vin_in_use(int code, int low);
+    int lower;
+    lower = (low > 1016) ? low : 1016;
+    if (code < lower) code = lower;
+    return (code > 3750) ? 3750 : code;
+  endfunction
+
+  // Duty word of u at a Vin code in use, in reals, before the duty clamp
+  function automatic int ideal_word(int value, int vin_used);
+    return int'($floor(real'(value) * real'(VinNominal) / real'(vin_used) + 0.5));
+  endfunction
+
+  // A duty word within one LSB and the stated table error of its ideal value
+  function automatic bit near_ideal(int word, int ideal);
+    int allowed;
+    allowed = 1 + int'($ceil(real'(ideal) * 6.3e-5));
+    return word - ideal <= allowed && ideal - word <= allowed;
+  endfunction
+
+  // Duty words of the same u follow 3000 / Vu
+  task automatic check_ratio(int vin_used, string what);
+    int ideal;
+    ideal = ideal_word(last_word, vin_used);
+    if (ideal > int'(duty_max)) ideal = int'(duty_max);
+    check(near_ideal(last_scaled, ideal), $sformatf(
+          "%s: u %0d at Vin code %0d gave %0d, 3000 / Vu gives %0d", what, last_word, vin_used,
+          last_scaled, ideal));
+    check(int'(vin_gain) == gain_of(vin_used), $sformatf(
+          "%s: vin_gain %0d, Vu %0d gives %0d", what, vin_gain, vin_used, gain_of(vin_used)));
+  endtask
+
+  // Settle u at a value with a flat state at zero error
+  task automatic hold_u(int value);
+    repeat (12) sample_and_wait(code_for_error(0), 40);
+    send_preload(value, 0);
+    wait_clocks(30);
+    repeat (2) sample_and_wait(code_for_error(0), 40);
+  endtask
+
+  // Table, ratio and gain against the figures of the specification and 3000 / Vu in reals
+  task automatic test_feed_arithmetic();
+    real worst_range;
+    real worst_table;
+    begin_test("feed_arithmetic");
+    check(qd_dpi_comp_feed_math(0, 0, 0) == 193512, "T(0)");
+    check(qd_dpi_comp_feed_math(0, 124, 0) == 65536, "T(124)");
+    check(qd_dpi_comp_feed_math(0, 171, 0) == 52401, "T(171)");
+    check(qd_dpi_comp_feed_math(1, 3000, 0) == 65536, "K at code 3000");
+    check(qd_dpi_comp_feed_math(2, 3000, 0) == 65536, "G at code 3000");
+    check(qd_dpi_comp_feed_math(2, 3750, 0) == 81920, "G at code 3750");
+    check(qd_dpi_comp_feed_math(3, 12000, 0) == 3000, "Vu of four taps of 3000");
+    check(qd_dpi_comp_feed_math(3, 12001, 0) == 3000, "Vu rounds a quarter down");
+    check(qd_dpi_comp_feed_math(3, 12002, 0) == 3001, "Vu rounds a half up");
+    check(qd_dpi_comp_feed_math(3, 3200, 0) == 1016, "Vu floor of the table");
+    check(qd_dpi_comp_feed_math(3, 3200, 1500) == 1500, "Vu at the undervoltage threshold");
+    check(qd_dpi_comp_feed_math(3, 16000, 0) == 3750, "Vu at the top of the range");
+    check(qd_dpi_comp_feed_math(3, 8000, 4000) == 3750, "Vu with an empty range");
+    check(qd_dpi_comp_feed_math(4, 45875, 81920) == 57343, "u_max at 60 V");
+    check(qd_dpi_comp_feed_math(4, 65535, 81920) == 65535, "u_max saturates");
+    check(qd_dpi_comp_feed_math(5, 20000, 65536) == 20000, "duty word at unity");
+    check(qd_dpi_comp_feed_math(5, 1, 32768) == 1, "duty word rounds a half up");
+    worst_range = 0.0;
+    worst_table = 0.0;
+    for (int code = 1016; code <= 3750; code++) begin
+      real error;
+      error = real'(qd_dpi_comp_feed_math(1, longint'(code), 0)) / (3000.0 * 65536.0 / real'(code)) - 1.0;
+      if (error < 0.0) error = -error;
+      if (error > worst_table) worst_table = error;
+      if (code >= 2250 && error > worst_range) worst_range = error;
+      check(gain_of(code) == int'(qd_dpi_comp_feed_math(2, longint'(code), 0)), $sformatf(
+            "G of code %0d", code));
+    end
+    $display("  largest relative error of K: %.2e from 36 V to 60 V, %.2e over the table",
+             worst_range, worst_table);
+    check(worst_range < 2.1e-5, "K error from 36 V to 60 V");
+    check(worst_table < 6.3e-5, "K error over the table");
+    wait_clocks(2);
+    check(int'(vin_gain) == 65536, "vin_gain_o after reset");
+    end_test();
+  endtask
+
+  // Vin steps and a slow ramp from 36 V to 60 V and back, outside the range and under the
+  // undervoltage threshold, at a fixed u
+  task automatic test_vin_sweep();
+    int levels[$] = '{2250, 2500, 2750, 3000, 3250, 3500, 3750, 3600, 3100, 2600, 2250};
+    begin_test("vin_sweep");
+    hold_u(20000);
+    foreach (levels[i]) begin
+      vin_settle(levels[i]);
+      repeat (2) sample_and_wait(code_for_error(0), 40);
+      check_ratio(levels[i], $sformatf("step to %0d", levels[i]));
+    end
+    $display("  u %0d gave duty words %0d at 36 V and %0d at 60 V", last_word,
+             ideal_word(last_word, 2250), ideal_word(last_word, 3750));
+
+    // ramp of 15 codes per Vin sample, each followed by a Vout sample
+    for (int code = 2250; code <= 3750; code += 15) begin
+      send_aux(code);
+      sample_and_wait(code_for_error(0), 45);
+    end
+    for (int code = 3750; code >= 2250; code -= 15) begin
+      send_aux(code);
+      sample_and_wait(code_for_error(0), 45);
+    end
+
+    // above the range, and under the floor of the table and the threshold
+    vin_settle(4000);
+    sample_and_wait(code_for_error(0), 40);
+    check_ratio(3750, "above 60 V");
+    vin_settle(900);
+    sample_and_wait(code_for_error(0), 40);
+    check_ratio(1016, "below the table");
+    vin_low <= aux_code_t'(1500);
+    wait_clocks(12);
+    sample_and_wait(code_for_error(0), 40);
+    check_ratio(1500, "below the undervoltage threshold");
+    vin_low <= aux_code_t'(4000);
+    wait_clocks(12);
+    sample_and_wait(code_for_error(0), 40);
+    check_ratio(3750, "threshold above the range");
+    vin_low <= '0;
+    vin_settle(3000);
+    sample_and_wait(code_for_error(0), 40);
+    check_ratio(3000, "back at 48 V");
+    check(last_scaled == last_word, "duty word equals u at code 3000");
+    end_test();
+  endtask
+
+  // Rail codes, tainted samples and temperature samples never enter the filter
+  task automatic test_vin_rails();
+    begin_test("vin_rails");
+    hold_u(18000);
+    vin_settle(2800);
+    sample_and_wait(code_for_error(0), 40);
+    check_ratio(2800, "settled");
+    for (int n = 0; n < 12; n++) begin
+      send_aux((n % 2 == 1) ? 4095 : 0);
+      sample_and_wait(code_for_error(0), 40);
+    end
+    check_ratio(2800, "after rail codes");
+    repeat (6) begin
+      send_aux(2000, AuxVin, 1'b1);
+      send_aux(2000, AuxTemp);
+      sample_and_wait(code_for_error(0), 40);
+    end
+    check_ratio(2800, "after tainted and temperature samples");
+    repeat (4) send_aux(4095);
+    send_aux(2790);
+    wait_clocks(12);
+    sample_and_wait(code_for_error(0), 40);
+    check(int'(vin_gain) != gain_of(2800), "clean sample after rail codes not taken");
+    end_test();
+  endtask
+
+  // Jumps past J are held off until the third in a row
+  task automatic test_vin_jumps();
+    int gain_before;
+    begin_test("vin_jumps");
+    hold_u(20000);
+    vin_settle(3000);
+    gain_before = int'(vin_gain);
+    repeat (2) begin
+      send_aux(3257);
+      wait_clocks(12);
+      check(int'(vin_gain) == gain_before, "jump of 257 taken before the escape");
+    end
+    send_aux(3000);
+    repeat (2) begin
+      send_aux(3257);
+      wait_clocks(12);
+      check(int'(vin_gain) == gain_before, "jump count not cleared by a plausible sample");
+    end
+    send_aux(3257);
+    wait_clocks(12);
+    check(int'(vin_gain) == gain_of(3257), $sformatf(
+          "third jump: vin_gain %0d expected %0d", vin_gain, gain_of(3257)));
+    send_aux(3257 + 256);
+    wait_clocks(12);
+    check(int'(vin_gain) == gain_of((3 * 3257 + 3513 + 2) / 4), "jump of exactly J shifts in");
+
+    // smaller and zero J
+    cfg.vin_jump <= 12'd16;
+    vin_settle(3100);
+    send_aux(3116);
+    send_aux(3133);
+    wait_clocks(12);
+    check(int'(vin_gain) == gain_of((3 * 3100 + 3116 + 2) / 4), "J of 16");
+    cfg.vin_jump <= 12'd0;
+    send_aux(3116);
+    send_aux(3116);
+    wait_clocks(12);
+    check(int'(vin_gain) == gain_of((3 * 3116 + 3100 + 2) / 4), "J of 0 takes an equal code");
+    repeat (3) begin
+      send_aux(2900);
+      sample_and_wait(code_for_error(0), 40);
+    end
+    check(int'(vin_gain) == gain_of(2900), "J of 0 escapes on the third");
+    cfg.vin_jump <= 12'(VinJumpDefault);
+    end_test();
+  endtask
+
+  // The filter holds while the auxiliary ADC is faulted
+  task automatic test_vin_hold();
+    begin_test("vin_hold");
+    hold_u(20000);
+    vin_settle(3000);
+    vin_hold <= 1'b1;
+    for (int n = 0; n < 8; n++) begin
+      send_aux(2400 + n);
+      sample_and_wait(code_for_error(0), 40);
+    end
+    check_ratio(3000, "held");
+    vin_hold <= 1'b0;
+    vin_settle(2400);
+    sample_and_wait(code_for_error(0), 40);
+    check_ratio(2400, "released");
+
+    // hold raised in the clock of a sample
+    for (int offset = 0; offset <= 2; offset++) begin
+      fork
+        send_aux(2400 + 10 * (offset + 1));
+        begin
+          if (offset > 0) wait_clocks(offset);
+          vin_hold <= 1'b1;
+        end
+      join
+      wait_clocks(3);
+      vin_hold <= 1'b0;
+      sample_and_wait(code_for_error(0), 40);
+    end
+    end_test();
+  endtask
+
+  // Pure integrator, 0.05 duty LSB per error LSB and sample
+  function automatic comp_bank_t integrator_bank();
+    comp_bank_t values;
+    values    = '0;
+    values.b0 = coef_t'(52429);
+    values.a1 = coef_t'(-1048576);
+    return values;
+  endfunction
+
+  // u at its upper limit raises the flag, the duty word stays clamped, and u leaves the limit
+  // without windup
+  task automatic test_input_limited();
+    int u_limit;
+    int recovered;
+    int reversal;
+    begin_test("input_limited");
+    cfg.bank0 <= integrator_bank();
+    cfg.bank1 <= integrator_bank();
+    hold_u(20000);
+    vin_settle(2250);
+    u_limit = int'((longint'(DutyMaxDefault) * longint'(gain_of(2250))) >> 16);
+    repeat (30) sample_and_wait(code_for_error(300), 40);
+    check(last_word == u_limit, $sformatf("u %0d at its limit %0d", last_word, u_limit));
+    check(last_limited, "input_limited_o low with u at its limit");
+    check(last_scaled <= int'(DutyMaxDefault) && last_scaled >= int'(DutyMaxDefault) - 1,
+          $sformatf("duty word %0d at the clamp", last_scaled));
+    $display("  36 V: u held at %0d, duty word %0d", last_word, last_scaled);
+
+    // Vin rises: the limit of u moves with it and u follows
+    vin_settle(3000);
+    repeat (40) sample_and_wait(code_for_error(300), 40);
+    check(last_word == int'(DutyMaxDefault) && last_limited, "limit of u at 48 V");
+
+    // Vin falls again: u is clamped to the lower limit at once
+    vin_settle(2400);
+    sample_and_wait(code_for_error(300), 40);
+    check(last_word == int'((longint'(DutyMaxDefault) * longint'(gain_of(2400))) >> 16),
+          "u at the limit of 2400");
+
+    // the error reverses: u leaves the limit within two samples of the sign change
+    recovered = 0;
+    reversal  = 0;
+    for (int n = 0; n < 14; n++) begin
+      if (reversal == 0 && next_error(code_for_error(-300)) < 0) reversal = n + 1;
+      sample_and_wait(code_for_error(-300), 40);
+      if (!last_limited && recovered == 0) recovered = n + 1;
+    end
+    check(reversal != 0 && recovered != 0 && recovered <= reversal + 2, $sformatf(
+          "left the limit after %0d, error reversed at %0d", recovered, reversal));
+    $display("  error reversed at sample %0d, u left its limit at sample %0d, u %0d after %0d",
+             reversal, recovered, last_word, 14);
+    check(!last_limited, "input_limited_o still high");
+    end_test();
+  endtask
+
+  // A pinned value is scaled in place of u, and the filter runs on
+  task automatic test_pin();
+    begin_test("pin");
+    hold_u(20000);
+    vin_settle(2500);
+    pin_duty <= duty_t'(30000);
+    pin <= 1'b1;
+    repeat (4) sample_and_wait(code_for_error(0), 40);
+    check(near_ideal(last_scaled, ideal_word(30000, 2500)), $sformatf(
+          "pinned duty word %0d", last_scaled));
+    check(last_word == 20000, "u moved while pinned");
+    pin <= 1'b0;
+
+    // pin toggled in the clocks around c + 6
+    for (int offset = 3; offset <= 9; offset++) begin
+      send_sample(code_for_error(random_range(-2, 2)));
+      wait_clocks(offset - 1);
+      pin <= 1'b1;
+      pin_duty <= duty_t'(random_range(0, 65535));
+      @(posedge clk_i);
+      pin <= 1'b0;
+      wait_clocks(40 - offset - 1);
+    end
+    end_test();
+  endtask
+
+  // Everything of the feed-forward at random against the model
+  task automatic test_feed_random();
+    int vin_code;
+    begin_test("feed_random");
+    cfg.bank0 <= random_bank(1'b1);
+    cfg.bank1 <= random_bank(1'b1);
+    vin_code = 3000;
+    for (int n = 0; n < 3000; n++) begin
+      int action = random_range(0, 99);
+      if (action < 3) vin_hold <= ~vin_hold;
+      else if (action < 5) vin_low <= aux_code_t'(random_range(0, 4095));
+      else if (action < 7) cfg.vin_jump <= 12'(random_range(0, 600));
+      else if (action < 10) pin <= ~pin;
+      else if (action < 12) pin_duty <= duty_t'(random_range(0, 65535));
+      else if (action < 14) begin
+        duty_min <= duty_t'(random_range(0, 20000));
+        duty_max <= duty_t'(random_range(10000, 65535));
+      end else if (action < 16) cfg.bank_sel <= ~cfg.bank_sel;
+      else if (action < 17) apply_reset(random_range(1, 3));
+      if (random_range(0, 2) == 0) begin
+        int kind = random_range(0, 19);
+        if (kind == 0) send_aux(0);
+        else if (kind == 1) send_aux(4095);
+        else if (kind == 2) send_aux(random_range(0, 4095), AuxTemp);
+        else if (kind == 3) send_aux(random_range(1, 4094), AuxVin, 1'b1);
+        else if (kind == 4) send_aux(random_range(1, 4094));
+        else begin
+          vin_code += random_range(-120, 120);
+          if (vin_code < 1) vin_code = 1;
+          if (vin_code > 4094) vin_code = 4094;
+          send_aux(vin_code);
+        end
+      end
+      if (random_range(0, 9) == 0) begin
+        wait_clocks(random_range(0, 30));
+        send_preload(random_range(0, 65535), random_range(-(1 << 17), (1 << 17) - 1));
+      end
+      sample_and_wait(code_for_error(random_range(-12, 12)), random_range(Spacing, 70));
+    end
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -901,6 +1379,14 @@ module qd_comp_tb;
     if (only == "all" || only == "mixed") test_mixed();
     if (only == "all" || only == "window") test_window();
     if (only == "all" || only == "ripple") test_ripple();
+    if (only == "all" || only == "feed_arithmetic") test_feed_arithmetic();
+    if (only == "all" || only == "vin_sweep") test_vin_sweep();
+    if (only == "all" || only == "vin_rails") test_vin_rails();
+    if (only == "all" || only == "vin_jumps") test_vin_jumps();
+    if (only == "all" || only == "vin_hold") test_vin_hold();
+    if (only == "all" || only == "input_limited") test_input_limited();
+    if (only == "all" || only == "pin") test_pin();
+    if (only == "all" || only == "feed_random") test_feed_random();
 
     if (tests_passed + tests_failed == 0) begin
       $display("no test named %s", only);
