@@ -133,19 +133,27 @@ module tb_top;
   );
 
   bind qd_comp tb_top_obs_comp u_obs_comp (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cfg_i         (cfg_i),
-      .vref_i        (vref_i),
-      .duty_min_i    (duty_min_i),
-      .duty_max_i    (duty_max_i),
-      .sample_i      (sample_i),
-      .preload_i     (preload_i),
-      .hold_swap_i   (hold_swap_i),
-      .freeze_i      (freeze_i),
-      .duty_o        (duty_o),
-      .duty_preload_o(duty_preload_o),
-      .bank_o        (bank_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .vref_i         (vref_i),
+      .duty_min_i     (duty_min_i),
+      .duty_max_i     (duty_max_i),
+      .vin_low_i      (vin_low_i),
+      .sample_i       (sample_i),
+      .aux_i          (aux_i),
+      .vin_hold_i     (vin_hold_i),
+      .preload_i      (preload_i),
+      .hold_swap_i    (hold_swap_i),
+      .freeze_i       (freeze_i),
+      .pin_i          (pin_i),
+      .pin_duty_i     (pin_duty_i),
+      .duty_o         (duty_o),
+      .duty_preload_o (duty_preload_o),
+      .scaled_duty_o  (scaled_duty_o),
+      .input_limited_o(input_limited_o),
+      .vin_gain_o     (vin_gain_o),
+      .bank_o         (bank_o)
   );
 
   bind qd_dpwm tb_top_obs_dpwm u_obs_dpwm (

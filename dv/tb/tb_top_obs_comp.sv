@@ -10,12 +10,20 @@ module tb_top_obs_comp
     input ref_t         vref_i,
     input duty_t        duty_min_i,
     input duty_t        duty_max_i,
+    input aux_code_t    vin_low_i,
     input vout_sample_t sample_i,
+    input aux_sample_t  aux_i,
+    input logic         vin_hold_i,
     input preload_t     preload_i,
     input logic         hold_swap_i,
     input logic         freeze_i,
+    input logic         pin_i,
+    input duty_t        pin_duty_i,
     input duty_word_t   duty_o,
     input logic         duty_preload_o,
+    input duty_word_t   scaled_duty_o,
+    input logic         input_limited_o,
+    input logic [16:0]  vin_gain_o,
     input logic         bank_o
 );
   `include "qd_model_dpi.svh"
@@ -25,6 +33,14 @@ module tb_top_obs_comp
   bit        in_reset = 1'b1;
   longint    expected;
   cfg_comp_t cfg_q;
+
+  // Feed-forward outputs of the model for this clock
+  bit        expected_scaled_valid = 1'b0;
+  int        expected_scaled_duty = 0;
+  int        expected_scaled_tag = 0;
+  bit        expected_limited = 1'b0;
+  int        expected_gain = 65536;
+  bit        pin_q = 1'b0;
 
   // Accepted sample in flight, for the transaction record
   ref_t      vref_before = '0;
@@ -66,6 +82,16 @@ module tb_top_obs_comp
               record_preload);
       record_preload = 1'b0;
     end
+
+    // The replay runs its own Vin filter on the auxiliary stream and scales u in reals
+    if (float_record != 0 && aux_i.valid === 1'b1)
+      $fwrite(float_record, "aux %0d %0d %0d %0d %0d %0d %0d\n", cycle, aux_i.chan, aux_i.code,
+              aux_i.tainted, vin_hold_i, cfg_i.vin_jump, vin_low_i);
+    if (float_record != 0 && scaled_duty_o.valid === 1'b1)
+      $fwrite(float_record, "scaled %0d %0d %0d\n", cycle, scaled_duty_o.tag,
+              scaled_duty_o.duty);
+    if (float_record != 0 && pin_i !== pin_q) $fwrite(float_record, "pin %0d %0d\n", cycle, pin_i);
+    pin_q = pin_i;
   endfunction
 
   // Compare the outputs of this clock with the model, then advance it with the inputs
@@ -89,6 +115,27 @@ module tb_top_obs_comp
         valid = expected[0];
         duty  = expected[31:16];
         tag   = expected[15:8];
+        if (scaled_duty_o.valid !== expected_scaled_valid ||
+            (expected_scaled_valid && (int'(scaled_duty_o.duty) != expected_scaled_duty ||
+                                       int'(scaled_duty_o.tag) != expected_scaled_tag)) ||
+            input_limited_o !== expected_limited || int'(vin_gain_o) != expected_gain) begin
+          comp_errors++;
+          error($sformatf(
+                "qd_comp clock %0d: duty word %b %0d tag %0d, input limited %b, gain %0d, model %b %0d %0d %b %0d",
+                cycle,
+                scaled_duty_o.valid,
+                scaled_duty_o.duty,
+                scaled_duty_o.tag,
+                input_limited_o,
+                vin_gain_o,
+                expected_scaled_valid,
+                expected_scaled_duty,
+                expected_scaled_tag,
+                expected_limited,
+                expected_gain
+                ));
+        end
+        if (expected_scaled_valid) comp_last_word = int'(scaled_duty_o.duty);
         if (duty_o.valid !== valid || (valid && (duty_o.duty !== duty || duty_o.tag !== tag ||
             duty_preload_o !== expected[1])) || bank_o !== expected[2]) begin
           comp_errors++;
@@ -118,6 +165,9 @@ module tb_top_obs_comp
         cfg_q = cfg_i;
       end
       vref_before = vref_i;
+      qd_dpi_comp_vin(Instance, int'(aux_i.valid), int'(aux_i.chan), int'(aux_i.code),
+                      int'(aux_i.tainted), int'(vin_hold_i), int'(vin_low_i),
+                      int'(cfg_i.vin_jump), int'(pin_i), int'(pin_duty_i));
       expected = qd_dpi_comp_clock(
         Instance,
         int'(sample_i.valid),
@@ -133,6 +183,11 @@ module tb_top_obs_comp
         int'(duty_min_i),
         int'(duty_max_i)
       );
+      expected_scaled_valid = qd_dpi_comp_out(Instance, 0) != 0;
+      expected_scaled_duty = qd_dpi_comp_out(Instance, 1);
+      expected_scaled_tag = qd_dpi_comp_out(Instance, 2);
+      expected_limited = qd_dpi_comp_out(Instance, 3) != 0;
+      expected_gain = qd_dpi_comp_out(Instance, 4);
     end
   end
 

@@ -56,6 +56,7 @@ package tb_top_pkg;
   longint comp_errors = 0;
   bit comp_log = 1'b0;
   int comp_last_duty = 0;
+  int comp_last_word = 0;
   int comp_vref = 0;
 
   int comp_duties[$];
