@@ -7,7 +7,7 @@ module qd_comp_tb;
 
   localparam int unsigned Spacing = 32;
   localparam int unsigned DutyMaxDefault = 45875;
-  localparam int unsigned ScaledLatency = 10;
+  localparam int unsigned ScaledLatency = CompLatency;
   localparam int unsigned VinNominal = 3000;
   localparam int unsigned VinJumpDefault = 256;
 
@@ -239,7 +239,7 @@ module qd_comp_tb;
       check(int'(vin_gain) == exp_gain, $sformatf("vin_gain %0d expected %0d", vin_gain, exp_gain));
 
       // measure the latency of every sample independently
-      if (accept_queue.size() > 0 && accept_queue[0] == cycle - longint'(CompLatency)) begin
+      if (accept_queue.size() > 0 && accept_queue[0] == cycle - longint'(ControlLatency)) begin
         check(duty.valid, "no duty word 7 clocks after a sample");
         void'(accept_queue.pop_front());
       end else begin
