@@ -82,6 +82,7 @@ TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dp
   top_latency top_missed top_spike top_reset top_loop top_trn_step top_dead macro_regs \
   top_fault top_fault_spike top_fault_long top_seq top_hiccup \
   matrix_s1 matrix_s2 matrix_loop offset_s1 offset_s2 top_ripple top_balance top_phase top_xient top_audit \
+  top_vin \
   $(addprefix top_float_,light nominal full vin_low vin_high)
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
@@ -110,6 +111,7 @@ top_hiccup_SHARDS := 2
 top_trn_step_SHARDS := 4
 top_xient_SHARDS := 8
 top_audit_SHARDS := 3
+top_vin_SHARDS := 3
 test_parts = $(if $($1_SHARDS),$(addprefix $1@,$(wordlist 1,$($1_SHARDS),1 2 3 4 5 6 7 8)),$1)
 TEST_PARTS = $(foreach test,$(TESTS),$(call test_parts,$(test)))
 SHARD_PARTS = $(filter-out $(TESTS),$(TEST_PARTS))
@@ -285,7 +287,7 @@ run-top_float_%: build-top $(BUILD)/tb/loop_expect.txt
 	  --sv-log $(LOGS)/top_float_$*.sv.log > $(LOGS)/top_float_$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/top_float_$*.log
 run-top_balance run-top_phase run-top_xient run-top_trn_step: $(BUILD)/tb/loop_expect.txt
-run-top_audit: $(BUILD)/tb/loop_expect.txt
+run-top_audit run-top_vin: $(BUILD)/tb/loop_expect.txt
 
 # Shed cases of the offset optimizer, then the brute-force sweep at each measured duty
 run-top_ripple: build-top $(BUILD)/tb/loop_expect.txt

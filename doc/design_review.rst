@@ -384,3 +384,48 @@ proofs and the review of the code.
        (``trn_step_40v_slow_adc``, ``xient_handback``), so it was dropped.
      - ``top_trn_step`` release figures at 36 V, 40 V, 48 V and 60 V (within 1% after 2.8 to
        25.8 us) and the releases of ``top_xient``, which stay outside 1% for up to 43.3 us.
+
+Review of the input feed-forward
+--------------------------------
+
+A reviewer who had no part in the change read the requirements and the revised plan, which adds
+the input feed-forward of the compensator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 36
+     - Settled at code 3000, Vin droops from 48 V to 44 V. The feed-forward moves the duty by
+       about 1,489 LSB while Vout stays put, so the Vout stuck span of ``qd_sample`` (code
+       unchanged while the duty moves) raises a false ADC fault, restarts and latches.
+     - high
+     - Every rule that watches the loop's activity takes the compensator output u, which does not
+       move with Vin.
+     - ``vin_ramp`` in ``top_vin``: 36 V to 60 V and back at 80 mV/us in regulation with a
+       noiseless Vout converter, no ADC fault, the duty word follows Vin while u stays put.
+   * - 37
+     - Vin dips with the duty at its clamp. Vout sags, ``qd_transient`` enters on the undershoot
+       and forces pulses past the clamp, hands back at the clamp and enters again, which can end
+       in an overcurrent fault.
+     - high
+     - ``qd_comp`` flags the loop as input-limited while u sits at its upper limit, and
+       ``qd_transient`` neither enters on an undershoot nor forces pulses while the flag is set.
+     - ``vin_dip`` in ``top_vin``: 48 V to 16.5 V and back at 45 A, no transient entry, the flag
+       clears within 20 us and Vout is within 1% within 100 us of Vin's return. Unit bench
+       ``input_limited``.
+   * - 38
+     - The Vin converter sticks at 4095 while Vin is 48 V. The rail codes pass the filter, the
+       ratio falls to about 0.6 and the duty drops like a 40% line step, and the hold then keeps
+       the rail value.
+     - medium
+     - Rail codes and implausible jumps never enter the Vin filter, the value used is clamped to
+       the input range, and the last good value is held while the auxiliary ADC is faulted.
+     - ``vin_rail_high`` and ``vin_rail_low`` in ``top_vin``: the auxiliary ADC fault is raised
+       and Vout stays within 1%. Unit bench ``vin_rails``, ``vin_jumps``, ``vin_hold`` and
+       ``vin_sweep``.

@@ -156,11 +156,12 @@ def margins(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None):
     return freq[cross[-1]], pmargin, (min(gains) if gains else 99.0)
 
 
-def closed_loop(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None, timing=TIMING):
+def closed_loop(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None, timing=TIMING, reference=False):
     """Sampled closed loop x' = m x + n i_load, Vout deviation = out x + feed i_load.
 
     The state holds the plant, the duty delay line, the 11 older window codes, three errors and
-    three duties. The load is held over each grid interval.
+    three duties. The load is held over each grid interval. With reference, the input is a step
+    of the reference in volts instead of the load.
     """
     duty = pm.VOUT_NOM / vin if duty is None else duty
     ad, impulse, out, whole = sampled_plant(mask, vin, duty, timing)
@@ -178,7 +179,7 @@ def closed_loop(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None, timing=TIMING):
     # Form the sensed error, the window error and the duty as rows of the state and the load
     sensed = np.zeros(size + 1)
     sensed[:plant] = -PLANT_GAIN * out
-    sensed[size] = PLANT_GAIN * pm.ESR
+    sensed[size] = PLANT_GAIN if reference else PLANT_GAIN * pm.ESR
     err = sensed.copy()
     err[start_window:start_err] += 1.0
     err *= ERR_SCALE / WINDOW
@@ -188,7 +189,8 @@ def closed_loop(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None, timing=TIMING):
 
     m = np.zeros((size, size + 1))
     m[:plant, :plant] = ad
-    m[:plant, size] = held
+    if not reference:
+        m[:plant, size] = held
     if whole == 0:
         m[:plant] += np.outer(impulse, duty_row)
     else:
@@ -207,7 +209,7 @@ def closed_loop(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None, timing=TIMING):
     m[start_u + 2, start_u + 1] = 1.0
     out_row = np.zeros(size)
     out_row[:plant] = out
-    return m[:, :size], m[:, size], out_row, -pm.ESR
+    return m[:, :size], m[:, size], out_row, 0.0 if reference else -pm.ESR
 
 
 def closed_loop_radius(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None, timing=TIMING):
@@ -215,10 +217,48 @@ def closed_loop_radius(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None, timing=TIMING
     return float(np.max(np.abs(np.linalg.eigvals(closed_loop(b, a, mask, vin, duty, timing)[0]))))
 
 
+def slowest_pole(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None, timing=TIMING, share=0.01):
+    """Slowest closed-loop pole that carries a share of a reference step into Vout.
+
+    The differential modes of the array barely reach Vout under a common duty, and their winding
+    time constant (about 0.7 ms) would otherwise hide the compensator's own slow pole. Returns the
+    pole radius and its time constant in seconds.
+    """
+    m, n, out, _ = closed_loop(b, a, mask, vin, duty, timing, reference=True)
+    poles, right = np.linalg.eig(m)
+    left = np.linalg.inv(right)
+    # A bank whose b coefficients sum to zero leaves a pole at z = 1, which always counts
+    with np.errstate(divide='ignore', invalid='ignore'):
+        weight = (out @ right) * (left @ n) / (1.0 - poles)
+    if not np.all(np.isfinite(weight)):
+        return 1.0, float('inf')
+    total = abs(np.sum(weight))
+    radius = max(abs(p) for p, w in zip(poles, weight) if abs(w) > share * total)
+    return float(radius), float(-TS / np.log(radius)) if radius < 1.0 else float('inf')
+
+
+def reference_step(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None, codes=30, band_codes=1.0,
+                   after_us=600.0, timing=TIMING):
+    """Vout after a reference step on the sampled linear loop: overshoot and time to stay within
+    band_codes of the new reference."""
+    m, n, out, _ = closed_loop(b, a, mask, vin, duty, timing, reference=True)
+    step = codes * pm.VOUT_LSB
+    x = np.zeros(m.shape[0])
+    vout = []
+    for _ in range(int(after_us * 1e-6 / TS)):
+        vout.append(out @ x)
+        x = m @ x + n * step
+    vout = np.array(vout)
+    outside = np.where(np.abs(vout - step) > band_codes * pm.VOUT_LSB)[0]
+    return {'overshoot': float(max(0.0, vout.max() - step)),
+            'settle': (outside[-1] + 1) * TS if len(outside) else 0.0,
+            'final': float(vout[-1])}
+
+
 def linear_step(b, a, i0=10.0, i1=50.0, slew=100.0, vin=pm.VIN_NOM, vref=pm.VOUT_NOM, mask=0x3F,
-                after_us=60.0):
+                after_us=60.0, duty=None):
     """Load step on the sampled linear loop: deviation and time to stay within 1%, without ripple."""
-    m, n, out, feed = closed_loop(b, a, mask, vin)
+    m, n, out, feed = closed_loop(b, a, mask, vin, duty)
     x = np.zeros(m.shape[0])
     ramp = abs(i1 - i0) / (slew * 1e6)
     dev = []
@@ -436,6 +476,44 @@ def step_response(bank, i0=10.0, i1=50.0, slew=100.0, vin=pm.VIN_NOM, vref=pm.VO
     }
 
 
+# Input feed-forward: nominal Vin code, range of the code in use, and the Vin filter's escape run
+VIN_NOMINAL = 3000
+VIN_FLOOR = 1016
+VIN_TOP = 3750
+VIN_ESCAPE = 3
+AUX_VIN = 0
+
+
+class VinFilter:
+    """Four-tap Vin filter of the compensator. The taps are a measurement like the error window,
+    so their rules are followed exactly, and only the ratio is taken in floating point."""
+
+    def __init__(self):
+        self.taps = [VIN_NOMINAL] * 4
+        self.loaded = False
+        self.jumps = 0
+
+    def take(self, chan, code, tainted, hold, jump):
+        if chan != AUX_VIN or tainted or hold or code in (0, 4095):
+            return
+        if not self.loaded:
+            self.taps = [code] * 4
+            self.loaded = True
+            self.jumps = 0
+        elif abs(code - self.taps[0]) <= jump:
+            self.taps = [code] + self.taps[:3]
+            self.jumps = 0
+        else:
+            self.jumps += 1
+            if self.jumps >= VIN_ESCAPE:
+                self.taps = [code] * 4
+                self.jumps = 0
+
+    def used(self, low):
+        value = (sum(self.taps) + 2) // 4
+        return min(max(value, max(low, VIN_FLOOR)), VIN_TOP)
+
+
 class FloatCompensator:
     """The compensator of doc/comp.rst with the filter in floating point.
 
@@ -455,7 +533,8 @@ class FloatCompensator:
         self.u_hist = [0.0] * 3
 
     def output(self, code, vref, duty_min, duty_max):
-        """Duty of one accepted sample from the present state, and its filter error."""
+        """Control value u of one accepted sample from the present state, clamped to the limits
+        of u, and its filter error."""
         if not self.window:
             self.window = [code] * (WINDOW - 1)
         err = float(window_error(vref, [code] + self.window))
@@ -485,6 +564,7 @@ class FloatCompensator:
 # flight or accepted during the run, is computed from the old state, and the preload replaces
 # its history shift at its commit.
 COMP_LATENCY = 7
+COMP_LATENCY_SCALED = 10
 PRELOAD_RUN = 20
 FLAG_REACH = 128
 
@@ -500,6 +580,7 @@ def read_record(path):
     """Events of a closed-loop record in clock order, and the lines it could not use."""
     events = []
     latches = []
+    scaled = []
     window = None
     point = ('unknown', 0.0, 0.0)
     problems = []
@@ -525,30 +606,63 @@ def read_record(path):
                     latches.append(tuple(int(v) for v in field[1:7]))
                 elif field[0] == 'window' and len(field) == 3:
                     window = (int(field[1]), int(field[2]))
+                elif field[0] == 'aux':
+                    events.append((int(field[1]), 0, 'aux', tuple(int(v) for v in field[2:8])))
+                elif field[0] == 'scaled':
+                    scaled.append(tuple(int(v) for v in field[1:4]))
+                elif field[0] == 'pin':
+                    events.append((int(field[1]), 0, 'pin', (int(field[2]),)))
                 else:
                     raise ValueError
             except (ValueError, IndexError):
                 problems.append(f'line {number}: cannot parse "{line.strip()}"')
     events.sort(key=lambda event: (event[0], event[1]))
-    return point, events, latches, window, problems
+    return point, events, latches, scaled, window, problems
 
 
 def replay(events, bank, problems):
-    """Run the floating-point compensator over the record. Returns the duties by tag, with the
-    clock of their valid, the RTL minus floating-point difference of each duty word with its
-    clock, the number of preloads applied and the clock of the last one."""
+    """Run the floating-point compensator over the record. Returns the duty words by tag, with
+    the clock of their valid and whether the word was pinned, the number of preloads applied and
+    the clock of the last one.
+
+    u is clamped to the duty limits times Vu / 3000 and the duty word is u times 3000 / Vu,
+    clamped to the duty limits. A Vin sample reaches the ratio of a sample accepted in the same
+    clock and the limits of u of one accepted four clocks later.
+    """
     comp = FloatCompensator(bank)
+    vin = VinFilter()
+    vin_history = [(-1, VIN_NOMINAL)]
+    vin_low = 0
+    pinned = False
     by_tag = {}
-    words = []
     pending = None
     applied = 0
     last_preload = None
     flagged = []
+
+    def vin_at(clock):
+        value = vin_history[0][1]
+        for at, used in vin_history:
+            if at > clock:
+                break
+            value = used
+        return value
+
     for accept, _, kind, data in events:
         if kind == 'reset':
             comp.reset()
+            vin = VinFilter()
+            vin_history = [(accept, VIN_NOMINAL)]
             by_tag = {}
             pending = None
+            continue
+        if kind == 'aux':
+            chan, code, tainted, hold, jump, vin_low = data
+            vin.take(chan, code, tainted, hold, jump)
+            vin_history.append((accept, vin.used(vin_low)))
+            continue
+        if kind == 'pin':
+            pinned = bool(data[0])
             continue
         if kind == 'swap':
             problems.append(f'clock {accept}: a bank swap, which the replay does not model')
@@ -564,7 +678,11 @@ def replay(events, bank, problems):
             applied += 1
             last_preload = pending[0]
             pending = None
-        u, err = comp.output(code, vref, dmin, dmax)
+        limit_vin = vin_at(accept - 4)
+        ratio_vin = vin_at(accept)
+        u, err = comp.output(code, vref, dmin * limit_vin / VIN_NOMINAL,
+                             min(65535.0, dmax * limit_vin / VIN_NOMINAL))
+        word = min(max(u * VIN_NOMINAL / ratio_vin, dmin), dmax)
         if pending:
             comp.rewrite(*pending[1])
             applied += 1
@@ -574,8 +692,7 @@ def replay(events, bank, problems):
             comp.shift(u, err)
         if other:
             flagged.append(clock)
-        by_tag.setdefault(tag, []).append((clock, u))
-        words.append((clock, duty - u))
+        by_tag.setdefault(tag, []).append((clock + COMP_LATENCY_SCALED - COMP_LATENCY, word, pinned))
 
     # Each word flagged by the observer must follow a recorded preload or swap within one grid
     # interval and the latency
@@ -583,7 +700,7 @@ def replay(events, bank, problems):
     for clock in flagged:
         if not any(clock - FLAG_REACH <= at <= clock for at in changes):
             problems.append(f'clock {clock}: a preload flag with no preload in the record')
-    return by_tag, words, applied, last_preload
+    return by_tag, applied, last_preload
 
 
 def compare_record(path, sv_log=None, bank_index=0, limit=2.0):
@@ -591,7 +708,7 @@ def compare_record(path, sv_log=None, bank_index=0, limit=2.0):
     compare every duty latched in the steady-state window with it. Returns the number of
     failures, and prints the case result and the closing line."""
     bank = load_banks()[bank_index]
-    point, events, latches, window, problems = read_record(path)
+    point, events, latches, scaled, window, problems = read_record(path)
     print(f'operating point {point[0]}: {point[1]:g} V, {point[2]:g} A')
     if window is None:
         problems.append('no steady-state window in the record')
@@ -599,11 +716,18 @@ def compare_record(path, sv_log=None, bank_index=0, limit=2.0):
     # Replay every accepted sample from reset on, with the preloads
     samples = sum(1 for event in events if event[2] == 'sample')
     print(f'replaying {samples} accepted samples')
-    by_tag, words, applied, last_preload = replay(events, bank, problems)
+    by_tag, applied, last_preload = replay(events, bank, problems)
     print(f'{applied} preloads applied, the last in clock {last_preload}')
     if window and last_preload is not None and last_preload >= window[0]:
         problems.append(f'preload in clock {last_preload} inside the window')
-    in_window = [delta for clock, delta in words if window and window[0] <= clock <= window[1]]
+    in_window = []
+    for clock, tag, duty in scaled:
+        if window and window[0] <= clock <= window[1]:
+            same = [word for at, word, _ in by_tag.get(tag, []) if at == clock]
+            if same:
+                in_window.append(duty - same[-1])
+            else:
+                problems.append(f'clock {clock}: duty word of tag {tag} with no replayed sample')
 
     # Compare each latched duty with the floating-point duty of its sample
     worst = 0.0
@@ -615,17 +739,20 @@ def compare_record(path, sv_log=None, bank_index=0, limit=2.0):
         if missed:
             problems.append(f'clock {clock}: phase {phase} missed its update')
             continue
-        earlier = [u for at, u in by_tag.get(tag, []) if at <= clock]
+        earlier = [(word, pin) for at, word, pin in by_tag.get(tag, []) if at <= clock]
         if not earlier:
             problems.append(f'clock {clock}: phase {phase} latched tag {tag} with no sample')
             continue
-        deviation = abs(duty - earlier[-1])
+        if earlier[-1][1]:
+            problems.append(f'clock {clock}: phase {phase} latched a pinned duty word')
+            continue
+        deviation = abs(duty - earlier[-1][0])
         compared += 1
         worst = max(worst, deviation)
         if deviation > limit:
             over += 1
             if over <= 10:
-                print(f'  clock {clock}: phase {phase} latched {duty}, floating point {earlier[-1]:.3f}')
+                print(f'  clock {clock}: phase {phase} latched {duty}, floating point {earlier[-1][0]:.3f}')
     if window:
         periods = (window[1] - window[0]) / pm.PERIOD_CLOCKS
         print(f'window of {window[1] - window[0]} clocks, about {periods:.0f} master periods')
@@ -640,7 +767,7 @@ def compare_record(path, sv_log=None, bank_index=0, limit=2.0):
         print(f'  {problem}')
 
     ok = not problems and over == 0
-    print(f'{"PASS" if ok else "FAIL"} float_{point[0]}: steady-state duty against the floating-point compensator')
+    print(f'{"PASS" if ok else "FAIL"} float_{point[0]}: steady-state duty word against the floating-point compensator')
 
     # Add the testbench's own totals
     passed, failed = (1, 0) if ok else (0, 1)

@@ -260,14 +260,17 @@ module tb_top;
       .vout_req_i(vout_req)
   );
 
-  // Converters
+  // Converters. A Vin level of zero or more replaces the plant's Vin on the auxiliary channel
+  // alone, so a case can hold the Vin conversion at a rail while temperature reads on.
   real vout_level;
   real aux_level;
   real iph_level  [6];
+  real vin_level_force = -1.0;
 
   always_comb begin
     vout_level = vout_volts / VoutLsb;
-    aux_level  = (aux_chan == AuxTemp) ? (temp_celsius - TempZero) / TempLsb : vin_volts / VinLsb;
+    if (aux_chan == AuxTemp) aux_level = (temp_celsius - TempZero) / TempLsb;
+    else aux_level = (vin_level_force >= 0.0) ? vin_level_force : vin_volts / VinLsb;
     for (int k = 0; k < 6; k++) iph_level[k] = IphZero + iph_amps[k] / IphLsb;
   end
 
@@ -511,6 +514,7 @@ module tb_top;
   `include "tb_top_test_phase.svh"
   `include "tb_top_test_xient.svh"
   `include "tb_top_test_audit.svh"
+  `include "tb_top_test_vin.svh"
 `endif
 
   // Run the selected test
@@ -552,6 +556,7 @@ module tb_top;
       "phase": test_phase();
       "xient": test_xient();
       "audit": test_audit();
+      "vin": test_vin();
 `endif
       default: begin
         case_begin(test);

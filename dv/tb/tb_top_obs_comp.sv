@@ -160,6 +160,7 @@ module tb_top_obs_comp
         if (comp_log && duty_o.valid === 1'b1) comp_duties.push_back(int'(duty_o.duty));
       end
       comp_vref = int'(vref_i);
+      comp_input_limited = input_limited_o === 1'b1;
       if (cfg_i !== cfg_q) begin
         load_coefficients(cfg_i);
         cfg_q = cfg_i;

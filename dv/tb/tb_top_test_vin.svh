@@ -1,0 +1,288 @@
+// Input feed-forward in closed loop
+
+localparam longint VinSettleUs = 400;
+localparam real VinRampStep = 0.05;
+localparam longint VinRampStepClocks = 300;
+localparam int DutyMaxReset = 45875;
+localparam longint VinRecoveryUs = 100;
+localparam longint VinUnclampUs = 20;
+localparam real StepDeviationLimit = 0.360;
+localparam real StepSettleUs = 30.0;
+
+task automatic test_vin();
+  run_case("vin_ramp");
+  run_case("vin_dip");
+  run_case("vin_rail_high");
+  run_case("vin_rail_low");
+  run_case("vin_source_steps");
+  run_case("vin_source_load_step");
+endtask
+
+`TB_CASE_PROCESS(vin_ramp)
+`TB_CASE_PROCESS(vin_dip)
+`TB_CASE_PROCESS(vin_rail_high)
+`TB_CASE_PROCESS(vin_rail_low)
+`TB_CASE_PROCESS(vin_source_steps)
+`TB_CASE_PROCESS(vin_source_load_step)
+
+// Regulate at a source voltage and load with the reset fault responses, then clear the log
+task automatic vin_start(real vin, real load, bit transient = 1'b0);
+  vin_level_force = -1.0;
+  loop_start(load, 20, 1'b0, vin);
+  reset_responses();
+  write_responses();
+
+  // The transient unit needs clean valley samples, as in the load-step cases
+  if (transient) begin
+    write_config(config_index("SMP_LEAD"), 32'd12);
+    write_config(config_index("TRN_CTRL"), 32'h0960_0001);
+  end
+  commit_and_wait("fault responses and transient response");
+  apb.write(AddrIrqEnable, IrqAll);
+  clocks(VinSettleUs * ClocksPerUs);
+  fault_baseline();
+  transient_entries = 0;
+  $display("  regulating at %.1f V and %.0f A: Vout %.4f V, u %0d, duty word %0d, power good %b",
+           vin, load, vout_volts, comp_last_duty, comp_last_word, pgood);
+endtask
+
+// Print the fault events of a case
+function automatic void vin_events();
+  foreach (fault_events[i])
+    $display("  event %s phase %0d %s in clock %0d", fault_events[i].code.name(),
+             fault_events[i].phase, fault_events[i].response.name(), fault_events[i].at);
+endfunction
+
+// Deviation from the target and the time since the last clock outside 1%
+task automatic vin_measure(string what, longint from, real deviation_limit = StepDeviationLimit,
+                           real settle_limit = StepSettleUs);
+  real deviation;
+  real settle_us;
+  deviation = (vout_max - VoutTarget > VoutTarget - vout_min) ? vout_max - VoutTarget :
+      VoutTarget - vout_min;
+  settle_us = (band_last_out > from) ? real'(band_last_out - from) / real'(ClocksPerUs) : 0.0;
+  $display("  %s: Vout %.4f to %.4f V, deviation %.1f mV (limit %.0f), within 1%% after %.1f us (limit %.0f), %0d transient entries",
+           what, vout_min, vout_max, 1000.0 * deviation, 1000.0 * deviation_limit, settle_us,
+           settle_limit, transient_entries);
+  check(deviation <= deviation_limit, $sformatf("%s: deviation %.1f mV", what, 1000.0 * deviation));
+  check(settle_us <= settle_limit, $sformatf("%s: %.1f us to settle within 1%%", what, settle_us));
+endtask
+
+// Ramp the source in small steps and follow u and the duty word
+task automatic vin_ramp_to(real from, real to, ref int u_low, ref int u_high);
+  int steps;
+  steps = int'($floor((to > from ? to - from : from - to) / VinRampStep + 0.5));
+  for (int n = 1; n <= steps; n++) begin
+    tb_plant_vin(from + (to > from ? 1.0 : -1.0) * VinRampStep * real'(n));
+    clocks(VinRampStepClocks);
+    if (comp_last_duty < u_low) u_low = comp_last_duty;
+    if (comp_last_duty > u_high) u_high = comp_last_duty;
+  end
+endtask
+
+// A slow ramp from 36 V to 60 V and back with a noiseless Vout converter: no ADC fault, and
+// the duty word follows Vin while u stays put
+task automatic vin_ramp();
+  logic [31:0] data;
+  int          word_low_vin;
+  int          word_high_vin;
+  int          word_back;
+  int          u_low;
+  int          u_high;
+  real         follow;
+  case_begin("vin_ramp");
+  vin_start(36.0, LoadNominal);
+  vout_window();
+  word_low_vin = comp_last_word;
+  u_low  = comp_last_duty;
+  u_high = comp_last_duty;
+
+  // Go up at 80 mV/us, hold, and come back
+  vin_ramp_to(36.0, 60.0, u_low, u_high);
+  clocks(50 * ClocksPerUs);
+  word_high_vin = comp_last_word;
+  $display("  at 60 V: u %0d, duty word %0d (%0d at 36 V), Vout %.4f V", comp_last_duty,
+           word_high_vin, word_low_vin, vout_volts);
+  vin_ramp_to(60.0, 36.0, u_low, u_high);
+  clocks(50 * ClocksPerUs);
+  word_back = comp_last_word;
+  vout_watch = 1'b0;
+
+  // Judge the duty word by the volt-seconds it gives, which the losses change only a little
+  follow = (real'(word_high_vin) * 60.0) / (real'(word_low_vin) * 36.0);
+  $display("  ramp 36 V to 60 V and back: Vout %.4f to %.4f V, u %0d to %0d, duty word times Vin %.4f of its 36 V value, %0d at 36 V again",
+           vout_min, vout_max, u_low, u_high, follow, word_back);
+  check(follow > 0.98 && follow < 1.02, $sformatf(
+        "duty word does not follow Vin: %0d at 60 V against %0d at 36 V", word_high_vin,
+        word_low_vin));
+  check(u_high - u_low <= 330, $sformatf("u moved by %0d LSB over the ramp", u_high - u_low));
+  check(vout_min > 0.99 * VoutTarget && vout_max < 1.01 * VoutTarget, "Vout outside 1% in the ramp");
+  vin_events();
+  check_eq(events_of('{FaultAdcVout, FaultAdcIph, FaultAdcAux}), 0, "ADC fault events");
+  check_eq(fault_events.size(), 0, "fault events");
+  apb.read(AddrIrqStatus, data);
+  check_eq(data[IrqAdcFault], 0, "IRQ_STATUS.ADC_FAULT");
+  loop_finish();
+  case_end();
+endtask
+
+// A dip from 48 V to 16.5 V at 45 A puts the duty word at its clamp: the input-limited flag
+// keeps the transient unit out, u does not wind up, and Vout recovers once Vin is back
+task automatic vin_dip();
+  longint dip_start;
+  longint back_at;
+  longint flag_left;
+  longint word_clamped;
+  bit     limited_seen;
+  real    vout_low;
+  case_begin("vin_dip");
+  vin_start(48.0, LoadNominal, 1'b1);
+  check_eq(pgood, 1, "power good before the dip");
+
+  // Fall 20 us, hold 150 us, rise 20 us
+  tb_plant_vin_dip(31.5, 20.0, 150.0, 20.0);
+  dip_start = cycle;
+  limited_seen = 1'b0;
+  word_clamped = -1;
+  vout_low = 1.0e9;
+  while (cycle < dip_start + 190 * ClocksPerUs) begin
+    clocks(1);
+    if (comp_input_limited) limited_seen = 1'b1;
+    if (word_clamped < 0 && comp_last_word >= DutyMaxReset) word_clamped = cycle;
+    if (vout_volts < vout_low) vout_low = vout_volts;
+  end
+  back_at = cycle;
+  $display("  dip to 16.5 V: duty word at its clamp %s, input limited %s, Vout down to %.4f V",
+           word_clamped >= 0 ? $sformatf(
+           "%.1f us into the dip", real'(word_clamped - dip_start) / real'(ClocksPerUs)) : "never",
+           limited_seen ? "seen" : "never seen", vout_low);
+
+  // Recovery, timed from the end of the rise
+  vout_window();
+  band_last_out = cycle;
+  band_watch = 1'b1;
+  flag_left = -1;
+  while (cycle < back_at + 300 * ClocksPerUs) begin
+    clocks(1);
+    if (flag_left < 0 && !comp_input_limited) flag_left = cycle;
+  end
+  band_watch = 1'b0;
+  vout_watch = 1'b0;
+  $display("  Vin back at 48 V: input limited cleared after %.1f us (limit %0d)",
+           flag_left >= 0 ? real'(flag_left - back_at) / real'(ClocksPerUs) : -1.0,
+           VinUnclampUs);
+  vin_measure("recovery", back_at, 1.0, real'(VinRecoveryUs));
+  check(word_clamped >= 0, "duty word never reached its clamp in the dip");
+  check(limited_seen, "input-limited flag never set in the dip");
+  check(flag_left >= 0 && flag_left - back_at <= VinUnclampUs * ClocksPerUs,
+        "input-limited flag held after Vin returned (windup)");
+  check(vout_max <= 1.01 * VoutTarget, $sformatf("overshoot to %.4f V after the dip (windup)",
+                                                 vout_max));
+  check_eq(transient_entries, 0, "transient entries in the dip and the recovery");
+  vin_events();
+  check_eq(fault_events.size(), 0, "fault events");
+  loop_finish();
+  case_end();
+endtask
+
+// The Vin conversion held at a rail while the source stays at 48 V: the ADC fault is raised and
+// the duty word keeps its last good ratio
+task automatic vin_rail(string name, real level);
+  longint stuck_from;
+  longint raised_at;
+  int     word_before;
+  int     word_low;
+  int     word_high;
+  case_begin(name);
+  vin_start(48.0, LoadNominal);
+  vout_window();
+  word_before = comp_last_word;
+  word_low = word_before;
+  word_high = word_before;
+  vin_level_force = level;
+  stuck_from = cycle;
+  raised_at = -1;
+  while (cycle < stuck_from + 200 * ClocksPerUs) begin
+    clocks(10);
+    if (raised_at < 0 && events_of('{FaultAdcAux}) > 0) raised_at = cycle;
+    if (comp_last_word < word_low) word_low = comp_last_word;
+    if (comp_last_word > word_high) word_high = comp_last_word;
+  end
+  vin_level_force = -1.0;
+  clocks(50 * ClocksPerUs);
+  vout_watch = 1'b0;
+  $display("  Vin converter at %.0f: ADC fault %s, duty word %0d to %0d (%0d before), Vout %.4f to %.4f V",
+           level, raised_at >= 0 ? $sformatf(
+           "%.1f us after the code stuck", real'(raised_at - stuck_from) / real'(ClocksPerUs)) :
+           "not raised", word_low, word_high, word_before, vout_min, vout_max);
+  vin_events();
+  check(raised_at >= 0, "no auxiliary ADC fault for a Vin code at a rail");
+  check(fault_events.size() > 0 && fault_events[0].code == FaultAdcAux &&
+        fault_events[0].response == RespWarn, "first event is not the auxiliary ADC warning");
+  check_eq(fault_events.size() - events_of('{FaultAdcAux}), 0, "other fault events");
+  check(vout_min > 0.99 * VoutTarget && vout_max < 1.01 * VoutTarget, "Vout outside 1%");
+  loop_finish();
+  case_end();
+endtask
+
+task automatic vin_rail_high();
+  vin_rail("vin_rail_high", 4095.0);
+endtask
+
+task automatic vin_rail_low();
+  vin_rail("vin_rail_low", 0.0);
+endtask
+
+// Source steps from 48 V to 40 V and from 40 V to 60 V in regulation
+task automatic vin_source_steps();
+  longint stepped;
+  real    volts[2] = '{40.0, 60.0};
+  case_begin("vin_source_steps");
+  vin_start(48.0, LoadNominal);
+  foreach (volts[i]) begin
+    vout_window();
+    band_last_out = cycle;
+    band_watch = 1'b1;
+    tb_plant_vin(volts[i]);
+    stepped = cycle;
+    clocks(60 * ClocksPerUs);
+    band_watch = 1'b0;
+    vout_watch = 1'b0;
+    vin_measure($sformatf("source step to %.0f V, duty word %0d", volts[i], comp_last_word),
+                stepped);
+  end
+  vin_events();
+  check_eq(fault_events.size(), 0, "fault events");
+  loop_finish();
+  case_end();
+endtask
+
+// The same source steps 2 us into a load step from 10 A to 50 A and into its release, with the
+// transient response on
+task automatic vin_source_load_step();
+  longint stepped;
+  real    loads[2] = '{50.0, 10.0};
+  real    volts[2] = '{40.0, 60.0};
+  case_begin("vin_source_load_step");
+  vin_start(48.0, 10.0, 1'b1);
+  check_eq(pgood, 1, "power good before the steps");
+  foreach (loads[i]) begin
+    vout_window();
+    band_last_out = cycle;
+    band_watch = 1'b1;
+    tb_plant_load(loads[i], 100.0);
+    stepped = cycle;
+    clocks(2 * ClocksPerUs);
+    tb_plant_vin(volts[i]);
+    clocks(58 * ClocksPerUs);
+    band_watch = 1'b0;
+    vout_watch = 1'b0;
+    vin_measure($sformatf("load step to %.0f A with a source step to %.0f V", loads[i],
+                          volts[i]), stepped);
+    clocks(100 * ClocksPerUs);
+  end
+  vin_events();
+  check_eq(fault_events.size(), 0, "fault events");
+  loop_finish();
+  case_end();
+endtask
