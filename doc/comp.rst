@@ -629,3 +629,53 @@ Assertion                   Property
 ``CompWindowSettled_A``     No sample is accepted while ``V`` or ``F`` is settling
 ``CompWindowEmpty_A``       ``V`` is 0 while the window is empty
 ==========================  ===================================================================
+
+Bank design
+-----------
+
+``dv/scripts/comp_design.py`` designs both banks in u. A source voltage then changes only the
+delay from a sample to the trailing edge that it moves (the duty is Vout / Vin), so the script
+checks the margins at 36 V, 48 V and 60 V with the loop gain of 48 V. It keeps the designs with
+at least 55 degrees and 10 dB at the design point and 30 degrees and 6 dB at every other phase
+count, and it takes the one whose slowest closed-loop pole is fastest. Only poles that carry more
+than 1% of a reference step into Vout count, because the differential modes of the array (about
+0.7 ms) hardly reach Vout under a common duty. The regulate bank is judged at two to six phases
+and needs only 15 degrees at one phase, because a zero fast enough to settle a reference step lies
+above the one-phase crossover.
+
+The figures below are at 48 V in u, with the worst margin from 36 V to 60 V in brackets. The
+settling time is that of a 30-code reference step on the sampled linear loop, to within one code.
+
+=====  ===========================================  ===========================================
+Phase  Bank 0 in use (zeros 3 and 4 kHz):           Bank 0 of the script (zeros 5 and 5 kHz):
+count  margins, slowest pole, settling              margins, slowest pole, settling
+=====  ===========================================  ===========================================
+1      33.0 (32.8) deg, 35.2 dB, 184 us, 561 us     15.8 (15.5) deg, 35.2 dB, 321 us, 593 us
+2      53.4 (52.7) deg, 27.4 dB, 170 us, 481 us     40.0 (39.3) deg, 27.4 dB, 97 us, 237 us
+3      63.0 (61.9) deg, 21.9 dB, 170 us, 480 us     53.2 (52.1) deg, 21.9 dB, 95 us, 257 us
+4      66.5 (64.9) deg, 18.2 dB, 169 us, 480 us     59.1 (57.5) deg, 18.1 dB, 95 us, 256 us
+5      67.1 (64.8) deg, 14.7 dB, 169 us, 480 us     61.6 (59.3) deg, 14.7 dB, 94 us, 256 us
+6      65.4 (62.5) deg, 12.2 dB, 169 us, 479 us     61.2 (58.2) deg, 12.1 dB, 94 us, 256 us
+=====  ===========================================  ===========================================
+
+=====  ===========================================  ===========================================
+Phase  Bank 1 in use (zeros 1.5 and 4 kHz)          Bank 1 of the script (zeros 1.5 and 3 kHz)
+=====  ===========================================  ===========================================
+1      44.3 (44.1) deg, 32.4 dB, 232 us, 600 us     43.3 (43.1) deg, 30.1 dB, 148 us, 416 us
+2      59.9 (59.2) deg, 24.5 dB, 231 us, 600 us     57.9 (57.2) deg, 22.3 dB, 145 us, 437 us
+3      65.0 (63.8) deg, 19.0 dB, 230 us, 600 us     58.5 (57.2) deg, 16.8 dB, 144 us, 436 us
+4      64.8 (63.0) deg, 15.3 dB, 230 us, 600 us     53.9 (52.0) deg, 13.0 dB, 143 us, 436 us
+5      61.3 (58.6) deg, 11.8 dB, 230 us, 600 us     45.4 (42.8) deg, 9.6 dB, 143 us, 436 us
+6      55.8 (52.3) deg, 9.3 dB, 230 us, 600 us      36.4 (33.1) deg, 7.0 dB, 143 us, 435 us
+=====  ===========================================  ===========================================
+
+Bank 1 in use does not reach one code within the 600 us that the script simulates. The 10 A to
+50 A step of the targets on the sampled loop gives 176 mV and 11.2 us at 48 V with bank 0 of the
+script (183 mV and 11.2 us at 36 V, 172 mV and 11.5 us at 60 V), against 178 mV and 12.9 us with
+bank 0 in use.
+
+The generated files that the testbench reads (``dv/scripts/gen/comp_coeffs.*``) still hold the
+banks in use, which an earlier revision of the script designed for the largest integral gain
+with the sweep in duty terms. In u, ``--objective integral`` now gives zeros at 2 and 6 kHz for
+bank 0. Regenerate the files with the script's default once the closed-loop cases have run with
+its banks.

@@ -2,6 +2,7 @@
 # Voltage loop response model
 
 import argparse
+import bisect
 import json
 import os
 import re
@@ -641,12 +642,8 @@ def replay(events, bank, problems):
     flagged = []
 
     def vin_at(clock):
-        value = vin_history[0][1]
-        for at, used in vin_history:
-            if at > clock:
-                break
-            value = used
-        return value
+        index = bisect.bisect_right(vin_history, (clock, float('inf'))) - 1
+        return vin_history[max(index, 0)][1]
 
     for accept, _, kind, data in events:
         if kind == 'reset':
