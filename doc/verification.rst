@@ -39,8 +39,8 @@ matrix_loop     Balancing loop with the committed design banks on the averaged a
 offset_s1, s2   ``qd_offset`` unit bench, every output clock-exact against the model
 top_*           Top-level testbench below
 top_float_*     Closed loop at 10 A, 45 A and 60 A at 48 V, and at 45 A at 36 V and 60 V,
-                replayed with the compensator preloads through the floating-point
-                compensator (``comp_response.py
+                replayed with the compensator preloads and the Vin samples through the
+                floating-point compensator and feed-forward (``comp_response.py
                 --compare``), every latched duty in a 300 us window within 2 LSB
 ==============  ===========================================================================
 
@@ -438,7 +438,12 @@ into ``qd_comp`` with its duty and error, every bank swap, and every duty latche
 point with its tag. ``comp_response.py --compare`` replays the record through a floating-point
 compensator. It forms the window error and the dead band exactly, runs the filter and its clamp in
 double precision, and applies each preload with the rewrite of the compensator document (Bumpless
-rewrite), which sets the output history to a whole duty. A preload sampled in clock t reaches the
+rewrite), which sets the output history to a whole duty. The record also holds every auxiliary
+sample with the Vin hold, the jump limit and the undervoltage threshold of its clock, every duty
+word and every change of the pin. The replay runs the Vin filter of the compensator document
+(Input feed-forward) exactly on those samples, limits u to the duty limits times Vu / 3000 and
+scales u by 3000 / Vu in double precision, so the 2 LSB target is judged on the duty word that
+the phases latch. A latched word that was pinned fails the replay. A preload sampled in clock t reaches the
 samples accepted from clock t + 21 on, and a sample that is in flight or abandons the rewrite run
 is computed from the old state (compensator document, Preload). The sequencer's prebias preload
 is therefore part of the replayed stream. A bank swap is not modeled and fails the replay. Every
@@ -463,6 +468,82 @@ with bank 0 has closed-loop poles with time constants of 0.51 to 0.76 ms at 48 V
 near the band the integrator sees only the error beyond half a code, so the output was still
 4 mV below 12.1 V 500 us after the step (12.0961 V), the window error lay outside the band, and the
 duty words spread over 137 LSB with the changing codes. The case now waits 1.2 ms after each step.
+
+Input feed-forward
+------------------
+
+The compensator bench checks the feed-forward of the compensator document (Input feed-forward)
+at the unit's ports. Every output, the duty word, ``input_limited_o`` and ``vin_gain_o``
+included, is compared with the model in every clock, and the cases below add checks of their own
+that do not use the model.
+
+==================  ===============================================================================
+Case                What it checks
+==================  ===============================================================================
+feed_arithmetic     Table entries 0, 124 and 171, K and G at codes 3000 and 3750, the rounding and
+                    limits of Vu and of u_max, against the figures of the compensator document, and
+                    K at every code against 3000 / Vu in reals: largest relative error 2.06e-5 from
+                    36 V to 60 V (limit 2.1e-5) and 6.25e-5 over the table (limit 6.3e-5)
+vin_sweep           Vin steps from 36 V to 60 V and back at a fixed u, a ramp of 15 codes per
+                    sample, codes above the range, below the table and below the undervoltage
+                    threshold. Each duty word within one LSB and the table error of
+                    u x 3000 / Vu, and ``vin_gain_o`` equal to the gain formula
+vin_rails           Codes 0 and 4095, tainted samples and temperature samples leave the gain as it
+                    was, and the next clean sample is taken
+vin_jumps           A jump of J + 1 is ignored twice and taken the third time, a plausible sample
+                    between clears the count, a jump of exactly J shifts in, J of 16 and of 0
+vin_hold            No sample enters while ``vin_hold_i`` is high, also when the hold rises in the
+                    clock of the sample
+input_limited       u held at its limit at 36 V (34,406 for a duty limit of 45,875) with the flag
+                    set and the duty word at the clamp, the limit following Vin, and u leaving it
+                    in the sample whose error changes sign
+pin                 A pinned value is scaled in place of u while u keeps following the filter
+feed_random         3,000 samples with random Vin codes, rails, jumps, taint, hold, threshold, jump
+                    limit, pin, duty limits, preloads and resets
+==================  ===============================================================================
+
+The top-level cases of ``top_vin`` (``make run-top_vin``, three shards) regulate in closed loop
+with a noiseless Vout converter and the reset fault responses, so the auxiliary ADC fault is a
+warning. Each starts from the plant prebiased at its operating point and settles for 400 us.
+
+=====================  ===========================================================================
+Case                   What it checks
+=====================  ===========================================================================
+vin_ramp               36 V to 60 V and back at 80 mV/us at 45 A: no fault event and no ADC fault,
+                       Vout within 1%, the duty word times Vin at 60 V within 2% of its value at
+                       36 V, and u within 330 LSB over the ramp
+vin_dip                48 V to 16.5 V in 20 us, held 150 us, back in 20 us, at 45 A with the
+                       transient response on: the duty word reaches its clamp, the input-limited
+                       flag is set, no transient entry, the flag clears within 20 us of Vin's
+                       return, Vout is back within 1% within 100 us of it and does not overshoot
+                       1%, no fault event
+vin_rail_high,         The Vin conversion held at 4095 or at 0 for 200 us while the source stays
+vin_rail_low           at 48 V: the auxiliary ADC warning is the only event and Vout stays within
+                       1%
+vin_source_steps       Source steps from 48 V to 40 V and from 40 V to 60 V at 45 A: deviation
+                       at most 360 mV and within 1% after at most 30 us, no fault event
+vin_source_load_step   The same source steps 2 us into a load step from 10 A to 50 A and into its
+                       release at 100 A/us, with the transient response on, to the same limits
+=====================  ===========================================================================
+
+The recovery figure of ``vin_dip`` is a requirement of the case itself, because the requirements
+give none for a dip. It is the 100 us that the earlier ``fault_vin_dip`` case held the recovery
+to, timed from the end of the rise.
+
+``make run-comp_s1 run-comp_s2`` passed 19 of 19 cases on each seed against the feed-forward RTL,
+with the RTL's assertions on. An earlier revision of the RTL stopped every case at its first
+sample on ``CompScaledFlight_A``, with every output equal to the model when the assertions were
+compiled out, and the RTL's assertion was corrected.
+
+The banks of the design script (see the compensator document, Bank design) were run only in two
+closed-loop cases, on the RTL before the feed-forward, with the bank lines of the expectation file
+replaced. ``trn_step_10_50`` passed: 101.4 mV and never outside 1% for the step, 236.6 mV and
+28.8 us for the release (141.4 mV and 23.3 us with the banks in use). ``seq_track_margin`` still
+failed, but margining now ends inside its band (12.111 V and 11.900 V 200 us after each commit,
+against 11.924 V after margining down with the banks in use), while tracking at 11.0 V gives
+11.052 V, tracking above the target 11.943 V and the release 11.940 V, against 40 mV bands.
+``top_loop``, ``top_seq``, the other ``top_trn_step`` cases and ``top_float_*`` were not run with
+these banks, so the suite keeps the banks in use.
 
 Test plan
 ---------
