@@ -166,6 +166,11 @@ Open cases, all kept in `dv/known_issues.txt`:
 
 Not done:
 
+- The compensator banks of `dv/scripts/comp_design.py`, designed in u for the fastest slowest
+  closed-loop pole (about 95 us at two to six phases against 170 us, see `doc/comp.rst`, Bank
+  design), are not in the generated files yet. Only `trn_step_10_50` (passed) and
+  `seq_track_margin` (margining passed, tracking still outside its band) have run with them,
+  on the RTL before the input feed-forward.
 - The mutant table has 30 rows. `make mutants` runs the rows of `qd_dpwm`, `qd_regs`,
   `qd_comp`, `qd_sample`, `qd_telem`, `qd_matrix` and `qd_offset`. The rows of `qd_fault`,
   `qd_seq`, `qd_phase` and `qd_transient` are not in the CI run yet, because those units still
