@@ -25,12 +25,15 @@ endtask
 `TB_CASE_PROCESS(vin_source_steps)
 `TB_CASE_PROCESS(vin_source_load_step)
 
-// Regulate at a source voltage and load with the reset fault responses, then clear the log
+// Regulate at a source voltage and load with the reset fault responses, then clear the log.
+// Power good is shortened to four master periods, because the transient unit arms on it.
 task automatic vin_start(real vin, real load, bit transient = 1'b0);
+  bit ok;
   vin_level_force = -1.0;
   loop_start(load, 20, 1'b0, vin);
   reset_responses();
   write_responses();
+  write_config(config_index("SEQ_PGOOD"), 32'h0004_0096);
 
   // The transient unit needs clean valley samples, as in the load-step cases
   if (transient) begin
@@ -40,6 +43,7 @@ task automatic vin_start(real vin, real load, bit transient = 1'b0);
   commit_and_wait("fault responses and transient response");
   apb.write(AddrIrqEnable, IrqAll);
   clocks(VinSettleUs * ClocksPerUs);
+  if (pgood !== 1'b1) wait_pgood(500, ok);
   fault_baseline();
   transient_entries = 0;
   $display("  regulating at %.1f V and %.0f A: Vout %.4f V, u %0d, duty word %0d, power good %b",
