@@ -535,28 +535,34 @@ with the RTL's assertions on. An earlier revision of the RTL stopped every case 
 sample on ``CompScaledFlight_A``, with every output equal to the model when the assertions were
 compiled out, and the RTL's assertion was corrected.
 
-``make run-top_vin`` was run once, in its three shards, and ``run-top_float_vin_low`` once, on the
-feed-forward RTL with ``CMP_CTRL.VIN_JUMP`` resetting to 256. In that run the sampling observer
-still expected the due tag of the 15-clock main path, so it reported every sample of every case as
-a due-tag error. The figures below are those of the cases' own checks.
+``make run-top_vin`` was run in its three shards, and ``run-top_float_vin_low`` once, on the
+feed-forward RTL with ``CMP_CTRL.VIN_JUMP`` resetting to 256. Shards 2 and 3 ran again after the
+cases shortened power good to four master periods, so that the transient unit is armed. In these
+runs the sampling observer still expected the due tag of the 15-clock main path, so it reported
+every sample of every case as a due-tag error. The figures below are those of the cases' own
+checks.
 
 =====================  ===========================================================================
 Case                   Figures
 =====================  ===========================================================================
 vin_ramp               Vout 11.9025 V to 12.0753 V, no fault event, duty word 21,892 at 36 V and
                        13,089 at 60 V (duty word times Vin 0.9965 of its 36 V value), but u moved
-                       from 16,095 to 16,682 (587 LSB, limit 330)
-vin_dip                duty word at its clamp 20.2 us into the dip and the input-limited flag set,
-                       but Vout fell to 9.61 V, every phase ran into its 18 A cycle-by-cycle limit,
-                       and ``FaultOcp`` of phase 5 started a hiccup that dropped Vout to 0 V
+                       from 16,095 to 16,682 (587 LSB, limit 330). Run before the power-good change
+vin_dip                With the transient unit armed: one transient entry during the fall, the
+                       duty word never reached its clamp and the flag was never set, and
+                       ``FaultUv`` started a hiccup that left Vout at 1.13 V. Before the
+                       power-good change (unit not armed) the duty word reached its clamp 20.2 us
+                       into the dip with the flag set, but every phase ran into its 18 A
+                       cycle-by-cycle limit as Vout fell to 9.61 V, and ``FaultOcp`` of phase 5
+                       started a hiccup
 vin_rail_high          auxiliary ADC warning 37.6 us after the code stuck, duty word 16,359 to
                        16,482 (16,420 before), Vout 11.9792 V to 12.0073 V, no other event
-vin_rail_low           the same figures as vin_rail_high
+vin_rail_low           the same figures as vin_rail_high. Run before the power-good change
 vin_source_steps       48 V to 40 V: 369.9 mV (limit 360), within 1% after 19.4 us. 40 V to 60 V:
                        291.6 mV, 24.2 us
-vin_source_load_step   596.7 mV and 36.0 us for the step with the source to 40 V, 661.5 mV and
-                       37.1 us for the release with the source to 60 V, with power good not yet
-                       risen, so the transient unit was not armed
+vin_source_load_step   353.6 mV and 31.4 us (limit 30) for the step with the source to 40 V, one
+                       transient entry, 546.8 mV and 60.0 us for the release with the source to
+                       60 V, two transient entries
 float_vin_low          720 latched duties within 0.551 LSB of the floating-point duty word
 =====================  ===========================================================================
 

@@ -138,13 +138,13 @@ Open cases, all kept in `dv/known_issues.txt`:
   12 V output droops to 11.70 V during the prebias measurement, and recharging it at full load
   holds phases 3 and 4 at the 18 A cycle-by-cycle limit until the fault latches (`float_full`,
   `loop_float`).
-- Input feed-forward (`top_vin`): a dip from 48 V to 16.5 V at 45 A holds the duty word at its
-  clamp and keeps the transient unit out, but the phases reach the 18 A cycle-by-cycle limit as
-  Vout sags to 9.6 V and an overcurrent hiccup follows (`vin_dip`). A source step from 48 V to
-  40 V deviates 369.9 mV with `CMP_CTRL.VIN_JUMP` at 256 (`vin_source_steps`), and the same
-  steps during a load step reach 596.7 mV and 661.5 mV (`vin_source_load_step`, run before
-  power good had risen). Over a 36 V to 60 V ramp u moves by 587 LSB against the 330 LSB that
-  `vin_ramp` allows, while the duty word follows Vin and no ADC fault is raised.
+- Input feed-forward (`top_vin`): in a dip from 48 V to 16.5 V in 20 us at 45 A the transient
+  unit enters during the fall, before the duty word reaches its clamp and the input-limited flag
+  is set, and an undervoltage hiccup follows (`vin_dip`). A source step from 48 V to 40 V
+  deviates 369.9 mV with `CMP_CTRL.VIN_JUMP` at 256 (`vin_source_steps`), and during a load step
+  the source steps take 31.4 us and 546.8 mV (`vin_source_load_step`). Over a 36 V to 60 V ramp
+  u moves by 587 LSB against the 330 LSB that `vin_ramp` allows, while the duty word follows Vin
+  and no ADC fault is raised.
 - Load transients: `qd_transient` re-arms only inside its exit window, so of five steps 10 us
   apart the third is left to the compensator, and overcurrent hiccups follow (`xient_repeat`).
 - Protection: a Vout code frozen under a reference step of 100 codes is found 151.41 us after
