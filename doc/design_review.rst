@@ -408,7 +408,8 @@ the input feed-forward of the compensator.
      - Every rule that watches the loop's activity takes the compensator output u, which does not
        move with Vin.
      - ``vin_ramp`` in ``top_vin``: 36 V to 60 V and back at 80 mV/us in regulation with a
-       noiseless Vout converter, no ADC fault, the duty word follows Vin while u stays put.
+       noiseless Vout converter, no ADC fault, the duty word follows Vin while u stays put. No
+       ADC fault was raised, but u moved by 587 LSB against the case's 330 (known issue).
    * - 37
      - Vin dips with the duty at its clamp. Vout sags, ``qd_transient`` enters on the undershoot
        and forces pulses past the clamp, hands back at the clamp and enters again, which can end
@@ -418,7 +419,8 @@ the input feed-forward of the compensator.
        ``qd_transient`` neither enters on an undershoot nor forces pulses while the flag is set.
      - ``vin_dip`` in ``top_vin``: 48 V to 16.5 V and back at 45 A, no transient entry, the flag
        clears within 20 us and Vout is within 1% within 100 us of Vin's return. Unit bench
-       ``input_limited``.
+       ``input_limited`` passes. ``vin_dip`` fails: the unit enters during the fall, before the
+       flag is set, and an undervoltage hiccup follows (known issue).
    * - 38
      - The Vin converter sticks at 4095 while Vin is 48 V. The rail codes pass the filter, the
        ratio falls to about 0.6 and the duty drops like a 40% line step, and the hold then keeps
@@ -427,5 +429,5 @@ the input feed-forward of the compensator.
      - Rail codes and implausible jumps never enter the Vin filter, the value used is clamped to
        the input range, and the last good value is held while the auxiliary ADC is faulted.
      - ``vin_rail_high`` and ``vin_rail_low`` in ``top_vin``: the auxiliary ADC fault is raised
-       and Vout stays within 1%. Unit bench ``vin_rails``, ``vin_jumps``, ``vin_hold`` and
-       ``vin_sweep``.
+       and Vout stays within 1%, which both cases meet. Unit bench ``vin_rails``, ``vin_jumps``,
+       ``vin_hold`` and ``vin_sweep``.
