@@ -535,7 +535,8 @@ with the RTL's assertions on. An earlier revision of the RTL stopped every case 
 sample on ``CompScaledFlight_A``, with every output equal to the model when the assertions were
 compiled out, and the RTL's assertion was corrected.
 
-``make run-top_vin`` was run in its three shards, and ``run-top_float_vin_low`` once, on the
+``make run-top_vin`` was run in its three shards, and ``run-top_float_vin_low``,
+``run-top_float_nominal`` and ``run-top_float_vin_high`` once, on the
 feed-forward RTL with ``CMP_CTRL.VIN_JUMP`` resetting to 256. Shards 2 and 3 ran again after the
 cases shortened power good to four master periods, so that the transient unit is armed. In these
 runs the sampling observer still expected the due tag of the 15-clock main path, so it reported
@@ -563,8 +564,13 @@ vin_source_steps       48 V to 40 V: 369.9 mV (limit 360), within 1% after 19.4 
 vin_source_load_step   353.6 mV and 31.4 us (limit 30) for the step with the source to 40 V, one
                        transient entry, 546.8 mV and 60.0 us for the release with the source to
                        60 V, two transient entries
-float_vin_low          720 latched duties within 0.551 LSB of the floating-point duty word
+float_vin_low          720 latched duties within 0.551 LSB of the floating-point duty word (36 V)
+float_nominal          720 latched duties within 0.559 LSB (48 V)
+float_vin_high         720 latched duties within 0.739 LSB (60 V)
 =====================  ===========================================================================
+
+The three float points pass their replay. Their ``loop_float`` cases fail on the due-tag errors
+alone, with no other error. ``top_float_light`` and ``top_float_full`` were not run.
 
 The banks of the design script (see the compensator document, Bank design) were run only in two
 closed-loop cases, on the RTL before the feed-forward, with the bank lines of the expectation file

@@ -106,7 +106,7 @@ requirements.
 | No missed update in fault-free tests | 0 in every fault-free top-level case | `make test` (top_*) |
 | 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | Vout 11.986 to 12.011 V (largest deviation 0.12%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
 | Real 15% overvoltage during spikes trips within 2 us | safe state 0.014 us after the onset, also with an inverter strobe at the same time | `make test` (top_fault_spike) |
-| Steady-state duty within 2 LSB of the floating-point model | every duty latched over 120 master periods within 0.568 LSB (48 V, 10 A), 0.559 LSB (48 V, 45 A), 0.408 LSB (36 V, 45 A) and 0.351 LSB (60 V, 45 A) of the floating-point compensator fed with the same samples and preloads. Not measured at 60 A, where the integrated design trips in the start (known issue) | `make test` (top_float_*) |
+| Steady-state duty within 2 LSB of the floating-point model | with the input feed-forward, every duty word latched over 120 master periods within 0.551 LSB (36 V, 45 A), 0.559 LSB (48 V, 45 A) and 0.739 LSB (60 V, 45 A) of the floating-point compensator and feed-forward fed with the same samples, Vin samples and preloads. 10 A and 60 A not measured with the feed-forward | `make run-top_float_vin_low`, `run-top_float_nominal`, `run-top_float_vin_high` |
 | 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 115.3 mV at 36 V, 116.0 mV at 60 V and 114.0 mV at 40 V with the slowest Vout conversion, Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 212.3 mV and 21.8 us at 36 V, 187.4 mV and 25.8 us at 60 V, 128.6 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 35.8 us at 60 V (`xient_vin_high`) | `make test` (top_trn_step, top_xient) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 3.578 A, 1.501 times the minimum. Five phases 1.539 times (missed), four phases at 40 V 1.169 times (missed) | `make test` (top_ripple) |
