@@ -113,6 +113,7 @@ top_trn_step_SHARDS := 4
 top_xient_SHARDS := 9
 top_audit_SHARDS := 3
 top_phase_SHARDS := 4
+top_vin_SHARDS := 3
 SHARD_NUMBERS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
 test_parts = $(if $($1_SHARDS),$(addprefix $1@,$(wordlist 1,$($1_SHARDS),$(SHARD_NUMBERS))),$1)
 TEST_PARTS = $(foreach test,$(TESTS),$(call test_parts,$(test)))
