@@ -62,6 +62,8 @@ Field                  Register        Meaning
                        .SETTLE
 ``measure_periods``    OFS_CTRL        Clean windows summed per measurement (0 is read as 1)
                        .MEASURE
+``repeat_margin``      OFS_CTRL        Improvement, in summed estimate LSBs, past which a better
+                       .MARGIN         step is repeated
 ``delta_init``         OFS_STEP        First step of a descent, in 1/65536 of the period
                        .DELTA_INIT
 ``delta_floor``        OFS_STEP.FLOOR  Smallest step that halving reaches
@@ -72,7 +74,9 @@ Field                  Register        Meaning
 =====================  ==============  ===============================================================
 
 The step reset value of 1023 is just under 1/64 of the period. Every field is read in the clock
-in which the rule below uses it.
+in which the rule below uses it. The reset values of ``settle_periods`` (0), ``measure_periods``
+(2) and ``repeat_margin`` (4) come from the trial budget below. ``window_guard`` resets to 0
+because any guard excludes the shed-to-four optimum (see `Trial budget`_).
 
 The estimate uses only periods in which no cluster sum was tainted. A valley sample is taken
 ``iph_lead`` clocks before its turn-on, and it is tainted when it falls inside the blanking window
@@ -186,9 +190,15 @@ which the first sum of a later period arrives on ``cluster_i``, and that sum ope
 its own period. A window is clean when none of its sums was tainted and the sum that closed it
 belongs to period m + 1. Its estimate is
 
-``E = min(max - min, 65535)``
+``E = min(floor(min(max - min, 65535) * S(P) / 2^15), 65535)``
 
-over every value contributed to the window (at least the opening sum, when it is untainted). The
+over every value contributed to the window (at least the opening sum, when it is untainted). P
+is the length of the window's master period, which is ``timebase_i.period`` in the clock of the
+master start that began it (1200 before the first master start). S is a constant table of the
+period, ``S(P) = floor((1200 * 2^16 + P) / (2 P))``, that is 2^15 * 1200 / P rounded, for P from
+1136 to 1263, and P outside that range uses the nearest entry. Every interval of the ripple
+scales with the period, so the table removes the part of a window's estimate that comes from
+spread-spectrum dither, and S(1200) = 2^15 leaves the estimate unchanged without dither. The
 result of a window whose closing sum arrived in clock t is passed to the descent in clock
 t + 16 (``EstimateLatency``). A window that is not clean is passed as not clean, and a window
 with no contribution is never clean.
@@ -197,20 +207,33 @@ Descent
 -------
 
 The descent is bounded coordinate descent over the offsets of the active phases. The lowest
-active phase is held, and the other active phases, the free phases, are stepped one at a time by
-plus or minus delta. A sweep measures the accepted offsets once (the baseline) and then tries
-the candidates of every free phase in increasing phase order:
+active phase is held, and the other active phases, the free phases, are stepped by plus or minus
+delta. A sweep measures the accepted offsets once (the baseline) and then takes the free phases
+in increasing phase order. Each free phase k is stepped in two ways, one after the other:
 
-#. ``accepted_k + delta`` for free phase k, modulo 2^16,
-#. ``accepted_k - delta``, only when the first one was rejected or not better.
+#. alone, so that the gaps on both sides of phase k change,
+#. together with every active phase above it, so that only the gap between phase k and the
+   active phase below it changes. The highest free phase skips this way, because it would move
+   the same set.
 
-A candidate differs from the accepted offsets in phase k only. It is better when its
-measurement is strictly below the measurement that the accepted offsets hold (the baseline, or
-the last better candidate). A better candidate becomes the accepted offsets, and its
-measurement the new reference. After the last candidate the sweep ends. When no candidate of
-the sweep was better and delta is above ``delta_floor``, delta becomes
-``max(delta >> 1, delta_floor)``. A new sweep then starts with a new baseline, so the descent
-keeps tracking the optimum as the duty moves.
+Both ways are needed because on the coupled array the optimum of one gap depends on its
+neighbours, and a descent that moves single phases only stops short of it (1.48 times the
+minimum in the shed-to-four case of the plant model). Each way tries these candidates, each
+moved phase j by the same step and modulo 2^16:
+
+#. ``accepted_j + delta``,
+#. ``accepted_j - delta``, only when no ``+`` candidate of this way was better.
+
+A candidate is better when its measurement is strictly below the measurement that the accepted
+offsets hold (the baseline, or the last better candidate). A better candidate becomes the
+accepted offsets, and its measurement the new reference. When it is also lower than the
+reference by more than ``repeat_margin``, the same way and direction are tried again from the
+new accepted offsets. Otherwise, and after a candidate that is rejected or not better in the
+``-`` direction or after a better one, the descent goes on to the next way or phase. After the
+last candidate of the highest free phase the sweep ends. When no candidate of the sweep was
+better and delta is above ``delta_floor``, delta becomes ``max(delta >> 1, delta_floor)``. A new
+sweep then starts with a new baseline, so the descent keeps tracking the optimum as the duty
+moves.
 
 The step used by a candidate is ``min(delta, delta_init)``, so a lower ``delta_init`` committed
 during a descent takes effect at once. A candidate whose step is 0 is rejected.
@@ -243,11 +266,11 @@ Sweep starts in clock c                   The baseline offsets are the target fr
 Measurement ends in clock e               The result is compared in clock e, a better candidate
                                           is accepted from clock e + 1, and the next candidate
                                           check starts in clock e + 1
-Candidate check starts in clock c0        It takes ``CheckClocks = 16`` clocks. The successor of
+Candidate check starts in clock c0        It takes ``CheckClocks = 80`` clocks. The successor of
                                           a rejected candidate starts its check in clock
-                                          c0 + 16. A candidate that passes is the target from
-                                          clock c0 + 16
-Last candidate measured (ends in e) or    The next sweep starts in clock e + 1, or c0 + 16
+                                          c0 + 80. A candidate that passes is the target from
+                                          clock c0 + 80
+Last candidate measured (ends in e) or    The next sweep starts in clock e + 1, or c0 + 80
 rejected (check from c0)
 ========================================  =========================================================
 
@@ -260,13 +283,14 @@ Candidate rejection
 A candidate is rejected, without being applied, when either rule below holds. The inputs are
 read in clock c0, the first clock of its check, except the active set, which is the sweep's.
 
-Bound. The signed 16-bit difference of the candidate offset and the bank offset of its phase is
-below ``-bound`` or above ``bound``.
+Bound. For some moved phase, the signed 16-bit difference of the candidate offset and the bank
+offset of that phase is below ``-bound`` or above ``bound``.
 
 Sample window. A sampling instant of one active phase falls inside the blanking window of an edge
 of another active phase, widened by ``window_guard`` clocks on each side, while the two edges
-behind them are far enough apart to be sampled in different clusters. One of the two phases is
-the stepped phase. The unit places the edges as ``qd_dpwm`` does, with P = ``timebase_i.period``,
+behind them are far enough apart to be sampled in different clusters. Exactly one of the two
+phases is a moved phase, because the distances within the moved set and within the held set do
+not change. The unit places the edges as ``qd_dpwm`` does, with P = ``timebase_i.period``,
 ``on_k = timing_i[k].on_time`` and the candidate offsets o_k:
 
 #. ``s_k = floor(o_k * P / 65536)``.
@@ -279,7 +303,7 @@ the stepped phase. The unit places the edges as ``qd_dpwm`` does, with P = ``tim
 A phase with ``on_k`` of 0 has no edges and no instants. Let G be ``window_guard``, b and a the
 ``own_before`` and ``own_after`` settings, and ``tr = max(dead_rise, 16)`` and
 ``tf = max(dead_fall, 16)``. Take an edge X of phase j and an instant Y of phase k, where j and k
-are active and different and one of them is the stepped phase, and let Z be the edge of phase k
+are active and exactly one of them is moved, and let Z be the edge of phase k
 that Y belongs to. With ``d = (Y - X) mod 16 P`` and ``e = (Z - X) mod 16 P``, the candidate is
 rejected when both of the following hold:
 
@@ -290,22 +314,68 @@ rejected when both of the following hold:
 Edges closer than M share one cluster, whose samples are taken before the first and after the
 last of them, so they never blank each other's samples.
 
+The check runs on one set of subtractors. It places one phase per clock in check clocks 1 to 6
+and then takes one pair of phases (a below b) and one pair of their edges per clock in check
+clocks 16 to 75, 60 steps in all, in the order a, b, edge of a (turn-on first), edge of b
+(turn-on first). The order does not change the verdict, which is the OR of every step.
+
 Starting and stopping
 ~~~~~~~~~~~~~~~~~~~~~
 
 The descent runs only while ``enable`` is high, a bank has been loaded, no load is pending or
-running, and ``pause_i`` is low. In any other clock it stops at once: the running measurement
-or check is dropped, the target becomes the accepted offsets (the bank offsets while ``enable``
-is low), and delta keeps its value. In the first clock in which every condition holds again, a
-new sweep starts. The load commit sets delta to ``delta_init``, so the step size restarts after
+running, ``pause_i`` is low, and ``active_i`` equals the active set of the running sweep (a
+clock with no sweep running has no such condition). In any other clock it stops at once: the
+running measurement or check is dropped, the target becomes the accepted offsets (the bank
+offsets while ``enable`` is low), and delta keeps its value. In the first clock in which every
+condition holds again, a new sweep starts. A trial in progress at a mask change is therefore
+reverted before the load request of the new set arrives, and a write-back stores only offsets
+that were measured better than their predecessors. The load commit sets delta to ``delta_init``, so the step size restarts after
 every mask change. ``pause_i`` is driven high in transient mode and in diode emulation.
+
+Trial budget
+------------
+
+The shed-to-four target allows 300 master periods from the shed to the end of the descent, so the
+trial length is set from the number of trials the descent needs. A trial takes
+``3 + S + Q`` master periods: the apply period, one period for the step to settle, S more
+settle periods, Q measured periods, and the period in which the last result arrives and the next
+candidate is checked. With the reset values (S = 0, Q = 2) a trial is 5 periods, and 60 trials
+fit into 300 periods.
+
+The Python model of the descent (``make ripple-check``) runs these rules with the reset
+settings on the estimate of the plant, noiseless, from the evenly spaced bank that the
+ripple tests write, and counts the measurements (baselines included) until the true ripple at
+the accepted offsets is within 10% of the plant's brute-force minimum:
+
+=====================  ======  ======  ===============  ==========  ==========================
+Case                   Mask    Duty    Even bank        Trials      After 60 trials
+=====================  ======  ======  ===============  ==========  ==========================
+Shed to four, 48 V     0x0F    0.25    1.567 times      25          1.011 times
+Shed to five, 48 V     0x1F    0.25    1.754 times      24          1.033 times
+Four phases, 40 V      0x0F    0.30    1.581 times      17          1.051 times
+=====================  ======  ======  ===============  ==========  ==========================
+
+The largest count, 25, uses 125 of the 300 periods. Q = 2 averages the quantization of the
+current sums, and ``repeat_margin`` = 4 (two LSBs per measured period) keeps a repeat from
+following that noise. S = 0 relies on the volt-second neutral offset transition of ``qd_dpwm``.
+
+The sample-window rule limits what the descent can reach. At 25% duty with four phases the turn-off
+of each phase meets the turn-on of the next, and the optimum moves one of these pairs 15 to 30
+clocks apart. A pair between M and about 40 clocks apart puts a sampling instant in a blanking
+window and is rejected, so a guard of 4 clocks (M = 12 clocks) leaves 1.164 times the minimum as
+the best allowed point, while a guard of 0 (M = 16 clocks) allows 1.018 times. The best allowed
+point also depends on the duty: with a guard of 0 it is 1.105 times at a duty of 0.2545 and 1.195
+times at 0.245. These figures come from a grid search over the three free offsets at one-clock
+steps within ``bound`` of the even bank.
 
 Assertions
 ----------
 
 The unit checks, as concurrent assertions, that ``offset_o`` changes only in the clock after a
-master start, that every applied candidate lies within ``bound`` of its bank offset and differs
-from the accepted offsets by at most ``delta_init`` in one phase, that the load port never
+master start, that every applied candidate lies within ``bound`` of its bank offset in every
+moved phase, that it differs from the accepted offsets by exactly the step (at most
+``delta_init``) in every moved phase and nowhere else, that a measured trial differs from the
+accepted offsets only in its moved phases, that the load port never
 requests in more than ``StoreBurstMax`` consecutive clocks and only below address 384, and that
 every output is known outside reset.
 
