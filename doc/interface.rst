@@ -470,9 +470,9 @@ Word  Address  Name          Reset
 28    0x1B8    CMP_B1_A2     0x00000000
 29    0x1BC    CMP_B1_A3     0x00000000
 30    0x1C0    MTX_CTRL      0x00000080
-31    0x1D0    OFS_CTRL      0x00040400
+31    0x1D0    OFS_CTRL      0x04020000
 32    0x1D4    OFS_STEP      0x004003FF
-33    0x1D8    OFS_BOUND     0x00041000
+33    0x1D8    OFS_BOUND     0x00001000
 34    0x1E0    TRN_CTRL      0x09600000
 35    0x1E4    TRN_ENTER     0x00001900
 36    0x1E8    TRN_EXIT      0x00000C80
@@ -560,12 +560,13 @@ MTX_CTRL      7:4      SHIFT         8           ``matrix.gain_shift``
 MTX_CTRL      31:16    GAIN          0           ``matrix.gain``
 OFS_CTRL      0        EN            0           ``offset.enable``
 OFS_CTRL      1        WRITEBACK     0           ``offset.writeback``
-OFS_CTRL      13:8     SETTLE        4           ``offset.settle_periods``
-OFS_CTRL      21:16    MEASURE       4           ``offset.measure_periods``
+OFS_CTRL      13:8     SETTLE        0           ``offset.settle_periods``
+OFS_CTRL      21:16    MEASURE       2           ``offset.measure_periods``
+OFS_CTRL      31:24    MARGIN        4           ``offset.repeat_margin``
 OFS_STEP      9:0      DELTA_INIT    1023        ``offset.delta_init``
 OFS_STEP      25:16    FLOOR         64          ``offset.delta_floor``
 OFS_BOUND     15:0     BOUND         4096        ``offset.bound``
-OFS_BOUND     23:16    GUARD         4           ``offset.window_guard``
+OFS_BOUND     23:16    GUARD         0           ``offset.window_guard``
 TRN_CTRL      0        EN            0           ``transient.enable``
 TRN_CTRL      27:16    MAX_ON        2400        ``transient.max_on``
 TRN_ENTER     17:0     ENTER_THR     6400        ``transient.enter_thr``

@@ -42,9 +42,9 @@ config_word_t config_words[NumConfigWords] = '{
     '{"CMP_B1_A2", 12'h1B8, 32'h0000_0000, 32'h00FF_FFFF},
     '{"CMP_B1_A3", 12'h1BC, 32'h0000_0000, 32'h00FF_FFFF},
     '{"MTX_CTRL", 12'h1C0, 32'h0000_0080, 32'hFFFF_00F1},
-    '{"OFS_CTRL", 12'h1D0, 32'h0004_0400, 32'h003F_3F03},
+    '{"OFS_CTRL", 12'h1D0, 32'h0402_0000, 32'hFF3F_3F03},
     '{"OFS_STEP", 12'h1D4, 32'h0040_03FF, 32'h03FF_03FF},
-    '{"OFS_BOUND", 12'h1D8, 32'h0004_1000, 32'h00FF_FFFF},
+    '{"OFS_BOUND", 12'h1D8, 32'h0000_1000, 32'h00FF_FFFF},
     '{"TRN_CTRL", 12'h1E0, 32'h0960_0000, 32'h0FFF_0001},
     '{"TRN_ENTER", 12'h1E4, 32'h0000_1900, 32'h0003_FFFF},
     '{"TRN_EXIT", 12'h1E8, 32'h0000_0C80, 32'h0003_FFFF},
@@ -215,6 +215,7 @@ function automatic qd_cfg_t words_to_cfg(logic [31:0] w[NumConfigWords]);
   cfg.offset.writeback = w[31][1];
   cfg.offset.settle_periods = w[31][13:8];
   cfg.offset.measure_periods = w[31][21:16];
+  cfg.offset.repeat_margin = w[31][31:24];
   cfg.offset.delta_init = w[32][9:0];
   cfg.offset.delta_floor = w[32][25:16];
   cfg.offset.bound = w[33][15:0];

@@ -26,7 +26,6 @@ module qd_offset
 
   localparam int unsigned DeltaW = 10;
   localparam int unsigned SettleW = 6;
-  localparam int unsigned CheckCountW = 4;
   localparam int unsigned DirtyW = 5;
   localparam logic [DirtyW-1:0] DirtyMax = DirtyW'(16);
   localparam offset_t [NumPhases-1:0] EvenOffsets = {
@@ -36,65 +35,69 @@ module qd_offset
   typedef logic [MeasureW-1:0] measure_t;
 
   // Estimate and bank store
-  logic           [  PeriodIdW-1:0] period;
-  offset_result_t                   result;
-  logic                             commit;
-  offset_t        [  NumPhases-1:0] staged;
-  offset_t        [  NumPhases-1:0] bank;
-  logic                             loaded;
-  logic                             busy;
+  logic           [PeriodIdW-1:0] period;
+  offset_result_t                 result;
+  logic                           commit;
+  offset_t        [NumPhases-1:0] staged;
+  offset_t        [NumPhases-1:0] bank;
+  logic                           loaded;
+  logic                           busy;
 
   // Descent state
-  offset_state_e                    state_q;
-  offset_state_e                    state_d;
-  offset_t        [  NumPhases-1:0] accepted_q;
-  offset_t        [  NumPhases-1:0] trial_q;
-  logic                             measuring_q;
-  logic                             baseline_q;
-  phase_mask_t                      free_q;
-  phase_mask_t                      sweep_active_q;
-  logic           [  PhaseIdxW-1:0] cursor_q;
-  logic                             down_q;
-  logic                             improved_q;
-  logic                             any_free_held_q;
-  logic           [     DeltaW-1:0] delta_q;
-  logic           [    SettleW-1:0] settle_q;
-  logic           [    SettleW-1:0] measure_q;
-  logic           [  PeriodIdW-1:0] first_q;
-  logic           [    SettleW-1:0] count_q;
-  measure_t                         total_q;
-  measure_t                         reference_q;
-  logic signed    [     MeasureW:0] headroom_q;
-  logic           [CheckCountW-1:0] check_count_q;
-  offset_t                          candidate_q;
-  offset_t        [  NumPhases-1:0] offset_q;
+  offset_state_e                  state_q;
+  offset_state_e                  state_d;
+  offset_t        [NumPhases-1:0] accepted_q;
+  offset_t        [NumPhases-1:0] trial_q;
+  logic                           measuring_q;
+  logic                           baseline_q;
+  phase_mask_t                    free_q;
+  phase_mask_t                    sweep_active_q;
+  logic           [PhaseIdxW-1:0] cursor_q;
+  logic                           down_q;
+  logic                           group_q;
+  logic                           phase_better_q;
+  logic                           improved_q;
+  logic                           any_free_held_q;
+  logic           [   DeltaW-1:0] delta_q;
+  logic           [  SettleW-1:0] settle_q;
+  logic           [  SettleW-1:0] measure_q;
+  logic           [PeriodIdW-1:0] first_q;
+  logic           [  SettleW-1:0] count_q;
+  measure_t                       total_q;
+  measure_t                       reference_q;
+  logic signed    [   MeasureW:0] headroom_q;
+  logic                           checking_q;
+  offset_t        [NumPhases-1:0] candidate_q;
+  offset_t        [NumPhases-1:0] offset_q;
 
   // Descent decisions
-  logic                             run;
-  logic                             sweep_start;
-  phase_mask_t                      free_now;
-  logic           [  PhaseIdxW-1:0] first_free;
-  logic                             any_free;
-  logic           [  PhaseIdxW-1:0] next_free;
-  logic                             more_free;
-  logic                             counted;
-  measure_t                         total_next;
-  logic                             measure_done;
-  logic                             unclean;
-  logic                             abandon;
-  logic           [     DirtyW-1:0] dirty_q;
-  logic                             better;
-  logic                             check_start;
-  logic                             check_done;
-  logic                             check_pass;
-  logic           [     DeltaW-1:0] step;
-  offset_t                          candidate;
-  offset_t        [  NumPhases-1:0] candidate_set;
-  logic                             advance;
-  logic                             advance_better;
-  logic                             sweep_end;
-  offset_t        [  NumPhases-1:0] target;
-  logic           [     DeltaW-1:0] delta_half;
+  logic                           run;
+  logic                           sweep_start;
+  phase_mask_t                    free_now;
+  logic           [PhaseIdxW-1:0] first_free;
+  logic                           any_free;
+  logic           [PhaseIdxW-1:0] next_free;
+  logic                           more_free;
+  logic                           counted;
+  measure_t                       total_next;
+  logic                           measure_done;
+  logic                           unclean;
+  logic                           abandon;
+  logic           [   DirtyW-1:0] dirty_q;
+  logic                           better;
+  logic                           repeat_step;
+  logic                           mask_moved;
+  logic                           check_start;
+  logic                           check_done;
+  logic                           check_pass;
+  logic           [   DeltaW-1:0] step;
+  phase_mask_t                    moved;
+  offset_t        [NumPhases-1:0] candidate_set;
+  logic                           advance;
+  logic                           advance_better;
+  logic                           sweep_end;
+  offset_t        [NumPhases-1:0] target;
+  logic           [   DeltaW-1:0] delta_half;
 
   // Estimate the ripple of every master period
   qd_offset_est u_est (
@@ -135,26 +138,26 @@ module qd_offset
   end
 
   qd_offset_check u_check (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (check_start),
-      .offsets_i    (candidate_set),
-      .phase_i      (cursor_q),
-      .bank_offset_i(bank[cursor_q]),
-      .bound_i      (cfg_i.bound),
-      .step_zero_i  (step == '0),
-      .active_i     (sweep_active_q),
-      .period_i     (timebase_i.period),
-      .on_time_i    (on_time),
-      .mode_i       (cfg_dpwm_i.mode),
-      .lead_i       (cfg_sample_i.iph_lead),
-      .guard_i      (cfg_i.window_guard),
-      .own_before_i (cfg_sample_i.own_before),
-      .own_after_i  (cfg_sample_i.own_after),
-      .dead_rise_i  (cfg_dpwm_i.dead_rise),
-      .dead_fall_i  (cfg_dpwm_i.dead_fall),
-      .done_o       (check_done),
-      .pass_o       (check_pass)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (check_start),
+      .offsets_i   (candidate_set),
+      .moved_i     (moved),
+      .bank_i      (bank),
+      .bound_i     (cfg_i.bound),
+      .step_zero_i (step == '0),
+      .active_i    (sweep_active_q),
+      .period_i    (timebase_i.period),
+      .on_time_i   (on_time),
+      .mode_i      (cfg_dpwm_i.mode),
+      .lead_i      (cfg_sample_i.iph_lead),
+      .guard_i     (cfg_i.window_guard),
+      .own_before_i(cfg_sample_i.own_before),
+      .own_after_i (cfg_sample_i.own_after),
+      .dead_rise_i (cfg_dpwm_i.dead_rise),
+      .dead_fall_i (cfg_dpwm_i.dead_fall),
+      .done_o      (check_done),
+      .pass_o      (check_pass)
   );
 
   // Find the held and free phases
@@ -183,20 +186,28 @@ module qd_offset
     end
   end
 
-  // Build the candidate of the cursor phase
+  // Move the cursor phase alone, or with every active phase above it
   always_comb begin
     step = (delta_q < cfg_i.delta_init) ? delta_q : cfg_i.delta_init;
-    candidate = down_q ? accepted_q[cursor_q] - OffsetW'(step) :
-        accepted_q[cursor_q] + OffsetW'(step);
-    candidate_set = accepted_q;
-    candidate_set[cursor_q] = candidate;
+    for (int k = 0; k < NumPhases; k++) begin
+      moved[k] = sweep_active_q[k] && ((PhaseIdxW'(k) == cursor_q) ||
+          (group_q && (PhaseIdxW'(k) > cursor_q)));
+      if (!moved[k]) begin
+        candidate_set[k] = accepted_q[k];
+      end else if (down_q) begin
+        candidate_set[k] = accepted_q[k] - OffsetW'(step);
+      end else begin
+        candidate_set[k] = accepted_q[k] + OffsetW'(step);
+      end
+    end
   end
 
   // Decide the descent steps of this clock
   always_comb begin
-    run = cfg_i.enable && loaded && !busy && !pause_i;
+    mask_moved = (state_q != OfsOff) && (active_i != sweep_active_q);
+    run = cfg_i.enable && loaded && !busy && !pause_i && !mask_moved;
     sweep_start = run && ((state_q == OfsOff) || (state_q == OfsSweep));
-    check_start = run && (state_q == OfsCheck) && (check_count_q == '0);
+    check_start = run && (state_q == OfsCheck) && !checking_q;
 
     counted = run && (state_q == OfsMeasure) && result.valid && result.clean &&
         !(($signed(result.period - first_q)) < 0);
@@ -206,12 +217,14 @@ module qd_offset
         !(($signed(result.period - first_q)) < 0);
     abandon = unclean && ((dirty_q + DirtyW'(1)) >= DirtyMax);
     better = !baseline_q && ($signed((MeasureW + 1)'(result.estimate)) < headroom_q);
+    repeat_step = measure_done && better && (($signed((MeasureW + 1)'(result.estimate)) + $signed(
+                                              (MeasureW + 1)'(cfg_i.repeat_margin))) < headroom_q);
 
-    advance = ((measure_done || abandon) && !baseline_q) ||
+    advance = (((measure_done && !repeat_step) || abandon) && !baseline_q) ||
         (run && (state_q == OfsCheck) && check_done && !check_pass);
     advance_better = measure_done && better;
     sweep_end = (measure_done && baseline_q && !any_free_held_q) ||
-        (advance && (advance_better || down_q) && !more_free);
+        (advance && (advance_better || down_q || phase_better_q) && !more_free);
 
     delta_half = delta_q >> 1;
   end
@@ -263,6 +276,8 @@ module qd_offset
       any_free_held_q <= 1'b0;
       cursor_q        <= '0;
       down_q          <= 1'b0;
+      group_q         <= 1'b0;
+      phase_better_q  <= 1'b0;
       improved_q      <= 1'b0;
       delta_q         <= '0;
       settle_q        <= '0;
@@ -273,8 +288,8 @@ module qd_offset
       total_q         <= '0;
       reference_q     <= '0;
       headroom_q      <= '0;
-      check_count_q   <= '0;
-      candidate_q     <= '0;
+      checking_q      <= 1'b0;
+      candidate_q     <= EvenOffsets;
     end else begin
       state_q <= state_d;
 
@@ -287,8 +302,8 @@ module qd_offset
       end
 
       if (!run) begin
-        measuring_q   <= 1'b0;
-        check_count_q <= '0;
+        measuring_q <= 1'b0;
+        checking_q  <= 1'b0;
       end else if (sweep_start) begin
         trial_q         <= accepted_q;
         measuring_q     <= 1'b1;
@@ -298,10 +313,12 @@ module qd_offset
         any_free_held_q <= any_free;
         cursor_q        <= first_free;
         down_q          <= 1'b0;
+        group_q         <= 1'b0;
+        phase_better_q  <= 1'b0;
         improved_q      <= 1'b0;
         settle_q        <= cfg_i.settle_periods;
         measure_q       <= (cfg_i.measure_periods == '0) ? SettleW'(1) : cfg_i.measure_periods;
-        check_count_q   <= '0;
+        checking_q      <= 1'b0;
       end else begin
         case (state_q)
           OfsApply: begin
@@ -331,24 +348,24 @@ module qd_offset
                 reference_q <= total_next;
               end
               if (better) begin
-                accepted_q[cursor_q] <= candidate_q;
-                improved_q <= 1'b1;
+                accepted_q     <= trial_q;
+                improved_q     <= 1'b1;
+                phase_better_q <= 1'b1;
               end
               baseline_q <= 1'b0;
             end
           end
           OfsCheck: begin
-            check_count_q <= check_count_q + CheckCountW'(1);
             if (check_start) begin
-              candidate_q <= candidate;
+              candidate_q <= candidate_set;
+              checking_q  <= 1'b1;
             end
             if (check_done) begin
-              check_count_q <= '0;
+              checking_q <= 1'b0;
             end
             if (check_done && check_pass) begin
-              trial_q           <= accepted_q;
-              trial_q[cursor_q] <= candidate_q;
-              measuring_q       <= 1'b1;
+              trial_q     <= candidate_q;
+              measuring_q <= 1'b1;
             end
           end
           default: ;
@@ -356,12 +373,18 @@ module qd_offset
 
         // Move the cursor to the next candidate
         if (advance) begin
-          check_count_q <= '0;
-          if (!down_q && !advance_better) begin
+          checking_q <= 1'b0;
+          if (!down_q && !advance_better && !phase_better_q) begin
             down_q <= 1'b1;
+          end else if (!group_q && more_free) begin
+            down_q         <= 1'b0;
+            group_q        <= 1'b1;
+            phase_better_q <= 1'b0;
           end else begin
-            down_q   <= 1'b0;
-            cursor_q <= next_free;
+            down_q         <= 1'b0;
+            group_q        <= 1'b0;
+            phase_better_q <= 1'b0;
+            cursor_q       <= next_free;
           end
         end
 
@@ -400,10 +423,11 @@ module qd_offset
   assign ready_o = !busy;
 
   // Invariants of the descent
-  offset_t [NumPhases-1:0] bank_at_check_q;
-  offset_t                 bound_at_check_q;
-  logic    [   DeltaW-1:0] step_at_check_q;
-  logic    [   DeltaW-1:0] delta_init_at_check_q;
+  offset_t     [NumPhases-1:0] bank_at_check_q;
+  offset_t                     bound_at_check_q;
+  logic        [   DeltaW-1:0] step_at_check_q;
+  logic        [   DeltaW-1:0] delta_init_at_check_q;
+  phase_mask_t                 moved_at_check_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -411,11 +435,13 @@ module qd_offset
       bound_at_check_q      <= '0;
       step_at_check_q       <= '0;
       delta_init_at_check_q <= '0;
+      moved_at_check_q      <= '0;
     end else if (check_start) begin
       bank_at_check_q       <= bank;
       bound_at_check_q      <= cfg_i.bound;
       step_at_check_q       <= step;
       delta_init_at_check_q <= cfg_i.delta_init;
+      moved_at_check_q      <= moved;
     end
   end
 
@@ -425,25 +451,35 @@ module qd_offset
     return diff[OffsetW-1] ? (OffsetW + 1)'(0) - {1'b1, diff} : {1'b0, diff};
   endfunction
 
+  logic candidate_in_bound;
+  logic candidate_in_step;
   logic trial_others_held;
 
   always_comb begin
-    trial_others_held = 1'b1;
+    candidate_in_bound = 1'b1;
+    candidate_in_step  = (step_at_check_q <= delta_init_at_check_q) && (step_at_check_q != '0);
+    trial_others_held  = 1'b1;
     for (int k = 0; k < NumPhases; k++) begin
-      if ((PhaseIdxW'(k) != cursor_q) && (trial_q[k] != accepted_q[k])) begin
+      if (moved_at_check_q[k]) begin
+        if (distance(candidate_q[k], bank_at_check_q[k]) > {1'b0, bound_at_check_q}) begin
+          candidate_in_bound = 1'b0;
+        end
+        if (distance(candidate_q[k], accepted_q[k]) != (OffsetW + 1)'(step_at_check_q)) begin
+          candidate_in_step = 1'b0;
+        end
+      end else if (candidate_q[k] != accepted_q[k]) begin
+        candidate_in_step = 1'b0;
+      end
+      if (!moved_at_check_q[k] && (trial_q[k] != accepted_q[k])) begin
         trial_others_held = 1'b0;
       end
     end
   end
 
   `QD_ASSERT(OffsetAtBoundary_A, (offset_q != $past(offset_q)) |-> $past(timebase_i.master_start))
-  `QD_ASSERT(CandidateBound_A, (check_done && check_pass) |-> (distance(
-                               candidate_q, bank_at_check_q[cursor_q]) <= {1'b0, bound_at_check_q}))
-  `QD_ASSERT(
-      CandidateStep_A,
-      (check_done && check_pass) |-> ((step_at_check_q <= delta_init_at_check_q) && (step_at_check_q != '0) && (distance(
-      candidate_q, accepted_q[cursor_q]) <= (OffsetW + 1)'(step_at_check_q))))
-  `QD_ASSERT(TrialOnePhase_A, (run && measuring_q && !baseline_q) |-> trial_others_held)
+  `QD_ASSERT(CandidateBound_A, (check_done && check_pass) |-> candidate_in_bound)
+  `QD_ASSERT(CandidateStep_A, (check_done && check_pass) |-> candidate_in_step)
+  `QD_ASSERT(TrialGroup_A, (run && measuring_q && !baseline_q) |-> trial_others_held)
   `QD_ASSERT_KNOWN(OffsetKnown_A, offset_o)
   `QD_ASSERT_KNOWN(ReadyKnown_A, ready_o)
 

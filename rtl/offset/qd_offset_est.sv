@@ -32,7 +32,15 @@ module qd_offset_est
 
   // Pipeline delay from the closing sum to the result
   localparam int unsigned FoldStage = 8;
-  localparam int unsigned ResultDelay = EstimateLatency - FoldStage - 1;
+  localparam int unsigned ResultDelay = EstimateLatency - FoldStage - 2;
+
+  // Period scale table, round(2^15 * 1200 / P) for P = 1136 ... 1263
+  localparam int unsigned ScaleW = 16;
+  localparam int unsigned ScaleFracW = 15;
+  localparam int unsigned ScaleIndexW = 7;
+  localparam int unsigned NumScale = 1 << ScaleIndexW;
+  localparam int unsigned ScaleFirst = 1136;
+  localparam int unsigned NominalPeriod = 1200;
 
   typedef logic signed [ValueW-1:0] value_t;
 
@@ -51,112 +59,135 @@ module qd_offset_est
 
   localparam recip_table_t Recip = recip_table();
 
+  typedef logic [NumScale-1:0][ScaleW-1:0] scale_table_t;
+
+  function automatic scale_table_t scale_table();
+    scale_table_t table_value;
+    for (int i = 0; i < NumScale; i++) begin
+      int unsigned length;
+      length = ScaleFirst + i;
+      table_value[i] = ScaleW'(((NominalPeriod << (ScaleFracW + 1)) + length) / (2 * length));
+    end
+    return table_value;
+  endfunction
+
+  localparam scale_table_t Scale = scale_table();
+
   // One sum on its way through the pipeline
   typedef struct packed {
     logic                   valid;
     logic                   tainted;
     logic                   run;
     logic [PeriodIdW-1:0]   period;
+    period_t                length;
     logic [CurrentSumW-1:0] sum;
   } stage_tag_t;
 
   // Window start and period count
-  qd_time_t                         start_q;
-  logic           [  PeriodIdW-1:0] period_q;
-  logic           [  PeriodIdW-1:0] period_before_q;
+  qd_time_t                              start_q;
+  logic           [       PeriodIdW-1:0] period_q;
+  logic           [       PeriodIdW-1:0] period_before_q;
+  period_t                               length_q;
+  period_t                               length_before_q;
 
   // Previous sum
-  logic                             prev_valid_q;
-  logic                             prev_clean_after_q;
-  logic           [CurrentSumW-1:0] prev_sum_q;
-  qd_fine_time_t                    prev_at_q;
-  qd_fine_time_t                    prev_edge_q;
+  logic                                  prev_valid_q;
+  logic                                  prev_clean_after_q;
+  logic           [     CurrentSumW-1:0] prev_sum_q;
+  qd_fine_time_t                         prev_at_q;
+  qd_fine_time_t                         prev_edge_q;
 
   // Stage 1
-  logic           [      TimeW-1:0] since_start;
-  logic                             run_now;
-  stage_tag_t                       tag_1q;
-  logic           [      TimeW-1:0] span_1q;
-  qd_fine_time_t                    left_1q;
-  qd_fine_time_t                    right_1q;
-  logic signed    [      DiffW-1:0] diff_1q;
-  logic           [CurrentSumW-1:0] prev_sum_1q;
+  logic           [           TimeW-1:0] since_start;
+  logic                                  run_now;
+  stage_tag_t                            tag_1q;
+  logic           [           TimeW-1:0] span_1q;
+  qd_fine_time_t                         left_1q;
+  qd_fine_time_t                         right_1q;
+  logic signed    [           DiffW-1:0] diff_1q;
+  logic           [     CurrentSumW-1:0] prev_sum_1q;
 
   // Stage 2
-  logic           [     ShiftW-1:0] msb;
-  logic           [      MantW-1:0] mant;
-  logic           [      DistW-1:0] left_dist;
-  logic           [      DistW-1:0] right_dist;
-  stage_tag_t                       tag_2q;
-  logic           [     ShiftW-1:0] msb_2q;
-  logic           [      MantW-2:0] mant_2q;
-  logic           [      DistW-1:0] left_2q;
-  logic           [      DistW-1:0] right_2q;
-  logic signed    [      DiffW-1:0] diff_2q;
-  logic           [CurrentSumW-1:0] prev_sum_2q;
+  logic           [          ShiftW-1:0] msb;
+  logic           [           MantW-1:0] mant;
+  logic           [           DistW-1:0] left_dist;
+  logic           [           DistW-1:0] right_dist;
+  stage_tag_t                            tag_2q;
+  logic           [          ShiftW-1:0] msb_2q;
+  logic           [           MantW-2:0] mant_2q;
+  logic           [           DistW-1:0] left_2q;
+  logic           [           DistW-1:0] right_2q;
+  logic signed    [           DiffW-1:0] diff_2q;
+  logic           [     CurrentSumW-1:0] prev_sum_2q;
 
   // Stage 3
-  stage_tag_t                       tag_3q;
-  logic           [     RecipW-1:0] recip_3q;
-  logic           [     ShiftW-1:0] msb_3q;
-  logic           [      DistW-1:0] left_3q;
-  logic           [      DistW-1:0] right_3q;
-  logic signed    [      DiffW-1:0] diff_3q;
-  logic           [CurrentSumW-1:0] prev_sum_3q;
+  stage_tag_t                            tag_3q;
+  logic           [          RecipW-1:0] recip_3q;
+  logic           [          ShiftW-1:0] msb_3q;
+  logic           [           DistW-1:0] left_3q;
+  logic           [           DistW-1:0] right_3q;
+  logic signed    [           DiffW-1:0] diff_3q;
+  logic           [     CurrentSumW-1:0] prev_sum_3q;
 
   // Stage 4
-  stage_tag_t                       tag_4q;
-  logic           [      ProdW-1:0] left_prod_4q;
-  logic           [      ProdW-1:0] right_prod_4q;
-  logic           [     ShiftW-1:0] msb_4q;
-  logic signed    [      DiffW-1:0] diff_4q;
-  logic           [CurrentSumW-1:0] prev_sum_4q;
+  stage_tag_t                            tag_4q;
+  logic           [           ProdW-1:0] left_prod_4q;
+  logic           [           ProdW-1:0] right_prod_4q;
+  logic           [          ShiftW-1:0] msb_4q;
+  logic signed    [           DiffW-1:0] diff_4q;
+  logic           [     CurrentSumW-1:0] prev_sum_4q;
 
   // Stage 5
-  logic           [      ProdW-1:0] left_shifted;
-  logic           [      ProdW-1:0] right_shifted;
-  stage_tag_t                       tag_5q;
-  logic           [     RatioW-1:0] left_ratio_5q;
-  logic           [     RatioW-1:0] right_ratio_5q;
-  logic signed    [      DiffW-1:0] diff_5q;
-  logic           [CurrentSumW-1:0] prev_sum_5q;
+  logic           [           ProdW-1:0] left_shifted;
+  logic           [           ProdW-1:0] right_shifted;
+  stage_tag_t                            tag_5q;
+  logic           [          RatioW-1:0] left_ratio_5q;
+  logic           [          RatioW-1:0] right_ratio_5q;
+  logic signed    [           DiffW-1:0] diff_5q;
+  logic           [     CurrentSumW-1:0] prev_sum_5q;
 
   // Stage 6
-  stage_tag_t                       tag_6q;
-  logic signed    [    ScaledW-1:0] left_scaled_6q;
-  logic signed    [    ScaledW-1:0] right_scaled_6q;
-  logic           [CurrentSumW-1:0] prev_sum_6q;
+  stage_tag_t                            tag_6q;
+  logic signed    [         ScaledW-1:0] left_scaled_6q;
+  logic signed    [         ScaledW-1:0] right_scaled_6q;
+  logic           [     CurrentSumW-1:0] prev_sum_6q;
 
   // Stage 7
-  stage_tag_t                       tag_7q;
-  value_t                           left_value_7q;
-  value_t                           right_value_7q;
+  stage_tag_t                            tag_7q;
+  value_t                                left_value_7q;
+  value_t                                right_value_7q;
 
   // Stage 8
-  stage_tag_t                       tag_8q;
-  value_t                           high_8q;
-  value_t                           low_8q;
+  stage_tag_t                            tag_8q;
+  value_t                                high_8q;
+  value_t                                low_8q;
 
   // Stage 9, window fold
-  value_t                           sum_value;
-  value_t                           high_all;
-  value_t                           low_all;
-  logic                             has_value;
-  logic                             window_open_q;
-  logic           [  PeriodIdW-1:0] window_period_q;
-  logic                             window_tainted_q;
-  logic                             window_has_q;
-  value_t                           window_high_q;
-  value_t                           window_low_q;
-  logic                             closing;
+  value_t                                sum_value;
+  value_t                                high_all;
+  value_t                                low_all;
+  logic                                  has_value;
+  logic                                  window_open_q;
+  logic           [       PeriodIdW-1:0] window_period_q;
+  period_t                               window_length_q;
+  logic                                  window_tainted_q;
+  logic                                  window_has_q;
+  value_t                                window_high_q;
+  value_t                                window_low_q;
+  logic                                  closing;
 
   // Close registers and result delay
-  logic                             close_q;
-  logic                             close_clean_q;
-  logic           [  PeriodIdW-1:0] close_period_q;
-  logic signed    [       ValueW:0] close_span_q;
-  offset_result_t                   result_d;
-  offset_result_t [ResultDelay-1:0] result_pipe_q;
+  logic                                  close_q;
+  logic                                  close_clean_q;
+  logic           [       PeriodIdW-1:0] close_period_q;
+  logic signed    [            ValueW:0] close_span_q;
+  period_t                               close_length_q;
+  logic                                  scaled_valid_q;
+  logic                                  scaled_clean_q;
+  logic           [       PeriodIdW-1:0] scaled_period_q;
+  logic           [EstimateW+ScaleW-1:0] scaled_q;
+  offset_result_t                        result_d;
+  offset_result_t [     ResultDelay-1:0] result_pipe_q;
 
   // Count master periods and note their start
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -164,10 +195,14 @@ module qd_offset_est
       start_q         <= '0;
       period_q        <= '0;
       period_before_q <= '1;
+      length_q        <= period_t'(NominalPeriod);
+      length_before_q <= period_t'(NominalPeriod);
     end else if (timebase_i.master_start) begin
       start_q         <= timebase_i.now;
       period_q        <= period_q + PeriodIdW'(1);
       period_before_q <= period_q;
+      length_q        <= timebase_i.period;
+      length_before_q <= length_q;
     end
   end
 
@@ -175,8 +210,7 @@ module qd_offset_est
 
   // Mark the fields this unit does not read
   logic unused_inputs;
-  assign unused_inputs = ^{timebase_i.period, timebase_i.master_index, cluster_i.mask,
-      mant[MantW-1]};
+  assign unused_inputs = ^{timebase_i.master_index, cluster_i.mask, mant[MantW-1]};
 
   // Stage 1: period of the sum, run distances and difference
   assign since_start = cluster_i.at[FineTimeW-1:FineW] - start_q;
@@ -209,6 +243,7 @@ module qd_offset_est
           tainted: cluster_i.tainted,
           run: run_now,
           period: since_start[TimeW-1] ? period_before_q : period_q,
+          length: since_start[TimeW-1] ? length_before_q : length_q,
           sum: cluster_i.sum
       };
       span_1q <= cluster_i.at[FineTimeW-1:FineW] - prev_at_q[FineTimeW-1:FineW];
@@ -261,6 +296,7 @@ module qd_offset_est
           tainted: tag_1q.tainted,
           run: tag_1q.run && (span_1q >= TimeW'(SpanMin)) && (span_1q <= TimeW'(SpanMax)),
           period: tag_1q.period,
+          length: tag_1q.length,
           sum: tag_1q.sum
       };
       msb_2q <= msb;
@@ -392,6 +428,7 @@ module qd_offset_est
     if (!rst_ni) begin
       window_open_q    <= 1'b0;
       window_period_q  <= '0;
+      window_length_q  <= '0;
       window_tainted_q <= 1'b0;
       window_has_q     <= 1'b0;
       window_high_q    <= '0;
@@ -400,16 +437,19 @@ module qd_offset_est
       close_clean_q    <= 1'b0;
       close_period_q   <= '0;
       close_span_q     <= '0;
+      close_length_q   <= '0;
     end else begin
       close_q <= closing;
       close_clean_q  <= !window_tainted_q && window_has_q &&
           (tag_8q.period == window_period_q + PeriodIdW'(1));
       close_period_q <= window_period_q;
       close_span_q <= (ValueW + 1)'(window_high_q) - (ValueW + 1)'(window_low_q);
+      close_length_q <= window_length_q;
       if (tag_8q.valid) begin
         if (!window_open_q || closing) begin
           window_open_q    <= 1'b1;
           window_period_q  <= tag_8q.period;
+          window_length_q  <= tag_8q.length;
           window_tainted_q <= tag_8q.tainted;
           window_has_q     <= has_value;
           window_high_q    <= high_all;
@@ -430,15 +470,54 @@ module qd_offset_est
     end
   end
 
-  // Saturate the estimate and delay it to its documented clock
+  // Scale the span to the nominal period
+  logic [  EstimateW-1:0] span_saturated;
+  logic [ScaleIndexW-1:0] scale_index;
+
   always_comb begin
-    result_d.valid  = close_q;
-    result_d.clean  = close_clean_q;
-    result_d.period = close_period_q;
     if (close_span_q > (ValueW + 1)'(EstimateMax)) begin
+      span_saturated = EstimateMax;
+    end else begin
+      span_saturated = close_span_q[EstimateW-1:0];
+    end
+    if (close_length_q < period_t'(ScaleFirst)) begin
+      scale_index = '0;
+    end else if (close_length_q >= period_t'(ScaleFirst + NumScale)) begin
+      scale_index = '1;
+    end else begin
+      scale_index = ScaleIndexW'(close_length_q - period_t'(ScaleFirst));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scaled_valid_q  <= 1'b0;
+      scaled_clean_q  <= 1'b0;
+      scaled_period_q <= '0;
+      scaled_q        <= '0;
+    end else begin
+      scaled_valid_q  <= close_q;
+      scaled_clean_q  <= close_clean_q;
+      scaled_period_q <= close_period_q;
+      scaled_q        <= span_saturated * Scale[scale_index];
+    end
+  end
+
+  // Saturate the scaled estimate and delay it to its documented clock
+  logic [EstimateW+ScaleW-1:0] scaled_whole;
+  logic                        unused_fraction;
+
+  assign scaled_whole = scaled_q >> ScaleFracW;
+  assign unused_fraction = ^scaled_q[ScaleFracW-1:0];
+
+  always_comb begin
+    result_d.valid  = scaled_valid_q;
+    result_d.clean  = scaled_clean_q;
+    result_d.period = scaled_period_q;
+    if (scaled_whole > (EstimateW + ScaleW)'(EstimateMax)) begin
       result_d.estimate = EstimateMax;
     end else begin
-      result_d.estimate = close_span_q[EstimateW-1:0];
+      result_d.estimate = scaled_whole[EstimateW-1:0];
     end
   end
 

@@ -252,6 +252,7 @@ package qd_pkg;
     logic       writeback;
     logic [5:0] settle_periods;
     logic [5:0] measure_periods;
+    logic [7:0] repeat_margin;
     logic [9:0] delta_init;
     logic [9:0] delta_floor;
     offset_t    bound;
@@ -522,7 +523,7 @@ package qd_pkg;
   localparam logic [EstimateW-1:0] EstimateMax = '1;
   localparam int unsigned EstimateLatency = 16;
   localparam int unsigned MeasureW = 22;
-  localparam int unsigned CheckClocks = 16;
+  localparam int unsigned CheckClocks = 80;
   localparam int unsigned OffsetWordsPerBank = NumPhases;
 
   typedef struct packed {

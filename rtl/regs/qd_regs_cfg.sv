@@ -189,6 +189,7 @@ module qd_regs_cfg
   assign cfg_o.offset.writeback        = active_q[CfgOfsCtrl][1];
   assign cfg_o.offset.settle_periods   = active_q[CfgOfsCtrl][13:8];
   assign cfg_o.offset.measure_periods  = active_q[CfgOfsCtrl][21:16];
+  assign cfg_o.offset.repeat_margin    = active_q[CfgOfsCtrl][31:24];
   assign cfg_o.offset.delta_init       = active_q[CfgOfsStep][9:0];
   assign cfg_o.offset.delta_floor      = active_q[CfgOfsStep][25:16];
   assign cfg_o.offset.bound            = active_q[CfgOfsBound][OffsetW-1:0];
