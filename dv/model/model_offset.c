@@ -6,11 +6,14 @@
 #include "qd_model.h"
 
 #define FINE_MASK 0xFFFFF
-#define CHECK_CLOCKS 16
+#define CHECK_CLOCKS 80
 #define ESTIMATE_LATENCY 16
 #define DISTANCE_MAX 8191
 #define FRACTION_MAX 32767
 #define GIVE_UP 16
+#define NOMINAL_PERIOD 1200
+#define SCALE_FIRST 1136
+#define SCALE_LAST 1263
 
 static const int even_offset[QD_PHASES] = {0, 10923, 21845, 32768, 43691, 54613};
 
@@ -58,10 +61,16 @@ int qd_offset_run(int sum_a, int at_a, int edge_a, int sum_b, int at_b, int edge
   return 1;
 }
 
+int qd_offset_scale(int period) {
+  int length = period < SCALE_FIRST ? SCALE_FIRST : period > SCALE_LAST ? SCALE_LAST : period;
+
+  return (int)((((int64_t)NOMINAL_PERIOD << 16) + length) / (2 * length));
+}
+
 /* Candidate rejection by the sample windows: an instant of one phase inside the widened
    blanking window of an edge of another phase, with the two edges in separate clusters */
 int qd_offset_window_reject(const int offset[QD_PHASES], const int on_time[QD_PHASES], int active,
-                            int stepped, const qd_ofs_window_cfg_t *cfg) {
+                            int moved, const qd_ofs_window_cfg_t *cfg) {
   int64_t span = 16LL * cfg->period;
   int64_t edge[QD_PHASES][2];
   int64_t rise_dead = cfg->dead_rise > 16 ? cfg->dead_rise : 16;
@@ -87,7 +96,7 @@ int qd_offset_window_reject(const int offset[QD_PHASES], const int on_time[QD_PH
       int z;
 
       if (j == k || !((active >> j) & 1) || !((active >> k) & 1)) continue;
-      if (j != stepped && k != stepped) continue;
+      if (((moved >> j) & 1) == ((moved >> k) & 1)) continue;
       if (on_time[j] == 0 || on_time[k] == 0) continue;
       for (x = 0; x < 2; x++) {
         for (z = 0; z < 2; z++) {
@@ -200,6 +209,8 @@ static void sweep_start(qd_ofs_t *state, const qd_ofs_in_t *in) {
   }
   state->free_index = 0;
   state->sign = 0;
+  state->group = 0;
+  state->phase_better = 0;
   state->any_better = 0;
   state->baseline = 1;
   state->count_sweeps++;
@@ -210,14 +221,23 @@ static void sweep_start(qd_ofs_t *state, const qd_ofs_in_t *in) {
 static void advance(qd_ofs_t *state, const qd_ofs_in_t *in, int better, long long next) {
   if (state->baseline) {
     state->baseline = 0;
-  } else if (state->sign == 0 && !better) {
+  } else if (state->sign == 0 && !better && !state->phase_better) {
     state->sign = 1;
+    state->mode = QD_OFS_WAIT_CHECK;
+    state->next_clock = next;
+    return;
+  } else if (!state->group && state->free_index + 1 < state->free_count) {
+    state->group = 1;
+    state->sign = 0;
+    state->phase_better = 0;
     state->mode = QD_OFS_WAIT_CHECK;
     state->next_clock = next;
     return;
   } else {
     state->free_index++;
+    state->group = 0;
     state->sign = 0;
+    state->phase_better = 0;
   }
   if (state->free_index < state->free_count) {
     state->mode = QD_OFS_WAIT_CHECK;
@@ -239,14 +259,23 @@ static void check_start(qd_ofs_t *state, const qd_ofs_in_t *in) {
   int phase = state->free_phase[state->free_index];
   int step = state->delta < in->delta_init ? state->delta : in->delta_init;
   int candidate[QD_PHASES];
+  int moved = 0;
   int reject = 0;
-  int difference;
+  int k;
 
+  /* The cursor phase moves alone, or with every active phase above it */
   memcpy(candidate, state->accepted, sizeof(candidate));
-  candidate[phase] = (state->accepted[phase] + (state->sign ? -step : step)) & 0xFFFF;
-  difference = (int)qd_sign_extend(candidate[phase] - state->bank_offset[phase], 16);
+  for (k = phase; k < QD_PHASES; k++) {
+    int difference;
+
+    if (!((state->sweep_active >> k) & 1)) continue;
+    if (k != phase && !state->group) continue;
+    moved |= 1 << k;
+    candidate[k] = (state->accepted[k] + (state->sign ? -step : step)) & 0xFFFF;
+    difference = (int)qd_sign_extend(candidate[k] - state->bank_offset[k], 16);
+    if (difference < -in->bound || difference > in->bound) reject = 1;
+  }
   if (step == 0) reject = 1;
-  if (difference < -in->bound || difference > in->bound) reject = 1;
   {
     qd_ofs_window_cfg_t window;
 
@@ -258,7 +287,7 @@ static void check_start(qd_ofs_t *state, const qd_ofs_in_t *in) {
     window.own_after = in->own_after;
     window.dead_rise = in->dead_rise;
     window.dead_fall = in->dead_fall;
-    if (qd_offset_window_reject(candidate, in->on_time, state->sweep_active, phase, &window))
+    if (qd_offset_window_reject(candidate, in->on_time, state->sweep_active, moved, &window))
       reject = 1;
   }
   state->count_checks++;
@@ -285,6 +314,17 @@ static long long period_of(const qd_ofs_t *state, long long at_clock) {
   return -1;
 }
 
+/* Length of the master period of a request clock */
+static int length_of(const qd_ofs_t *state, long long at_clock) {
+  int i;
+
+  for (i = 0; i < state->start_count && i < QD_OFS_STARTS; i++) {
+    int slot = (state->start_count - 1 - i) % QD_OFS_STARTS;
+    if (state->start_clock[slot] <= at_clock) return state->start_length[slot];
+  }
+  return NOMINAL_PERIOD;
+}
+
 static void window_close(qd_ofs_t *state, long long closing_period) {
   qd_ofs_result_t *result;
   int64_t estimate;
@@ -299,6 +339,8 @@ static void window_close(qd_ofs_t *state, long long closing_period) {
   result->period = state->window_period;
   result->clean = !state->window_tainted && state->window_values > 0 &&
                   closing_period == state->window_period + 1;
+  if (estimate > 65535) estimate = 65535;
+  estimate = (estimate * qd_offset_scale(state->window_length)) >> 15;
   result->estimate = (int)(estimate > 65535 ? 65535 : estimate);
   state->count_windows++;
   state->count_clean += result->clean;
@@ -328,6 +370,7 @@ static void estimate_clock(qd_ofs_t *state, const qd_ofs_in_t *in) {
   if (!state->window_open) {
     state->window_open = 1;
     state->window_period = period;
+    state->window_length = length_of(state, at_clock);
     state->window_tainted = 0;
     state->window_values = 0;
   }
@@ -396,6 +439,8 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in) {
 
   /* Descent */
   run_ok = in->enable && state->loaded && !state->pending && !state->running && !in->pause;
+  /* A mask change stops the sweep and drops its trial */
+  if (state->mode != QD_OFS_IDLE && (in->active & 0x3F) != state->sweep_active) run_ok = 0;
   if (!run_ok) {
     if (state->mode != QD_OFS_IDLE) state->count_stops++;
     state->mode = QD_OFS_IDLE;
@@ -437,15 +482,17 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in) {
         }
       } else if (state->measure_count >= state->sweep_measure) {
         int better = !state->baseline && state->measure_sum < state->reference;
+        int again = better && state->measure_sum + in->repeat_margin < state->reference;
 
         if (state->trace) {
           printf("    offset model clock %lld: %s", t, state->baseline ? "baseline" : "candidate");
           if (!state->baseline)
-            printf(" phase %d %c", state->free_phase[state->free_index], state->sign ? '-' : '+');
+            printf(" phase %d%s %c", state->free_phase[state->free_index],
+                   state->group ? " and above" : "", state->sign ? '-' : '+');
           printf(" measured %d over %d windows from period %lld, reference %d%s, offsets",
                  state->measure_sum, state->sweep_measure, state->apply_period,
                  state->baseline ? state->measure_sum : state->reference,
-                 better ? ", better" : "");
+                 again ? ", better, repeated" : better ? ", better" : "");
           for (k = 0; k < QD_PHASES; k++) printf(" %d", state->measure_offset[k]);
           printf("\n");
         }
@@ -458,7 +505,13 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in) {
           state->any_better = 1;
           state->count_better++;
         }
-        advance(state, in, better, t + 1);
+        if (again) {
+          state->phase_better = 1;
+          state->mode = QD_OFS_WAIT_CHECK;
+          state->next_clock = t + 1;
+        } else {
+          advance(state, in, better, t + 1);
+        }
       }
     }
   }
@@ -469,6 +522,7 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in) {
     state->period_index++;
     state->start_clock[slot] = t;
     state->start_period[slot] = state->period_index;
+    state->start_length[slot] = in->period;
     state->start_count++;
   }
   estimate_clock(state, in);
@@ -561,6 +615,10 @@ void qd_dpi_ofs_config(int instance, int enable, int writeback, int settle_perio
 
 void qd_dpi_ofs_trace(int instance, int on) { ofs_model[instance].trace = on; }
 
+void qd_dpi_ofs_margin(int instance, int repeat_margin) {
+  ofs_in[instance].repeat_margin = repeat_margin;
+}
+
 void qd_dpi_ofs_slope_load(int instance, int on) { ofs_in[instance].slope_load = on; }
 
 void qd_dpi_ofs_on_time(int instance, int phase, int on_time) {
@@ -598,6 +656,9 @@ long long qd_dpi_ofs_out(int instance, int field) {
   qd_ofs_outputs(state, &ofs_in[instance], &out);
   if (field < QD_PHASES) return out.offset[field];
   if (field < 2 * QD_PHASES) return out.slope[field - QD_PHASES];
+  if (field >= QD_OFS_OUT_ACCEPTED && field < QD_OFS_OUT_ACCEPTED + QD_PHASES)
+    return state->accepted[field - QD_OFS_OUT_ACCEPTED];
+  if (field == QD_OFS_OUT_TRIAL) return measuring(state) && !state->baseline;
   switch (field) {
     case QD_OFS_OUT_STORE:
       return (long long)out.store_valid | (long long)out.store_write << 1 |

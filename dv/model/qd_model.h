@@ -655,15 +655,18 @@ typedef struct {
   int dead_fall;
 } qd_ofs_window_cfg_t;
 
-/* Sample-window rule of a candidate stepped in one phase; returns 1 to reject */
+/* Sample-window rule of a candidate whose phases in moved were stepped; returns 1 to reject */
 int qd_offset_window_reject(const int offset[QD_PHASES], const int on_time[QD_PHASES], int active,
-                            int stepped, const qd_ofs_window_cfg_t *cfg);
+                            int moved, const qd_ofs_window_cfg_t *cfg);
+/* Scale of a window of period length P to the nominal period, 15 fraction bits */
+int qd_offset_scale(int period);
 
 typedef struct {
   int enable;
   int writeback;
   int settle_periods;
   int measure_periods;
+  int repeat_margin;
   int delta_init;
   int delta_floor;
   int bound;
@@ -740,6 +743,7 @@ typedef struct {
   long long period_index;
   long long start_clock[QD_OFS_STARTS];
   long long start_period[QD_OFS_STARTS];
+  int start_length[QD_OFS_STARTS];
   int start_count;
 
   /* estimate */
@@ -751,6 +755,7 @@ typedef struct {
   int previous_tainted;
   int window_open;
   long long window_period;
+  int window_length;
   int window_tainted;
   int window_values;
   int64_t window_max;
@@ -772,6 +777,8 @@ typedef struct {
   int free_count;
   int free_index;
   int sign;
+  int group;
+  int phase_better;
   int baseline;
   int any_better;
   int reference;
@@ -932,7 +939,9 @@ enum {
   QD_OFS_OUT_STOPS = 24,
   QD_OFS_OUT_LAST = 25,
   QD_OFS_OUT_OVERFLOW = 26,
-  QD_OFS_OUT_GIVE_UPS = 27
+  QD_OFS_OUT_GIVE_UPS = 27,
+  QD_OFS_OUT_ACCEPTED = 28, /* 28..33 accepted offsets */
+  QD_OFS_OUT_TRIAL = 34     /* a candidate is the target */
 };
 void qd_dpi_ofs_reset(int instance);
 void qd_dpi_ofs_config(int instance, int enable, int writeback, int settle_periods,
@@ -940,6 +949,7 @@ void qd_dpi_ofs_config(int instance, int enable, int writeback, int settle_perio
                        int window_guard, int iph_lead, int mode, int own_before, int own_after,
                        int dead_rise, int dead_fall);
 void qd_dpi_ofs_on_time(int instance, int phase, int on_time);
+void qd_dpi_ofs_margin(int instance, int repeat_margin);
 /* Print every measurement of the descent */
 void qd_dpi_ofs_trace(int instance, int on);
 void qd_dpi_ofs_slope_load(int instance, int on);

@@ -158,6 +158,10 @@ import "DPI-C" function void qd_dpi_ofs_config(
   input int dead_rise,
   input int dead_fall
 );
+import "DPI-C" function void qd_dpi_ofs_margin(
+  input int model_id,
+  input int repeat_margin
+);
 import "DPI-C" function void qd_dpi_ofs_on_time(
   input int model_id,
   input int phase,

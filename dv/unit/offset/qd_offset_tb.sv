@@ -295,6 +295,7 @@ module qd_offset_tb;
       qd_dpi_ofs_reset(0);
     end else begin
       // configuration of this clock first, it decides a write-back in the first clock of a load
+      qd_dpi_ofs_margin(0, int'(cfg.repeat_margin));
       qd_dpi_ofs_config(0, int'(cfg.enable), int'(cfg.writeback), int'(cfg.settle_periods),
                         int'(cfg.measure_periods), int'(cfg.delta_init), int'(cfg.delta_floor),
                         int'(cfg.bound), int'(cfg.window_guard), int'(cfg_sample.iph_lead),
@@ -352,6 +353,7 @@ module qd_offset_tb;
     cfg.writeback = 1'b0;
     cfg.settle_periods = 6'd2;
     cfg.measure_periods = 6'd2;
+    cfg.repeat_margin = 8'd4;
     cfg.delta_init = 10'd1023;
     cfg.delta_floor = 10'd64;
     cfg.bound = 16'd4096;
@@ -565,6 +567,7 @@ module qd_offset_tb;
     for (int step = 0; step < 4; step++) begin
       cfg.settle_periods  = 6'(random_range(0, 3));
       cfg.measure_periods = 6'(random_range(0, 4));
+      cfg.repeat_margin = 8'(random_range(0, 12));
       run_periods(40);
     end
     end_test();
