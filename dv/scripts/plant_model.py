@@ -371,6 +371,102 @@ class PeriodicState:
         return acc / self.period
 
 
+# Offset optimizer reset settings (OFS_CTRL, OFS_STEP, OFS_BOUND) and the sampling it relies on
+DESCENT = {'delta_init': 1023, 'delta_floor': 64, 'bound': 4096, 'guard': 0, 'margin': 4,
+           'settle': 0, 'measure': 2, 'kinds': ('single', 'group')}
+DESCENT_SAMPLING = {'lead': 12, 'own_before': 4, 'own_after': 24, 'dead_rise': 96, 'dead_fall': 64}
+
+
+def trial_periods(settle, measure):
+    """Master periods per trial: apply, one settle period, the extra settle, measure, decide."""
+    return 3 + settle + max(measure, 1)
+
+
+def window_reject(offsets, on_time, active, moved, period=PERIOD_CLOCKS, guard=DESCENT['guard'],
+                  sampling=DESCENT_SAMPLING):
+    """Sample-window rule of a candidate, trailing-edge pulses, times in fine steps."""
+    span = FINE_STEPS * period
+    rise_dead = max(sampling['dead_rise'], 16)
+    fall_dead = max(sampling['dead_fall'], 16)
+    merge = FINE_STEPS * max(16 - guard, 0)
+    after = FINE_STEPS * (sampling['own_after'] + guard)
+    before = FINE_STEPS * (sampling['own_before'] + guard)
+    edges = {}
+    for k in active:
+        rise = (FINE_STEPS * ((offsets[k] * period) >> 16)) % span
+        edges[k] = (rise, (rise + on_time) % span)
+    for j in active:
+        for k in active:
+            if j == k or ((moved >> j) & 1) == ((moved >> k) & 1):
+                continue
+            for x in range(2):
+                for z in range(2):
+                    instant = (edges[k][z] - FINE_STEPS * sampling['lead']) % span
+                    distance = (instant - edges[j][x]) % span
+                    apart = (edges[k][z] - edges[j][x]) % span
+                    if x == 0:
+                        inside = distance <= after or distance >= span - before - rise_dead
+                    else:
+                        inside = distance <= after + fall_dead or distance >= span - before
+                    if inside and merge <= apart <= span - merge:
+                        return True
+    return False
+
+
+def descend(estimate, active, bank, on_time, trials, settings=DESCENT):
+    """Bounded coordinate descent of the offset optimizer on a noiseless estimate.
+
+    estimate maps a dict of 16-bit offsets to one period's estimate in current LSBs. Every free
+    phase is stepped twice in a sweep, first alone and then together with every active phase
+    above it, which changes one gap between neighbours. Returns the accepted offsets after every
+    trial, baselines included.
+    """
+    accepted = dict(bank)
+    kinds = settings['kinds']
+    delta = settings['delta_init']
+    measure = max(settings['measure'], 1)
+    history = []
+    while len(history) < trials:
+        reference = measure * estimate(accepted)
+        history.append(dict(accepted))
+        improved = False
+        # The highest phase moves alone either way, so it is stepped once
+        steps = [(index, kind) for index in range(1, len(active)) for kind in kinds
+                 if kind == 'single' or index < len(active) - 1]
+        for index, kind in steps:
+            if len(history) >= trials:
+                break
+            sign = 1
+            phase_better = False
+            while len(history) < trials:
+                stepped = active[index:] if kind == 'group' else [active[index]]
+                moved = sum(1 << k for k in stepped)
+                candidate = dict(accepted)
+                for k in stepped:
+                    candidate[k] = (accepted[k] + sign * delta) % 65536
+                outside = any(abs(((candidate[k] - bank[k] + 32768) % 65536) - 32768) > settings['bound']
+                              for k in active)
+                if not outside and not window_reject(candidate, on_time, active, moved,
+                                                     guard=settings['guard']):
+                    value = measure * estimate(candidate)
+                    history.append(dict(accepted))
+                    if value < reference:
+                        again = value + settings['margin'] < reference
+                        accepted, reference, improved = candidate, value, True
+                        history[-1] = dict(accepted)
+                        if again:
+                            phase_better = True
+                            continue
+                        break
+                if sign > 0 and not phase_better:
+                    sign = -1
+                    continue
+                break
+        if not improved and delta > settings['delta_floor']:
+            delta = max(delta >> 1, settings['delta_floor'])
+    return history
+
+
 def parameter_table():
     """Parameters by the names of the C plant listing."""
     table = {f'l_nh_{r}{c}': L_NH[r, c] for r in range(NUM_PHASES) for c in range(NUM_PHASES)}

@@ -197,6 +197,43 @@ def weakness(mask, sampling):
         print(f'  {duty * 100:6.2f}%  {true:6.3f}  ' + '  '.join(f'{value:11.3f}' for value in read))
 
 
+# Shed cases of the trial budget: name, mask, duty, input voltage
+DESCENT_CASES = (
+    ('shed_to_four', 0x0F, 0.25, 48.0),
+    ('shed_to_five', 0x1F, 0.25, 48.0),
+    ('shed_to_four_40v', 0x0F, 0.30, 40.0),
+)
+BUDGET_PERIODS = 300
+
+
+def descent_case(name, mask, duty, vin):
+    """Trials of the descent from the even bank until the true ripple is within the target."""
+    settings = pm.DESCENT
+    period_count = pm.trial_periods(settings['settle'], settings['measure'])
+    budget = BUDGET_PERIODS // period_count
+    active = pm.phases(mask)
+    weights = pm.slope_weights(mask)
+    count = len(active)
+    bank = {k: (i * 65536 + count // 2) // count for i, k in enumerate(active)}
+    on_time = int(duty * pm.FINE_STEPS * P)
+
+    def clocks(offsets):
+        return np.array([[offsets[k] * P / 65536.0 for k in active]])
+
+    def estimate(offsets):
+        return int(round(rtl_estimate(clocks(offsets), duty, weights, vin=vin)[0] / SUM_LSB))
+
+    minimum, _ = osw.min_ripple(mask, duty, vin)
+    history = pm.descend(estimate, active, bank, on_time, budget, settings)
+    ratios = [osw.true_ripple(clocks(offsets), duty, weights, vin=vin)[0] / minimum for offsets in history]
+    reached = next((index + 1 for index, ratio in enumerate(ratios) if ratio <= TARGET), None)
+    text = f'after {reached} trials' if reached else f'not within {budget} trials'
+    print(f'  {name}: mask 0x{mask:02X}, duty {duty:g}, {vin:g} V, bank {ratios[0]:.3f} times the '
+          f'minimum {minimum:.3f} A, within 10% {text}, {ratios[-1]:.3f} times after {budget} trials')
+    print('    accepted offsets ' + ', '.join(str(history[-1][k]) for k in active))
+    return reached is not None
+
+
 def main():
     parser = argparse.ArgumentParser(description='Check the edge-sampled ripple estimate against a brute-force sweep')
     parser.add_argument('--mask', type=lambda text: int(text, 0), default=0x0F)
@@ -245,7 +282,16 @@ def main():
     ok = main_result[args.require]['ratio'] <= TARGET
     print(f'ripple check {"passed" if ok else "FAILED"}: estimate {args.require}, worst ratio '
           f'{main_result[args.require]["ratio"]:.3f} against {TARGET:.2f}')
-    return 0 if ok else 1
+
+    settings = pm.DESCENT
+    period_count = pm.trial_periods(settings['settle'], settings['measure'])
+    print(f'descent from the even bank: settle {settings["settle"]}, measure {settings["measure"]}, '
+          f'{period_count} periods a trial, {BUDGET_PERIODS // period_count} trials in {BUDGET_PERIODS} periods')
+    reached = [descent_case(*case) for case in DESCENT_CASES]
+    missed = [case[0] for case, done in zip(DESCENT_CASES, reached) if not done]
+    print(f'descent check {"FAILED" if missed else "passed"}: '
+          + (', '.join(missed) + ' outside 10% within the budget' if missed else 'every case within 10%'))
+    return 0 if ok and not missed else 1
 
 
 if __name__ == '__main__':
