@@ -384,3 +384,61 @@ proofs and the review of the code.
        (``trn_step_40v_slow_adc``, ``xient_handback``), so it was dropped.
      - ``top_trn_step`` release figures at 36 V, 40 V, 48 V and 60 V (within 1% after 2.8 to
        25.8 us) and the releases of ``top_xient``, which stay outside 1% for up to 43.3 us.
+
+Review of the offset-transition and trial-budget changes
+--------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 36
+     - Spread-spectrum dither from 1152 to 1248 clocks scales the ripple estimate with the period,
+       so consecutive trials differ by about 1% and the repeat rule follows the dither instead of
+       the ripple.
+     - medium
+     - Each window's peak-to-peak is scaled to the 1200-clock period by a constant table of its
+       period before it is summed, and only an improvement larger than ``OFS_CTRL.MARGIN`` is
+       repeated.
+     - ``shed_to_four_ripple_dither``, ``shed_to_five_ripple_dither`` and
+       ``shed_to_four_ripple_40v_dither`` in ``top_ripple``. The offset unit bench compares the
+       scaled estimate with the model under dither (``taint_dither``).
+   * - 37
+     - A load step adds every phase in mid-trial, and the write-back stores the unmeasured trial
+       offsets, which moves the bank and its bound.
+     - medium-low
+     - A change of the active set stops the sweep at once, so the trial is reverted before the
+       load request, and only the accepted (measured) offsets are written back.
+     - ``offset_mask_revert`` in ``top_ripple``: every phase is added back while a candidate is
+       measured, and after the same shed again the offsets equal the accepted offsets of the
+       model. The unit bench case ``pause_mask`` checks the write-back words clock by clock.
+
+Findings from the descent model
+-------------------------------
+
+This fault was found by the Python model of the descent on the plant, before the RTL was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 38
+     - Shed to four at 25% duty from the even bank: the optimum moves phases 2 and 3 together by
+       about 20 clocks, so a descent that steps one phase at a time stops at 1.48 times the
+       minimum however many trials it gets.
+     - high
+     - Each free phase is stepped alone and then with every active phase above it, which changes
+       one gap between neighbours. The window guard resets to 0, because a guard of 4 clocks
+       rejects every point better than 1.164 times the minimum in this case.
+     - ``make ripple-check`` (trial counts 25, 24 and 17 of 60) and the shed cases of
+       ``top_ripple``.
