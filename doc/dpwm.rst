@@ -159,6 +159,40 @@ whether or not they are active.
 ``timing_o[k].update`` is high in every clock ``U_k(m)`` and ``timing_o[k].period_start`` in every
 clock ``B_k(m)``.
 
+On-time length
+~~~~~~~~~~~~~~
+
+Every boundary carries a length T in clocks, which sets the on-time of the period that starts
+there. Let B be a boundary of phase k in master period m and B' the phase's boundary before it,
+in master period m' (m - 1, or m - 2 when the boundary in m - 1 was left out). B is a changed
+boundary when B' exists and at least one of the following holds:
+
+* the plan of master period m sampled an ``offset_i[k]`` that differs from the one sampled by the
+  plan of master period m - 1,
+* the plan of master period m sampled a ``cfg_i.period`` that differs from the one sampled by the
+  plan of master period m - 1,
+* the boundary of phase k in master period m - 1 was left out.
+
+For a changed boundary ``T = P(m) + (B - B') - P(m')``, and for every other boundary ``T = P(m)``.
+The first boundary of a phase after reset has no B' and is never changed.
+
+The interval from B' to B is the period that the change made longer or shorter, by
+``B - B' - P(m')`` clocks. Its own on-time was fixed at its update point, which can come before
+the plan that places B, so the scaled on-time goes to the period that starts at B. The two periods
+together then carry the duty times their total length, less the rounding of each on-time, and the
+phase current is back on its old trajectory at the end of the period at B. Between the two, the
+phase's volt-seconds are off by ``D (B - B' - P(m'))`` clocks at the input voltage. Changes in
+consecutive master periods chain in the same way, because each changed boundary settles the
+interval that ends at it.
+
+With ``s_k`` as above, T is ``P(m) + s_k(m) - s_k(m-1)`` for a changed boundary after a kept one
+and ``P(m) + P(m-1) + s_k(m) - s_k(m-2)`` after a left-out one. It always lies within -1,024 to
+6,143. An unchanged boundary under dither keeps ``T = P(m)``, so dither scales the on-time with
+the period as before. A changed boundary under dither also takes the few clocks by which dither
+moved the phase start. T travels with its boundary from the planner to the channel, and the
+channel multiplies the duty by T where it multiplied by P, so ``ScheduleLatency`` and
+``DutyPathLatency`` are unchanged.
+
 Next-duty registers
 -------------------
 
@@ -220,13 +254,21 @@ On-time
 ~~~~~~~
 
 Let ``B`` be the boundary that follows the update point, ``P`` the length of the master period
-that contains B, and D the duty in use. The on-time in fine steps is
+that contains B, T the length of B and D the duty in use. The on-time in fine steps is
 
 ``on = 0`` when D = 0, otherwise
-``on = max(min(floor(D * P / 4096), 16 P - off_min), on_min)``
+``on = max(min(floor(D * max(T, 0) / 4096), 16 P - off_min), on_min)``
 
-which is ``floor(D * 16 P / 65536)`` limited to the minimum times. Because P is at least 512,
-``16 P - off_min`` is never below ``on_min``. A zero duty gives no pulse at all.
+which is ``floor(D * 16 T / 65536)`` limited to the minimum times. The upper limit uses the period
+that contains B, not T, because it keeps the off-time of that period. Because P is at least 512,
+``16 P - off_min`` is never below ``on_min``. A zero duty gives no pulse at all, and a nonzero duty
+with T of 0 or less gives ``on_min``.
+
+The limits, the boundary delay below and the queue limit act after the scaling. A period in which
+one of them changes the on-time is not volt-second neutral, and neither is a changed boundary
+whose period is idle or killed, since its T is not passed on to a later period. A missed update
+still scales the duty it keeps. D is the duty in use after the trim and the duty clamp, and T
+does not take part in the clamp.
 
 Edge placement
 ~~~~~~~~~~~~~~
@@ -462,8 +504,8 @@ hold exactly, but the design targets are not met.
 Assertions
 ----------
 
-The channel carries concurrent assertions, evaluated on the gate registers and fine codes at fine
-resolution:
+The unit carries concurrent assertions. Those on the gates are evaluated on the gate registers and
+fine codes at fine resolution:
 
 * the HS and LS of a phase are never high together, and every LS turn-on is at least ``df`` after
   the HS turn-off and every HS turn-on at least ``dr`` after the LS turn-off;
@@ -472,4 +514,40 @@ resolution:
 * the HS rises only where its scheduled level is high or force-on applies, and a turn-on that is
   not scheduled is never decided in a clock in which ``cbc_limit`` is seen;
 * every fine code is unchanged across its gate's coarse transition;
-* a queue never overflows and never takes an edge whose coarse clock has passed.
+* a queue never overflows and never takes an edge whose coarse clock has passed;
+* the T of a changed boundary equals ``P(m) + (B - B') - P(m')`` worked from the boundary clocks,
+  limited below at 0, and the T of every other boundary equals P(m);
+* an on-time between ``on_min`` and ``16 P - off_min``, exclusive, lies within one fine step
+  below ``D T / 4096``.
+
+Changes across the bench
+------------------------
+
+The unit bench (``make run-dpwm``) runs the unit against its model clock by clock. Three of its
+cases (``volt_second_trailing``, ``volt_second_leading`` and ``volt_second_dual``) hold a duty of
+24,000 with no trim and change the phase timing in turn: one phase by 1/64 period later and back,
+five phases by 1,023 of both signs, one phase by 0.31 period each way, one phase to 0.61 and then
+to 0.05 so that its boundary is left out, and the period setting from 1,200 to 1,100 and back.
+Dither is then switched on at amplitude 48 and step 16, and six steps of 1/64 period and another
+left-out boundary follow.
+
+Every HS pulse of these cases is compared with the on-time that the model scheduled for it.
+Without dither, the bench also opens a window at a boundary of each phase before a change and
+closes it five master periods after, and compares the sum of the window's pulse widths with the
+duty times the window's length taken from the measured boundaries. The sum must never exceed the
+ideal and may fall short by less than one fine step per period, which is the rounding of each
+on-time.
+
+==================================================  ========================
+Figure, from ``make run-dpwm``                      Result
+==================================================  ========================
+Largest on-time error against the model             0 fine steps
+HS pulses compared, three modes                     1,800
+Changed boundaries per case                         41
+Largest volt-second error of a window               2.11 fine steps
+==================================================  ========================
+
+The model comparison must show no error at all, and a window's error must stay below one fine step
+per period of the window. A window holds five periods, or four across the left-out boundary, whose
+long period spans two master periods. With the on-time fixed at ``D P``, a 1/64 period step at
+this duty would leave D times 16 times 18.75 clocks, about 110 fine steps, in the window.
