@@ -7,6 +7,8 @@ package tb_top_phase_pkg;
   offset_t     offset_seen     [NumPhases];
   phase_mask_t offset_active = '0;
   logic        offset_ready = 1'b0;
+  int          offset_accepted[NumPhases];
+  bit          offset_trial = 1'b0;
   longint      offset_changes = 0;
   longint      offset_compared = 0;
   longint      offset_errors = 0;
@@ -81,6 +83,7 @@ module tb_top_obs_offset
       offset_active = active_i;
       offset_ready  = ready_o;
 
+      qd_dpi_ofs_margin(0, int'(cfg_i.repeat_margin));
       qd_dpi_ofs_config(0, int'(cfg_i.enable), int'(cfg_i.writeback), int'(cfg_i.settle_periods),
                         int'(cfg_i.measure_periods), int'(cfg_i.delta_init),
                         int'(cfg_i.delta_floor), int'(cfg_i.bound), int'(cfg_i.window_guard),
@@ -114,6 +117,8 @@ module tb_top_obs_offset
                        int'(cluster_i.at), int'(cluster_i.edge_time), int'(load_i.valid),
                        int'(load_i.bank), int'(pause_i), int'(store_i.valid),
                        longint'(store_i.data));
+      for (int k = 0; k < NumPhases; k++) offset_accepted[k] = int'(qd_dpi_ofs_out(0, 28 + k));
+      offset_trial = qd_dpi_ofs_out(0, 34) != 0;
     end
   end
 

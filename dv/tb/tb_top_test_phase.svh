@@ -148,8 +148,13 @@ function automatic void ripple_result(string name, int mask, real vin, real duty
   $fclose(file);
 endfunction
 
+// Optimizer on at its reset settings, with or without write-back
+localparam logic [31:0] OffsetCtrlOn = 32'h0402_0001;
+localparam logic [31:0] OffsetCtrlWriteback = 32'h0402_0003;
+localparam logic [31:0] DitherOn = 32'h0001_1030;
+
 // Shed from six phases to a mask with the optimizer on, and follow the ripple for 400 periods
-task automatic shed_ripple(string name, int mask, real vin, real load);
+task automatic shed_ripple(string name, int mask, real vin, real load, bit dither = 1'b0);
   int     offsets[6];
   real    six;
   real    even;
@@ -161,6 +166,10 @@ task automatic shed_ripple(string name, int mask, real vin, real load);
   coupled_start(load);
   check(offset_observers == 1, $sformatf("offset observers bound: %0d", offset_observers));
   if (vin != 48.0) tb_plant_vin(vin);
+  if (dither) begin
+    write_config(config_index("PWM_DITHER"), DitherOn);
+    commit_and_wait("dither on");
+  end
 
   // Even banks for six phases and for the shed set, then the optimizer on
   even_offsets(63, offsets);
@@ -168,7 +177,7 @@ task automatic shed_ripple(string name, int mask, real vin, real load);
   even_offsets(mask, offsets);
   offset_bank_write(mask, offsets);
   bank_offsets = offsets;
-  write_config(config_index("OFS_CTRL"), 32'h0004_0401);
+  write_config(config_index("OFS_CTRL"), OffsetCtrlOn);
   commit_and_wait("offset optimizer on");
   clocks(settle_us * ClocksPerUs);
 
@@ -216,15 +225,25 @@ endtask
 
 task automatic test_ripple();
   run_case("shed_to_four_ripple");
+  run_case("shed_to_four_ripple_dither");
   run_case("shed_to_five_ripple");
+  run_case("shed_to_five_ripple_dither");
   run_case("shed_to_three_ripple");
   run_case("shed_to_four_ripple_40v");
+  run_case("shed_to_four_ripple_40v_dither");
+  run_case("offset_mask_revert");
+  run_case("offset_step_current");
 endtask
 
 `TB_CASE_PROCESS(shed_to_four_ripple)
+`TB_CASE_PROCESS(shed_to_four_ripple_dither)
 `TB_CASE_PROCESS(shed_to_five_ripple)
+`TB_CASE_PROCESS(shed_to_five_ripple_dither)
 `TB_CASE_PROCESS(shed_to_three_ripple)
 `TB_CASE_PROCESS(shed_to_four_ripple_40v)
+`TB_CASE_PROCESS(shed_to_four_ripple_40v_dither)
+`TB_CASE_PROCESS(offset_mask_revert)
+`TB_CASE_PROCESS(offset_step_current)
 
 task automatic shed_to_four_ripple();
   shed_ripple("shed_to_four_ripple", 8'h0F, 48.0, 24.0);
@@ -241,6 +260,174 @@ endtask
 // A second duty: 12 V from 40 V
 task automatic shed_to_four_ripple_40v();
   shed_ripple("shed_to_four_ripple_40v", 8'h0F, 40.0, 24.0);
+endtask
+
+// The same cases with spread-spectrum dither
+task automatic shed_to_four_ripple_dither();
+  shed_ripple("shed_to_four_ripple_dither", 8'h0F, 48.0, 24.0, 1'b1);
+endtask
+
+task automatic shed_to_five_ripple_dither();
+  shed_ripple("shed_to_five_ripple_dither", 8'h1F, 48.0, 24.0, 1'b1);
+endtask
+
+task automatic shed_to_four_ripple_40v_dither();
+  shed_ripple("shed_to_four_ripple_40v_dither", 8'h0F, 40.0, 24.0, 1'b1);
+endtask
+
+// Wait for a clock in which the active mask of the optimizer differs from a mask
+task automatic wait_offset_mask(int mask, int limit, output bit seen);
+  seen = 1'b0;
+  for (int i = 0; i < limit && !seen; i++) begin
+    clocks(1);
+    if (offset_active != phase_mask_t'(mask)) seen = 1'b1;
+  end
+endtask
+
+// Add every phase back while a candidate is measured, then shed to the same mask again
+task automatic offset_mask_revert();
+  int  offsets[6];
+  int  kept[6];
+  int  trial[6];
+  bit  in_trial;
+  bit  seen;
+  bit  trial_differs;
+  case_begin("offset_mask_revert");
+  coupled_start(24.0);
+  even_offsets(63, offsets);
+  offset_bank_write(63, offsets);
+  even_offsets(8'h0F, offsets);
+  offset_bank_write(8'h0F, offsets);
+  write_config(config_index("OFS_CTRL"), OffsetCtrlWriteback);
+  commit_and_wait("offset optimizer on with write-back");
+  clocks(settle_us * ClocksPerUs);
+
+  // Shed and let the descent accept some steps
+  write_config(config_index("PWM_MODE"), 32'h0F << 8);
+  commit_and_wait("shed");
+  clocks(60 * RipplePeriodClocks);
+
+  // Wait for a candidate to start its measurement, then add the phases back
+  in_trial = 1'b1;
+  for (int i = 0; i < 40 * RipplePeriodClocks && in_trial; i++) begin
+    clocks(1);
+    in_trial = offset_trial;
+  end
+  for (int i = 0; i < 40 * RipplePeriodClocks && !in_trial; i++) begin
+    clocks(1);
+    in_trial = offset_trial;
+  end
+  check(in_trial, "no candidate measured after the shed");
+
+  // Note the model's accepted offsets and trial flag up to the clock of the mask change
+  write_config(config_index("PWM_MODE"), 32'h3F << 8);
+  seen = 1'b0;
+  fork
+    commit_and_wait("all phases back");
+    begin
+      for (int i = 0; i < 8 * RipplePeriodClocks && !seen; i++) begin
+        foreach (kept[k]) kept[k] = offset_accepted[k];
+        foreach (trial[k]) trial[k] = int'(offset_seen[k]);
+        in_trial = offset_trial;
+        clocks(1);
+        if (offset_active != phase_mask_t'(8'h0F)) seen = 1'b1;
+      end
+    end
+  join
+  $display("  mask change with %s; accepted %0d, %0d, %0d, %0d, offsets in use %0d, %0d, %0d, %0d",
+           in_trial ? "a candidate in measurement" : "no candidate in measurement", kept[0],
+           kept[1], kept[2], kept[3], trial[0], trial[1], trial[2], trial[3]);
+  check(seen, "the mask never changed");
+  check(in_trial, "no candidate in measurement at the mask change");
+  clocks(20 * RipplePeriodClocks);
+
+  // Shed again: the loaded bank must hold the accepted offsets
+  write_config(config_index("PWM_MODE"), 32'h0F << 8);
+  commit_and_wait("shed again");
+  wait_offset_mask(8'h3F, 4 * RipplePeriodClocks, seen);
+  clocks(3 * RipplePeriodClocks);
+  trial_differs = 1'b0;
+  for (int k = 0; k < 4; k++) begin
+    check_eq(int'(offset_seen[k]), kept[k], $sformatf("phase %0d offset after the second shed", k));
+    if (trial[k] != kept[k]) trial_differs = 1'b1;
+  end
+  $display("  offsets after the second shed: %0d, %0d, %0d, %0d (%s the offsets in use at the change)",
+           offset_seen[0], offset_seen[1], offset_seen[2], offset_seen[3],
+           trial_differs ? "unlike" : "equal to");
+  $display("  qd_offset against its model: %0d clocks compared, %0d with a difference",
+           offset_compared, offset_errors);
+  check(offset_compared > 0, "offset model compared nothing");
+  check_eq(offset_errors, 0, "clocks where qd_offset differs from its model");
+  loop_finish();
+  case_end();
+endtask
+
+// Largest change of a phase's mean current over the ten periods after a 1/64-period step
+localparam int OffsetStepWords = 1024;
+localparam int OffsetStepPhase = 2;
+localparam int StepWatchPeriods = 10;
+
+task automatic offset_step_current();
+  int  offsets[6];
+  real settled[6];
+  real period_mean[6];
+  real worst;
+  int  worst_phase;
+  case_begin("offset_step_current");
+  coupled_start(24.0);
+  even_offsets(63, offsets);
+  offset_bank_write(63, offsets);
+
+  // Long settle and measure hold the loaded bank as the target for about 130 periods
+  write_config(config_index("OFS_CTRL"), 32'h043F_3F01);
+  commit_and_wait("offset optimizer on, long trials");
+  clocks(settle_us * ClocksPerUs);
+
+  // Mean phase currents before the step
+  foreach (settled[k]) settled[k] = 0.0;
+  for (int n = 0; n < StepWatchPeriods * RipplePeriodClocks; n++) begin
+    clocks(1);
+    foreach (settled[k]) settled[k] += iph_amps[k] / real'(StepWatchPeriods * RipplePeriodClocks);
+  end
+
+  // Step one phase by 1/64 period through a reload of the bank
+  offsets[OffsetStepPhase] += OffsetStepWords;
+  offset_bank_write(63, offsets);
+  write_config(config_index("OFS_CTRL"), 32'h043F_3F00);
+  commit_and_wait("offset optimizer off");
+  write_config(config_index("OFS_CTRL"), 32'h043F_3F01);
+  commit_and_wait("offset optimizer on with the stepped bank");
+  for (int i = 0; i < 4 * RipplePeriodClocks; i++) begin
+    if (int'(offset_seen[OffsetStepPhase]) == offsets[OffsetStepPhase]) break;
+    clocks(1);
+  end
+  check_eq(int'(offset_seen[OffsetStepPhase]), offsets[OffsetStepPhase], "stepped offset in use");
+
+  // Mean of every phase over each of the ten periods after the step
+  worst = 0.0;
+  worst_phase = 0;
+  for (int p = 0; p < StepWatchPeriods; p++) begin
+    foreach (period_mean[k]) period_mean[k] = 0.0;
+    for (int n = 0; n < RipplePeriodClocks; n++) begin
+      clocks(1);
+      foreach (period_mean[k]) period_mean[k] += iph_amps[k] / real'(RipplePeriodClocks);
+    end
+    foreach (period_mean[k]) begin
+      real change;
+      change = period_mean[k] - settled[k];
+      if (change < 0.0) change = -change;
+      if (change > worst) begin
+        worst = change;
+        worst_phase = k;
+      end
+    end
+  end
+  $display("  largest change of a phase mean current over %0d periods after a %0d-word step of phase %0d: %.3f A (phase %0d)",
+           StepWatchPeriods, OffsetStepWords, OffsetStepPhase, worst, worst_phase);
+  check(worst > 0.0, "no phase current measured");
+  check_eq(offset_errors, 0, "clocks where qd_offset differs from its model");
+  loop_finish();
+  case_end();
 endtask
 
 // Balancing of the natural imbalance of the plant at 45 A with the committed design bank
