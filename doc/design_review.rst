@@ -108,7 +108,7 @@ Review of the plan
      - Every active current ADC converts at every edge instant, and the estimate is the
        peak-to-peak of the measured total current.
      - ``make ripple-check`` (Python, plant inductance matrix). ``top_ripple`` runs the
-       shed-to-four target on the RTL in closed loop, which is missed (1.52 times the
+       shed-to-four target on the RTL in closed loop, which is met (1.073 times the
        brute-force minimum at period 300).
    * - 11
      - One saturation slope for all active sets trips falsely or misses, because the current rise
@@ -440,5 +440,6 @@ This fault was found by the Python model of the descent on the plant, before the
      - Each free phase is stepped alone and then with every active phase above it, which changes
        one gap between neighbours. The window guard resets to 0, because a guard of 4 clocks
        rejects every point better than 1.164 times the minimum in this case.
-     - ``make ripple-check`` (trial counts 25, 24 and 17 of 60) and the shed cases of
-       ``top_ripple``.
+     - ``make ripple-check`` (trial counts 25, 24 and 17 of 60). In ``top_ripple`` the
+       shed-to-four case reaches 1.073 times the minimum by period 300 and the 40 V case 1.072
+       times, but the shed-to-five case stays at 1.774 times (known issue).

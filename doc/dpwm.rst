@@ -551,3 +551,19 @@ The model comparison must show no error at all, and a window's error must stay b
 per period of the window. A window holds five periods, or four across the left-out boundary, whose
 long period spans two master periods. With the on-time fixed at ``D P``, a 1/64 period step at
 this duty would leave D times 16 times 18.75 clocks, about 110 fine steps, in the window.
+
+Phase currents after an offset step
+-----------------------------------
+
+The top-level case ``offset_step_current`` (``make run-top_ripple``) runs six phases at 24 A in
+closed loop, steps the offset of phase 2 by 1,024 (1/64 period) through a reload of its offset
+bank, and takes the mean of every phase current over each of the ten master periods that follow.
+The figure is the largest distance of such a mean from the same phase's mean over the ten periods
+before the step.
+
+============================================  ================================
+DPWM                                          Largest change of a phase mean
+============================================  ================================
+On-time fixed at ``D P``                      0.900 A (phase 1)
+Volt-second neutral offset change             0.384 A (phase 1)
+============================================  ================================

@@ -355,7 +355,9 @@ Shed to five, 48 V     0x1F    0.25    1.754 times      24          1.033 times
 Four phases, 40 V      0x0F    0.30    1.581 times      17          1.051 times
 =====================  ======  ======  ===============  ==========  ==========================
 
-The largest count, 25, uses 125 of the 300 periods. Q = 2 averages the quantization of the
+The largest count, 25, uses 125 of the 300 periods. The counts move with the duty: at the duties
+that the closed-loop shed cases settle to, 0.2504 for four phases and 0.2454 for five, the model
+needs 37 and 41 trials. Q = 2 averages the quantization of the
 current sums, and ``repeat_margin`` = 4 (two LSBs per measured period) keeps a repeat from
 following that noise. S = 0 relies on the volt-second neutral offset transition of ``qd_dpwm``.
 
@@ -367,6 +369,28 @@ the best allowed point, while a guard of 0 (M = 16 clocks) allows 1.018 times. T
 point also depends on the duty: with a guard of 0 it is 1.105 times at a duty of 0.2545 and 1.195
 times at 0.245. These figures come from a grid search over the three free offsets at one-clock
 steps within ``bound`` of the even bank.
+
+Measured results
+----------------
+
+The shed cases of ``make run-top_ripple`` shed from six phases at 24 A with the optimizer at its
+reset settings and the even banks written, and compare the mean ripple of periods 291 to 300
+after the shed with the plant's brute-force minimum at the measured duty. The target is 1.10
+times. The figures below are from the volt-second neutral DPWM, each case run alone with the
+arguments of that target.
+
+======================  ==================  ===============  ===============
+Case                    Duty (no dither)    No dither        With dither
+======================  ==================  ===============  ===============
+Shed to four, 48 V      0.2505              1.073 times      1.055 times
+Four phases, 40 V       0.3005              1.072 times      1.087 times
+Shed to five, 48 V      0.2454              1.774 times      1.367 times
+Shed to three, 48 V     0.2506              1.000 times      not run
+======================  ==================  ===============  ===============
+
+The shed-to-five cases miss the target and are known issues. ``offset_mask_revert`` adds every
+phase back while a candidate is measured and finds the accepted offsets in the bank at the next
+shed to four phases.
 
 Assertions
 ----------

@@ -109,7 +109,7 @@ requirements.
 | Steady-state duty within 2 LSB of the floating-point model | every duty latched over 120 master periods within 0.568 LSB (48 V, 10 A), 0.559 LSB (48 V, 45 A), 0.408 LSB (36 V, 45 A) and 0.351 LSB (60 V, 45 A) of the floating-point compensator fed with the same samples and preloads. Not measured at 60 A, where the integrated design trips in the start (known issue) | `make test` (top_float_*) |
 | 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 115.3 mV at 36 V, 116.0 mV at 60 V and 114.0 mV at 40 V with the slowest Vout conversion, Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 212.3 mV and 21.8 us at 36 V, 187.4 mV and 25.8 us at 60 V, 128.6 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 35.8 us at 60 V (`xient_vin_high`) | `make test` (top_trn_step, top_xient) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
-| Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 3.578 A, 1.501 times the minimum. Five phases 1.539 times (missed), four phases at 40 V 1.169 times (missed) | `make test` (top_ripple) |
+| Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | 2.559 A, 1.073 times the minimum (1.055 times with dither). Four phases at 40 V 1.072 times (1.087 times with dither), three phases 1.000 times. Five phases 1.774 times and 1.367 times with dither (missed) | `make run-top_ripple` |
 | Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.4% (4,476 of 4,547), branches 97.5% (7,739 of 7,934), 23 of 23 cover points hit | `make coverage` after `make test` |
 | 480 MHz at the slow ASAP7 corner | 206,391 cells with the units kept, 33,021.5 um2 with the three bank macros; setup slack +547.3 ps at the slow corner and +1,112.0 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -19.7 ps and -61.5 ps, not meaningful before the clock tree). Per-unit table in `doc/synthesis.rst` | `make synth` |
 | Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | `qd_phase` only: 3,535 cells, 0 routing violations, setup +74.8 ps (slow) and +651.2 ps (fast), hold +16.8 ps and +3.1 ps. The other units were not laid out | `make pnr PNR_UNIT=phase` |
@@ -118,11 +118,13 @@ requirements.
 
 Missed targets:
 
-- The shed-to-four ripple target is missed in closed loop on the RTL (1.501 times), and so are the
-  five-phase case and the four-phase case at 40 V. The descent steps at most 1/64 period and
-  each trial takes about 11 periods, so 300 periods are too few to reach the minimum. The
-  estimate rule itself meets the target on the plant model (`make ripple-check`, 1.013 times),
-  where the estimate of the plan reached 1.531 times.
+- The shed-to-four ripple target is met in closed loop, but the same descent misses it after a
+  shed to five phases (1.774 times the minimum at period 300, 1.367 times with dither). The
+  Python model of the descent needs 41 of the 60 trials at the five-phase duty of 0.2454 without
+  noise, and in closed loop too few steps are accepted. At 25% duty the shed-to-four optimum also
+  lies next to the sample-window rule, which rejects an edge pair 16 to about 40 clocks apart, so
+  the target is reached there only with `OFS_BOUND.GUARD` at 0 (see the offset optimizer
+  document, "Trial budget").
 - The layout has run for `qd_phase` alone. Its slow-corner setup slack after routing, +74.8 ps,
   is below a tenth of the period. The path runs from the configuration through the phase count,
   threshold select, hysteresis and the six-slot ranking, and can be registered, because the
@@ -178,8 +180,10 @@ Not done:
 - The layout of every unit but `qd_phase` has not been run (`make pnr`). The block's 206,391
   cells are past the 40,000-cell limit for one layout, so it runs unit by unit from one
   configuration and SDC; `qd_dpwm` and `qd_offset` are past the limit themselves and are laid out
-  by their submodules. The descent logic of `qd_offset` itself is in no layout unit until
-  `qd_offset_check` (72 parallel 17-bit subtractions, 27,773 cells) is made smaller. The netlist
+  by their submodules. `qd_offset_check` now takes one phase pair and edge pair per clock on
+  shared subtractors, which brings it from 35,570 to 5,729 generic Yosys cells and `qd_offset`
+  from 46,773 to 19,095, but its ASAP7 count and a layout of `qd_offset` whole have not been run,
+  and the layout units still list its submodules. The netlist
   has not been simulated (one top-level test and the Icarus start from X).
 - The trim step of `qd_matrix` is saturated to 22 bits ahead of its share multiply, so the final
   add inside `qd_mul_2s` spans 31 bits instead of 51. The unit has not been synthesized or timed
