@@ -112,7 +112,7 @@ Review of the plan
      - Every active current ADC converts at every edge instant, and the estimate is the
        peak-to-peak of the measured total current.
      - ``make ripple-check`` (Python, plant inductance matrix). ``top_ripple`` runs the
-       shed-to-four target on the RTL in closed loop, which is missed (1.52 times the
+       shed-to-four target on the RTL in closed loop, which is met (1.073 times the
        brute-force minimum at period 300).
    * - 11
      - One saturation slope for all active sets trips falsely or misses, because the current rise
@@ -436,3 +436,62 @@ the input feed-forward of the compensator.
      - ``vin_rail_high`` and ``vin_rail_low`` in ``top_vin``: the auxiliary ADC fault is raised
        and Vout stays within 1%, which both cases meet. Unit bench ``vin_rails``, ``vin_jumps``,
        ``vin_hold`` and ``vin_sweep``.
+
+Review of the offset-transition and trial-budget changes
+--------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 39
+     - Spread-spectrum dither from 1152 to 1248 clocks scales the ripple estimate with the period,
+       so consecutive trials differ by about 1% and the repeat rule follows the dither instead of
+       the ripple.
+     - medium
+     - Each window's peak-to-peak is scaled to the 1200-clock period by a constant table of its
+       period before it is summed, and only an improvement larger than ``OFS_CTRL.MARGIN`` is
+       repeated.
+     - ``shed_to_four_ripple_dither``, ``shed_to_five_ripple_dither`` and
+       ``shed_to_four_ripple_40v_dither`` in ``top_ripple``. The offset unit bench compares the
+       scaled estimate with the model under dither (``taint_dither``).
+   * - 40
+     - A load step adds every phase in mid-trial, and the write-back stores the unmeasured trial
+       offsets, which moves the bank and its bound.
+     - medium-low
+     - A change of the active set stops the sweep at once, so the trial is reverted before the
+       load request, and only the accepted (measured) offsets are written back.
+     - ``offset_mask_revert`` in ``top_ripple``: every phase is added back while a candidate is
+       measured, and after the same shed again the offsets equal the accepted offsets of the
+       model. The unit bench case ``pause_mask`` checks the write-back words clock by clock.
+
+Findings from the descent model
+-------------------------------
+
+This fault was found by the Python model of the descent on the plant, before the RTL was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 41
+     - Shed to four at 25% duty from the even bank: the optimum moves phases 2 and 3 together by
+       about 20 clocks, so a descent that steps one phase at a time stops at 1.48 times the
+       minimum however many trials it gets.
+     - high
+     - Each free phase is stepped alone and then with every active phase above it, which changes
+       one gap between neighbours. The window guard resets to 0, because a guard of 4 clocks
+       rejects every point better than 1.164 times the minimum in this case.
+     - ``make ripple-check`` (trial counts 25, 24 and 17 of 60). In ``top_ripple`` the
+       shed-to-four case reaches 1.073 times the minimum by period 300 and the 40 V case 1.072
+       times, but the shed-to-five case stays at 1.774 times (known issue).
