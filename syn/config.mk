@@ -20,6 +20,11 @@ export SDC_FILE            = $(QD_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
+
+# The Vin ratio and slope tables of qd_comp are constant arrays of up to 4,608
+# bits, which Yosys reads as ROMs and maps to logic. Every RAM goes through
+# qd_ram_1p and its macro, so the limit only has to pass these tables.
+export SYNTH_MEMORY_MAX_BITS = 8192
 export ADDER_MAP_FILE      =
 
 # Unit boundaries kept through synthesis, constants and unused ports
