@@ -179,9 +179,9 @@ register (``qd_dpwm``)
 The total is 18 clocks (``MainPathLatency``) against a limit of 48. A Vout conversion whose valid
 has not arrived by 40 clocks after its request is declared missing at request plus 41 clocks and
 then takes the same 18 clocks with the predictor's value. Every grid request carries an 8-bit
-tag. The tag of a request becomes due at request plus 60 clocks. At its update point a phase whose next-duty register
-holds a tag older than the due tag keeps its previous duty, and the missed-update counter
-(``CNT_MISSED``) increments.
+tag. The tag of a request becomes due at request plus 60 clocks. At its update point a phase
+whose next-duty register holds a tag older than the due tag keeps its previous duty, and the
+missed-update counter (``CNT_MISSED``) increments.
 
 Safe state
 ----------

@@ -179,7 +179,7 @@ Tags and due tag
 ~~~~~~~~~~~~~~~~
 
 Every Vout request takes the 8-bit tag counter, which then increments. The counter is 0 after
-reset. In clock r + 57 of a request at clock r, ``due_tag_o.tag`` becomes that request's tag and
+reset. In clock r + 60 of a request at clock r, ``due_tag_o.tag`` becomes that request's tag and
 ``due_tag_o.valid`` is set. It stays set until reset.
 
 Vout sample path

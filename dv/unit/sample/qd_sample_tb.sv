@@ -843,7 +843,7 @@ module qd_sample_tb;
           "taint_run %0b expected %0b", adc_fault.taint_run, expected_taint_run));
     if (adc_fault.vout_stuck && measuring) stuck_seen++;
 
-    // due tag at request + 57
+    // due tag at request + 60
     if (expect_due.exists(t)) begin
       expected_due_valid = 1'b1;
       expected_due_tag   = expect_due[t];
@@ -935,7 +935,7 @@ module qd_sample_tb;
     tag_counter++;
     item.truth = truth;
     item.own_tainted = own_at(t);
-    expect_due[t+57] = item.tag;
+    expect_due[t+60] = item.tag;
 
     // runs of tainted full-scale spikes
     if (spike_run_every > 0) begin
