@@ -322,6 +322,17 @@ module qd_matrix
   phase_mask_t                 row_write_mask;
   trim_t       [NumPhases-1:0] row_value;
 
+  // Register the gain, because the configuration word is far from the step multiplier
+  logic        [         15:0] gain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_q <= '0;
+    end else begin
+      gain_q <= cfg_i.gain;
+    end
+  end
+
   qd_matrix_row #(
       .SumW(SumW)
   ) u_row (
@@ -334,7 +345,7 @@ module qd_matrix
       .issue_good_i (issue_good),
       .keep_i       (keep),
       .bank_i       (bank),
-      .gain_i       (cfg_i.gain),
+      .gain_i       (gain_q),
       .shift_i      (cfg_i.gain_shift),
       .limit_i      (trim_limit_i),
       .trim_i       (trim_q),
