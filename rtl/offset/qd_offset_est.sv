@@ -32,7 +32,7 @@ module qd_offset_est
 
   // Pipeline delay from the closing sum to the result
   localparam int unsigned FoldStage = 8;
-  localparam int unsigned ResultDelay = EstimateLatency - FoldStage - 2;
+  localparam int unsigned ResultDelay = EstimateLatency - FoldStage - 3;
 
   // Period scale table, round(2^15 * 1200 / P) for P = 1136 ... 1263
   localparam int unsigned ScaleW = 16;
@@ -489,6 +489,29 @@ module qd_offset_est
     end
   end
 
+  // Look up the factor a clock ahead of the multiply
+  logic                 factor_valid_q;
+  logic                 factor_clean_q;
+  logic [PeriodIdW-1:0] factor_period_q;
+  logic [EstimateW-1:0] factor_span_q;
+  logic [   ScaleW-1:0] factor_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      factor_valid_q  <= 1'b0;
+      factor_clean_q  <= 1'b0;
+      factor_period_q <= '0;
+      factor_span_q   <= '0;
+      factor_q        <= '0;
+    end else begin
+      factor_valid_q  <= close_q;
+      factor_clean_q  <= close_clean_q;
+      factor_period_q <= close_period_q;
+      factor_span_q   <= span_saturated;
+      factor_q        <= Scale[scale_index];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scaled_valid_q  <= 1'b0;
@@ -496,10 +519,10 @@ module qd_offset_est
       scaled_period_q <= '0;
       scaled_q        <= '0;
     end else begin
-      scaled_valid_q  <= close_q;
-      scaled_clean_q  <= close_clean_q;
-      scaled_period_q <= close_period_q;
-      scaled_q        <= span_saturated * Scale[scale_index];
+      scaled_valid_q  <= factor_valid_q;
+      scaled_clean_q  <= factor_clean_q;
+      scaled_period_q <= factor_period_q;
+      scaled_q        <= factor_span_q * factor_q;
     end
   end
 
