@@ -444,7 +444,7 @@ synth:
 
 # Layout unit by unit from the one configuration and SDC
 PNR_UNITS := sample regs matrix telem transient fault comp seq phase \
-  dpwm_channel dpwm_planner dpwm_duty dpwm_timebase offset_check offset_est offset_store
+  dpwm_channel dpwm_planner dpwm_duty dpwm_timebase offset
 PNR_UNIT ?= $(PNR_UNITS)
 PNR_CELL_LIMIT := 40000
 

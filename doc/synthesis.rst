@@ -93,23 +93,30 @@ not meaningful until the clock tree is built.
 =================  =======  ======  =========  =========  ==============
 Unit               Cells    Flops   Area um2   Flop um2   Worst setup ps
 =================  =======  ======  =========  =========  ==============
-``qd_sample``       25,822   4,321    3,801.0    1,638.0           742.4
-``qd_comp``          8,956     912    1,194.2      345.4           737.8
-``qd_dpwm``         48,955   6,599    6,886.6    2,501.5           640.1
-``qd_regs``         20,202   3,517    2,850.0    1,323.4           768.3
-``qd_telem``        14,972   1,125    1,865.2      426.5           873.8
-``qd_fault``        10,835   1,090    1,429.1      413.2           765.7
-``qd_seq``           5,267     555      720.4      210.4           960.1
-``qd_transient``    12,244   1,058    1,592.2      401.1           761.9
-``qd_phase``         2,448     117      299.7       44.4           547.3
-``qd_matrix``       15,404   1,888    2,060.1      715.7           564.2
-``qd_offset``       41,094   6,266    6,255.3    2,375.3           768.2
-``qd_top`` glue        189      38       26.0       14.4         1,174.8
-Total              206,388  27,486   28,979.7   10,409.3
+``qd_sample``       25,514   4,441    3,805.7    1,683.5           743.0
+``qd_comp``         17,194   1,406    2,244.8      532.7           625.2
+``qd_dpwm``         52,506   7,113    7,382.7    2,696.4           596.3
+``qd_regs``         20,562   3,573    2,888.8    1,344.7           767.3
+``qd_telem``        15,128   1,125    1,886.1      426.5           827.3
+``qd_fault``        10,770   1,090    1,423.4      413.2           649.8
+``qd_seq``           5,608     725      801.1      274.8           918.7
+``qd_transient``    20,320   1,607    2,641.3      609.2           549.1
+``qd_phase``         2,361     220      310.6       83.4           615.0
+``qd_matrix``       33,389   2,825    4,242.9    1,070.9           439.1
+``qd_offset``       23,542   3,183    3,277.9    1,206.6           428.5
+``qd_top`` glue        191      38       26.0       14.4         1,213.1
+Total              227,085  27,346   30,931.3   10,356.2
 =================  =======  ======  =========  =========  ==============
 
 The table counts standard cells only. The worst setup path of a unit is the worst path that
-ends in it. No latch is inferred.
+ends in it. No latch is inferred. The run was made before ``qd_matrix`` registered its gain and
+``qd_offset_est`` took its period factor a clock ahead of the multiply (see Worst path per
+unit), and ``make synth`` has not been run again since those two changes.
+
+The Vin ratio and slope tables of ``qd_comp`` are constant arrays that Yosys reads as ROMs of
+4,608 and 4,096 bits. The flow refuses memories over ``SYNTH_MEMORY_MAX_BITS``, 4,096 bits by
+default, so ``syn/config.mk`` raises it to 8,192. The tables map to logic, and every RAM of the
+design goes through ``qd_ram_1p`` and its macro.
 
 =====================  =====  ===========  ========
 Macro                  Count  Unit         Area um2
@@ -118,13 +125,13 @@ Macro                  Count  Unit         Area um2
 ``fakeram7_256x32``    2      ``qd_regs``     688.0
 =====================  =====  ===========  ========
 
-With the macros, the design has 206,391 cells and 33,021.5 um2.
+With the macros, the design has 227,088 cells and 34,973.1 um2.
 
 ======  ===============  ==============  ========  ===============
 Corner  Worst setup ps   Setup TNS ps    Failing   Worst hold ps
 ======  ===============  ==============  ========  ===============
-SS      547.3            0.0             0         -19.7
-FF      1,112.0          0.0             0         -61.5
+SS      428.5            0.0             0         -19.7
+FF      1,110.9          0.0             0         -61.5
 ======  ===============  ==============  ========  ===============
 
 No endpoint has less than 10% of the period (208.3 ps) of setup slack. At both corners the worst
@@ -134,44 +141,38 @@ delay and the uncertainty. The layout adds that delay after the clock tree is bu
 Worst path per unit
 ~~~~~~~~~~~~~~~~~~~
 
-=================  ========  ====================================  =====================================
-Unit               Slack ps  Start                                 End
-=================  ========  ====================================  =====================================
-``qd_phase``       547.3     ``qd_regs`` active configuration      ``target_q``
-``qd_matrix``      564.2     ``qd_regs`` active configuration      first stage of the step multiplier
-``qd_dpwm``        640.1     planner ``seq_index_q``               planner ``product_q``
-``qd_comp``        737.8     ``u_run.step_q``                      accumulator ``u_acc.low_q``
-``qd_sample``      742.4     ``qd_regs`` active configuration      ``u_sched.extra_q``
-``qd_transient``   761.9     ``duty_ref_q``                        first stage of the balance multiplier
-``qd_fault``       765.7     saturation head multiplier            on-time multiplier, first stage
-``qd_offset``      768.2     estimate ``diff_5q``                  estimate ``right_scaled_6q``
-``qd_regs``        768.3     ``penable_i``                         fault log ``entry_q``
-``qd_telem``       873.8     phase-change counter                  phase-change counter
-``qd_seq``         960.1     ``qd_sample`` filtered Vout           ``u_window.sum12_o``
-=================  ========  ====================================  =====================================
+=================  ========  ======================================  ======================================
+Unit               Slack ps  Start                                   End
+=================  ========  ======================================  ======================================
+``qd_offset``      428.5     estimate ``close_length_q``             estimate ``scaled_q``
+``qd_matrix``      439.1     ``qd_regs`` active configuration        first stage of the step multiplier
+``qd_transient``   549.1     ``qd_comp`` Vin gain ``gain_o``         first stage of the dead-time multiplier
+``qd_dpwm``        596.3     planner ``seq_index_q``                 planner ``product_q``
+``qd_phase``       615.0     ``qd_regs`` active configuration        ``total_q``
+``qd_comp``        625.2     ``qd_transient`` ``state_q``            first stage of the output multiplier
+``qd_fault``       649.8     saturation ``stage_on_q``               on-time multiplier, first stage
+``qd_sample``      743.0     ``qd_dpwm`` timebase ``now_q``          ``u_sched.extra_q``
+``qd_regs``        767.3     ``penable_i``                           fault log ``entry_q``
+``qd_telem``       827.3     missing-sample counter                  missing-sample counter
+``qd_seq``         918.7     ``start_sum_q``                         ``product_q``
+=================  ========  ======================================  ======================================
 
-The three tightest paths are the ones to watch once wires are added.
+Two units were below 500 ps before placement, which is less than the 470 ps that ``qd_phase``
+lost between synthesis and routing, so both were pipelined after this run.
 
-* ``qd_phase`` goes from the configuration through the active-phase count, the threshold
-  mux and hysteresis subtraction, the add and shed compares, the new count and the six-slot
-  priority ranking to ``target_q``, about 30 cells deep. The decision is taken only at a master
-  boundary, so ``add``, ``shed``, ``rank`` and ``ranked`` can be registered every clock and the
-  boundary can use the registered values.
-* ``qd_matrix`` is the first stage of ``u_step_mul`` (16 x 17 bits through ``qd_mul_2s``),
-  starting at the gain bits of the active configuration. The stage itself is as planned. The
-  configuration flops sit in ``qd_regs`` and drive every unit, so this path will also carry the
-  wire from ``qd_regs``. If it fails after placement, ``cfg_i.gain`` should be registered in
-  ``qd_matrix``.
-* ``qd_dpwm`` multiplies ``offset_q[seq_index_q]`` by the period in ``qd_dpwm_planner`` in one
-  stage, after a six-way select. Registering the selected offset one clock earlier removes the
-  select from the stage.
+* ``qd_offset`` scaled each window's peak-to-peak to the nominal period by looking up the
+  factor from the window length and multiplying in the same clock. The factor and the saturated
+  span are now registered first and multiplied in the next clock, and the estimate's delay line
+  is one stage shorter, so the estimate leaves at the same clock as before.
+* ``qd_matrix`` started the step multiply at the gain bits of the active configuration, which
+  carry the wire from ``qd_regs``. The gain is now registered in ``qd_matrix``, so a committed
+  gain takes effect one clock later.
 
-The worst paths of ``qd_phase`` and ``qd_matrix`` start at the active configuration of
-``qd_regs`` and enter the unit 140 to 185 ps after the clock. The worst path of ``qd_sample``
-starts there too and passes through ``qd_phase``, whose active mask (``ctrl_o.active``) is
-combinational from the configuration and the fault mask, and enters ``qd_sample`` at 512 ps
-with a fanout of 34. Registering the active mask in ``qd_phase`` would end that path at the
-unit boundary, at the cost of one clock of latency on a mask change.
+The registered decision of ``qd_phase`` moved its worst path from ``target_q`` (547.3 ps in the
+run before) to the total-current sum (615.0 ps). ``qd_transient`` and ``qd_comp`` now meet at
+the feed-forward: the Vin gain of ``qd_comp`` feeds the dead-time multiply of the handback load
+term, and the transient state selects the pinned duty into the output multiplier of
+``qd_comp``.
 
 Area
 ----
@@ -180,14 +181,10 @@ The per-unit table and the register names of the netlist show where the area goe
 of submodules below are Yosys generic gates from a separate run of the unit with its hierarchy
 kept, so they give shares, not ASAP7 cells.
 
-* ``qd_offset_check`` is 35,570 of the 46,773 generic cells of ``qd_offset`` (76%), and
-  27,773 ASAP7 cells when synthesized alone. It
-  compares every edge of the stepped phase with every edge and sample instant of the five
-  others in parallel, with 72 subtractors of 17 bits and their window compares, and holds 2,376
-  flops for the distances (``dist_raw_q``, ``dist_q``, ``apart_raw_q``, ``apart_q``). The check
-  runs once per candidate, ahead of a trial that lasts several periods, so checking one other
-  phase per clock would add five clocks per candidate and keep about a sixth of the distance
-  logic.
+* ``qd_offset_check`` held 72 parallel subtractors of 17 bits and 2,376 distance flops until
+  this landing (27,773 ASAP7 cells alone). It now checks one phase pair and edge pair per clock
+  over 80 clocks, because a candidate is decided once a trial, and ``qd_offset`` is 23,542 cells
+  in ``qd_top``.
 * The six channels are 39,546 of the 47,473 generic cells of ``qd_dpwm`` (83%), 6,591 each.
   The two edge queues of a channel are 2,060 of them, with 122 flops per queue.
 * The clean Vout code is kept three times in a window of the last twelve samples with its own
@@ -207,43 +204,41 @@ Layout
 ------
 
 The requirements allow a layout of the whole block only up to 40,000 cells. Past that, the
-block is taken at reduced sizes or unit by unit, from one configuration and one SDC. At 206,391
-cells ``qd_top`` is five times the limit, and a reduced size would change the phase count that
+block is taken at reduced sizes or unit by unit, from one configuration and one SDC. At 227,088
+cells ``qd_top`` is more than five times the limit, and a reduced size would change the phase count that
 every unit is built around, so the layout is run unit by unit. ``make pnr`` runs the stock flow
 on each layout unit in turn with ``syn/config.mk`` and ``syn/constraint.sdc``, setting only
 ``DESIGN_NAME``.
 
-Nine units are below the limit and are laid out whole. ``qd_dpwm`` (48,955 cells) and
-``qd_offset`` (41,094 cells) are above it and are laid out by their submodules.
+Ten units are below the limit and are laid out whole. ``qd_dpwm`` (52,506 cells) is above it
+and is laid out by its submodules. ``qd_offset`` fell from 41,094 to 23,542 cells when its
+candidate check moved to shared subtractors, so it is now laid out whole.
 
 ======================  ======================================  ========  ================
 Layout unit             Covers                                  Cells     Synthesized
 ======================  ======================================  ========  ================
-``qd_sample``           The whole unit                          25,822    in ``qd_top``
-``qd_regs``             The whole unit with its three macros    20,202    in ``qd_top``
-``qd_matrix``           The whole unit                          15,404    in ``qd_top``
-``qd_telem``            The whole unit                          14,972    in ``qd_top``
-``qd_transient``        The whole unit                          12,244    in ``qd_top``
-``qd_fault``            The whole unit                          10,835    in ``qd_top``
-``qd_comp``             The whole unit                          8,956     in ``qd_top``
-``qd_seq``              The whole unit                          5,267     in ``qd_top``
+``qd_sample``           The whole unit                          25,514    in ``qd_top``
+``qd_matrix``           The whole unit                          33,389    in ``qd_top``
+``qd_offset``           The whole unit                          23,542    in ``qd_top``
+``qd_regs``             The whole unit with its three macros    20,562    in ``qd_top``
+``qd_transient``        The whole unit                          20,320    in ``qd_top``
+``qd_comp``             The whole unit                          17,194    in ``qd_top``
+``qd_telem``            The whole unit                          15,128    in ``qd_top``
+``qd_fault``            The whole unit                          10,770    in ``qd_top``
+``qd_seq``              The whole unit                          5,608     in ``qd_top``
 ``qd_phase``            The whole unit                          2,502     alone
 ``qd_dpwm_channel``     One of the six identical channels       6,904     alone
 ``qd_dpwm_planner``     Edge planner of ``qd_dpwm``             5,881     alone
 ``qd_dpwm_duty``        Duty path of ``qd_dpwm``                3,771     alone
 ``qd_dpwm_timebase``    Master timebase and dither              962       alone
-``qd_offset_check``     Candidate check of ``qd_offset``        27,773    alone
-``qd_offset_est``       Ripple estimate of ``qd_offset``        8,347     alone
-``qd_offset_store``     Bank interface of ``qd_offset``         2,146     alone
 ======================  ======================================  ========  ================
 
 A unit synthesized alone was counted by the flow's synthesis of that unit, the first step of
-``make pnr``, which was run for ``qd_phase`` and the seven submodules. The others are counted
-inside ``qd_top`` by ``make synth``, because their own synthesis has not been run.
+``make pnr``, which was run for ``qd_phase`` and the ``qd_dpwm`` submodules before the
+volt-second neutral change of ``qd_dpwm`` and the registered decision of ``qd_phase``. The others
+are counted inside ``qd_top`` by the last ``make synth``.
 
-``qd_dpwm`` holds no logic of its own, so its submodules cover all of it. The descent logic in
-``qd_offset`` itself (about 6% of the unit) is not covered by any layout unit until the check
-is made small enough for ``qd_offset`` to be laid out whole.
+``qd_dpwm`` holds no logic of its own, so its submodules cover all of it.
 
 For each layout unit, ``make pnr`` synthesizes the unit alone and stops if it has more than
 40,000 cells. It then runs the flow to the final stage and times the routed netlist with its
@@ -252,8 +247,8 @@ completes with no violation, the detailed router has routed as many nets as the 
 and the setup and hold slack are not negative at either corner. ``make pnr`` stops at the first
 unit that fails.
 
-Only ``qd_phase`` has been laid out (``make pnr PNR_UNIT=phase``). The other fifteen layout
-units have not been run.
+Only ``qd_phase`` has been laid out (``make pnr PNR_UNIT=phase``), before its decision was
+registered. The other thirteen layout units have not been run.
 
 =================================  ===========
 Figure                             ``qd_phase``

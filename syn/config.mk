@@ -1,11 +1,11 @@
 # OpenROAD flow configuration for qd_top on ASAP7
 
 # Layout runs unit by unit
-# make synth takes qd_top whole (206,391 cells), five times the 40,000 cells
-# that one layout may hold. make pnr therefore sets DESIGN_NAME to one layout
-# unit at a time with this file and constraint.sdc unchanged. qd_dpwm (48,955)
-# and qd_offset (41,094) are over the limit themselves and are laid out by
-# their submodules, as the synthesis document lists.
+# make synth takes qd_top whole (227,088 cells), more than five times the
+# 40,000 cells that one layout may hold. make pnr therefore sets DESIGN_NAME to
+# one layout unit at a time with this file and constraint.sdc unchanged.
+# qd_dpwm (52,506) is over the limit itself and is laid out by its submodules,
+# as the synthesis document lists.
 
 export PLATFORM           = asap7
 export DESIGN_NAME        = qd_top
