@@ -182,9 +182,9 @@ of submodules below are Yosys generic gates from a separate run of the unit with
 kept, so they give shares, not ASAP7 cells.
 
 * ``qd_offset_check`` held 72 parallel subtractors of 17 bits and 2,376 distance flops until
-  it was made serial (27,773 ASAP7 cells alone). It now checks one phase pair and edge pair per clock
-  over 80 clocks, because a candidate is decided once a trial, and ``qd_offset`` is 23,542 cells
-  in ``qd_top``.
+  it was made serial (27,773 ASAP7 cells alone). It now checks one phase pair and edge pair
+  per clock over 80 clocks, because a candidate is decided once a trial, and ``qd_offset`` is
+  23,542 cells in ``qd_top``.
 * The six channels are 39,546 of the 47,473 generic cells of ``qd_dpwm`` (83%), 6,591 each.
   The two edge queues of a channel are 2,060 of them, with 122 flops per queue.
 * The clean Vout code is kept three times in a window of the last twelve samples with its own
