@@ -114,6 +114,7 @@ top_xient_SHARDS := 9
 top_audit_SHARDS := 3
 top_phase_SHARDS := 4
 top_vin_SHARDS := 3
+top_ripple_SHARDS := 5
 SHARD_NUMBERS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
 test_parts = $(if $($1_SHARDS),$(addprefix $1@,$(wordlist 1,$($1_SHARDS),$(SHARD_NUMBERS))),$1)
 TEST_PARTS = $(foreach test,$(TESTS),$(call test_parts,$(test)))
@@ -123,7 +124,8 @@ SHARD_PARTS = $(filter-out $(TESTS),$(TEST_PARTS))
 # make test. The others follow in the order of TESTS.
 FIRST_PARTS := top_phase@3 top_phase@2 top_fault_long@1 top_loop@3 top_fault_long@5 \
   top_fault_long@2 top_loop@1 top_loop@2 top_loop@4 top_loop@5 top_fault_spike@1 top_fault_long@3 \
-  top_fault_long@4 top_balance top_seq@1 top_ripple top_hiccup@1 top_reset top_spike top_xient@5 \
+  top_fault_long@4 top_balance top_seq@1 top_ripple@1 top_ripple@2 top_ripple@3 top_ripple@4 \
+  top_ripple@5 top_hiccup@1 top_reset top_spike top_xient@5 \
   top_xient@1 top_xient@2 top_xient@3 top_xient@4 top_xient@6 top_xient@7 top_xient@8 top_xient@9 \
   top_phase@1 top_float_nominal top_float_vin_low top_float_vin_high top_float_light top_float_full
 RUN_ORDER = $(filter $(TEST_PARTS),$(FIRST_PARTS)) $(filter-out $(FIRST_PARTS),$(SHARD_PARTS)) \
@@ -304,18 +306,30 @@ run-top_float_%: build-top $(BUILD)/tb/loop_expect.txt
 run-top_balance run-top_phase run-top_xient run-top_trn_step: $(BUILD)/tb/loop_expect.txt
 run-top_audit: $(BUILD)/tb/loop_expect.txt
 
-# Shed cases of the offset optimizer, then the brute-force sweep at each measured duty
+# Shed cases of the offset optimizer, then the brute-force sweep at each measured duty. Every
+# shard holds at least one shed case, so each leaves ripple figures of its own.
+RIPPLE_PARTS = $(filter top_ripple@%,$(SHARD_PARTS))
+
 run-top_ripple: build-top $(BUILD)/tb/loop_expect.txt
 	rm -f $(BUILD)/tb/ripple_results.txt
 	$(BUILD)/tb/top/tb_top +TEST=ripple $(TOP_ARGS) +RIPPLE_OUT=$(BUILD)/tb/ripple_results.txt \
 	  > $(LOGS)/top_ripple.log 2>&1; $(PYTHON) dv/tb/tb_ripple_check.py $(BUILD)/tb/ripple_results.txt \
 	  $(LOGS)/top_ripple.log >> $(LOGS)/top_ripple.log 2>&1; $(TALLY) $(LOGS)/top_ripple.log
 
+$(addprefix run-,$(RIPPLE_PARTS)): run-top_ripple@%: build-top $(BUILD)/tb/loop_expect.txt
+	@mkdir -p $(LOGS)
+	rm -f $(BUILD)/tb/ripple_results@$*.txt
+	$(BUILD)/tb/top/tb_top +TEST=ripple +SHARD=$*/$(top_ripple_SHARDS) $(TOP_ARGS) \
+	  +RIPPLE_OUT=$(BUILD)/tb/ripple_results@$*.txt > $(LOGS)/top_ripple@$*.log 2>&1; \
+	  $(PYTHON) dv/tb/tb_ripple_check.py $(BUILD)/tb/ripple_results@$*.txt $(LOGS)/top_ripple@$*.log \
+	  >> $(LOGS)/top_ripple@$*.log 2>&1; $(TALLY) $(LOGS)/top_ripple@$*.log
+
 run-top_%: build-top
 	@mkdir -p $(LOGS)
 	$(BUILD)/tb/top/tb_top +TEST=$* $(TOP_ARGS) > $(LOGS)/top_$*.log 2>&1; $(TALLY) $(LOGS)/top_$*.log
 
-$(addprefix run-,$(SHARD_PARTS)): run-top_%: build-top $(BUILD)/tb/loop_expect.txt
+$(addprefix run-,$(filter-out $(RIPPLE_PARTS),$(SHARD_PARTS))): run-top_%: build-top \
+  $(BUILD)/tb/loop_expect.txt
 	@mkdir -p $(LOGS)
 	$(BUILD)/tb/top/tb_top +TEST=$(firstword $(subst @, ,$*)) \
 	  +SHARD=$(lastword $(subst @, ,$*))/$(top_$(firstword $(subst @, ,$*))_SHARDS) $(TOP_ARGS) \
