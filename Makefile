@@ -84,6 +84,7 @@ TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dp
   top_latency top_missed top_spike top_reset top_loop top_trn_step top_dead macro_regs \
   top_fault top_fault_spike top_fault_long top_seq top_hiccup \
   matrix_s1 matrix_s2 matrix_loop offset_s1 offset_s2 top_ripple top_balance top_phase top_xient top_audit \
+  top_vin \
   $(addprefix top_float_,light nominal full vin_low vin_high)
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
@@ -304,7 +305,7 @@ run-top_float_%: build-top $(BUILD)/tb/loop_expect.txt
 	  --sv-log $(LOGS)/top_float_$*.sv.log > $(LOGS)/top_float_$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/top_float_$*.log
 run-top_balance run-top_phase run-top_xient run-top_trn_step: $(BUILD)/tb/loop_expect.txt
-run-top_audit: $(BUILD)/tb/loop_expect.txt
+run-top_audit run-top_vin: $(BUILD)/tb/loop_expect.txt
 
 # Shed cases of the offset optimizer, then the brute-force sweep at each measured duty. Every
 # shard holds at least one shed case, so each leaves ripple figures of its own.
