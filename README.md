@@ -46,15 +46,21 @@ the known-issues list below names them.
 - 3-pole, 3-zero compensator on the mean of the last master period's Vout samples, with a dead
   band of half a code that keeps the loop free of limit cycles without dither, two coefficient
   banks, bumpless swap, preload and anti-windup.
+- Input-voltage feed-forward: the compensator output u is the duty at 48 V and is scaled to the
+  present input through one interpolated reciprocal table of a filtered Vin that rejects rail
+  codes and implausible jumps and holds while the Vin converter is faulted. The duty clamps are
+  carried back to u, and an input-limited flag keeps the transient unit from entering on an
+  undershoot that the clamp causes.
 - Six-channel DPWM with trailing, leading and dual-edge modulation, dead times, minimum on and off
-  times, spread-spectrum dither and 1/16-clock edge placement.
+  times, spread-spectrum dither and 1/16-clock edge placement. Offset and period changes are
+  volt-second neutral over the changed period and the one after it.
 - Current balancing through a 6x6 Q1.15 decoupling matrix with one bank per active phase set, on
   each phase's mean over every edge-cluster sample of its period.
 - Ripple-cancelling phase offsets by bounded coordinate descent on the peak-to-peak total current
-  measured at the edge clusters.
+  measured at the edge clusters, scaled to the nominal period, with repeated improving steps, a
+  revert of the trial in progress at a mask change and a serial candidate check.
 - Load-step response that forces every phase on or off and hands back to the compensator by
-  charge balance, with a preload whose duty follows the present input voltage. It arms once power
-  good has been seen.
+  charge balance, with a preload given in u. It arms once power good has been seen.
 - Phase add and shed by load with hysteresis and dwell, bank reselection and diode emulation.
 - Fault manager with cycle-by-cycle overcurrent runs, fast and sampled overvoltage, undervoltage,
   input undervoltage, over-temperature, inductor saturation, ADC and CRC faults, a response table
@@ -103,70 +109,86 @@ requirements.
 
 | Target | Figure | Measured by |
 |---|---|---|
-| Vout sample to next-duty register, at most 48 clocks | 15 clocks on every sample | `make test` (top_latency) |
+| Vout sample to next-duty register, at most 48 clocks | 18 clocks on every sample | `make test` (top_latency) |
 | No missed update in fault-free tests | 0 in every fault-free top-level case | `make test` (top_*) |
 | 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | Vout 11.986 to 12.011 V (largest deviation 0.12%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
 | Real 15% overvoltage during spikes trips within 2 us | fast comparator: safe state 0.014 us after a 15 V source is connected, also with an inverter strobe at the same time (`fault_spike_target`). Raw-sample rule alone, with the fast comparator out of reach and Vout rising through 13.8 V behind a 1 V/us source: safe state 0.409 us after the crossing, 0.562 us with inverter edges at the crossing, and no trip with Vout held at 13.60 to 13.73 V for 50 us (`fault_ov_sampled_*`) | `make run-top_fault_spike` |
-| Steady-state duty within 2 LSB of the floating-point model | with the input feed-forward, every duty word latched over 120 master periods within 0.551 LSB (36 V, 45 A), 0.559 LSB (48 V, 45 A) and 0.739 LSB (60 V, 45 A) of the floating-point compensator and feed-forward fed with the same samples, Vin samples and preloads. 10 A and 60 A not measured with the feed-forward | `make run-top_float_vin_low`, `run-top_float_nominal`, `run-top_float_vin_high` |
-| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 115.3 mV at 36 V, 116.0 mV at 60 V and 114.0 mV at 40 V with the slowest Vout conversion, and 102.1 mV at 48 V from two active phases (`xient_two_phases`), Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 212.3 mV and 21.8 us at 36 V, 187.4 mV and 25.8 us at 60 V, 128.6 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 35.8 us at 60 V (`xient_vin_high`) | `make test` (top_trn_step, top_xient) |
+| Steady-state duty within 2 LSB of the floating-point model | with the input feed-forward, every duty word latched over 120 master periods within 0.568 LSB (48 V, 10 A), 0.559 LSB (48 V, 45 A), 0.551 LSB (36 V, 45 A) and 0.739 LSB (60 V, 45 A) of the floating-point compensator and feed-forward fed with the same samples, Vin samples and preloads. Not measured at 60 A, where the integrated design trips in the start (known issue) | `make test` (top_float_*) |
+| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 114.5 mV at 36 V, 116.1 mV at 60 V and 114.5 mV at 40 V with the slowest Vout conversion, and 102.1 mV at 48 V from two active phases (`xient_two_phases`), Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 211.0 mV and 21.6 us at 36 V, 187.1 mV and 23.4 us at 60 V, 131.8 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 38.3 us at 60 V (`xient_vin_high`) | `make test` (top_trn_step, top_xient) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | 2.559 A, 1.073 times the minimum (1.055 times with dither). Four phases at 40 V 1.072 times (1.087 times with dither), three phases 1.000 times. Five phases 1.774 times and 1.367 times with dither (missed) | `make run-top_ripple` |
 | Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.4% (4,476 of 4,547), branches 97.5% (7,739 of 7,934), 23 of 23 cover points hit | `make coverage` after `make test` |
-| 480 MHz at the slow ASAP7 corner | 206,391 cells with the units kept, 33,021.5 um2 with the three bank macros; setup slack +547.3 ps at the slow corner and +1,112.0 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -19.7 ps and -61.5 ps, not meaningful before the clock tree). Per-unit table in `doc/synthesis.rst` | `make synth` |
-| Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | `qd_phase` only: 3,535 cells, 0 routing violations, setup +74.8 ps (slow) and +651.2 ps (fast), hold +16.8 ps and +3.1 ps. The other units were not laid out | `make pnr PNR_UNIT=phase` |
+| 480 MHz at the slow ASAP7 corner | 227,085 cells with the units kept, 34,973.1 um2 with the three bank macros; setup slack +428.5 ps at the slow corner and +1,110.9 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -19.7 ps and -61.5 ps, not meaningful before the clock tree). `qd_offset` (428.5 ps) and `qd_matrix` (439.1 ps) were pipelined after this run and have not been synthesized since. Per-unit table in `doc/synthesis.rst` | `make synth` |
+| Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | `qd_phase` only, before its decision was registered: 3,535 cells, 0 routing violations, setup +74.8 ps (slow) and +651.2 ps (fast), hold +16.8 ps and +3.1 ps. The other units were not laid out | `make pnr PNR_UNIT=phase` |
 
 ## Known issues
 
 Missed targets:
 
-- The shed-to-four ripple target is met in closed loop, but the same descent misses it after a
-  shed to five phases (1.774 times the minimum at period 300, 1.367 times with dither). The
-  Python model of the descent needs 41 of the 60 trials at the five-phase duty of 0.2454 without
-  noise, and in closed loop too few steps are accepted. At 25% duty the shed-to-four optimum also
-  lies next to the sample-window rule, which rejects an edge pair 16 to about 40 clocks apart, so
-  the target is reached there only with `OFS_BOUND.GUARD` at 0 (see the offset optimizer
-  document, "Trial budget").
-- The layout has run for `qd_phase` alone, before its decision was registered. Its slow-corner
-  setup slack after routing, +74.8 ps, was below a tenth of the period, on the path from the
-  configuration through the phase count, threshold select, hysteresis and the six-slot ranking.
-  That path is now registered in two stages ahead of the boundary. A Yosys run of the unit alone
-  (`synth`, `abc` to simple gates, `ltp -noff`) gives a longest path of 44 gate levels against 66
-  before, and the longest one left is the total-current sum. The layout has not been run again.
+- The ripple target is met after a shed to four phases (1.073 times the brute-force minimum at
+  period 300, 1.055 times with dither) and at 40 V, but missed after a shed to five phases (1.774
+  times, 1.367 times with dither). The Python model of the descent needs 41 of the 60 trials at
+  the five-phase duty of 0.2454 without noise, and in closed loop too few steps are accepted. At
+  25% duty the shed-to-four optimum lies next to the sample-window rule, so the target is reached
+  there only with `OFS_BOUND.GUARD` at 0, and the descent steps each phase alone and then with
+  every active phase above it. Both departures from the architecture's one-phase descent are
+  written up in the offset optimizer document, "Trial budget", and have not had the review that
+  the requirements ask for a change of the architecture.
+- An offset or period change is volt-second neutral over two periods, not one: the period that
+  starts at the changed boundary carries the duty times the actual length of the changed period
+  plus the nominal one, because a period's on-time is fixed at its update point, before the plan
+  that places the changed boundary. The phase is off by the duty times the change for one period
+  before it is made up. The largest change of a phase's mean current over the ten periods after a
+  1/64-period step fell from 0.900 A to 0.384 A (`offset_step_current`, see the DPWM document).
+- The layout has run for `qd_phase` alone, before its decision was registered in two stages.
+  Its slow-corner setup slack after routing was +74.8 ps. A Yosys run of the unit alone gives a
+  longest path of 44 gate levels against 66 before. The layout has not been run again.
 
 Open cases, all kept in `dv/known_issues.txt`:
 
+- Input feed-forward (`top_vin`): in a dip from 48 V to 16.5 V in 20 us at 45 A the transient
+  unit enters during the fall, before the duty word reaches its clamp and the input-limited flag
+  is set, and an undervoltage hiccup follows (`vin_dip`). A source step from 48 V to 40 V deviated
+  369.9 mV with `CMP_CTRL.VIN_JUMP` at 256, the reset value before it was raised to 1024
+  (`vin_source_steps`), and during a load step the source steps took 31.4 us and 546.8 mV
+  (`vin_source_load_step`). Over a 36 V to 60 V ramp u moves by 587 LSB against the 330 LSB that
+  `vin_ramp` allows, while the duty word follows Vin and no ADC fault is raised. These figures are
+  from runs before the integration of this tree.
 - Sequencing: in `seq_track_margin` the output settles slowly after every reference move
-  (11.924 V 200 us after margining down to 11.88 V), and a step of the tracking code is followed
-  at the soft-start step. `seq_stop_restart` logs one Vout taint-run warning as the channels
-  start. The soft stop of `seq_cold_start` reaches off with no fault but leaves Vout at 4.4 V,
-  because the output falls at about 15 V/ms behind a 24 V/ms reference. The 60 A start from a
-  12 V output droops to 11.70 V during the prebias measurement, and recharging it at full load
-  holds phases 3 and 4 at the 18 A cycle-by-cycle limit until the fault latches (`float_full`,
-  `loop_float`).
+  (11.924 V 200 us after margining down to 11.88 V), because the regulate bank's zeros at 3 and
+  4 kHz leave it a small integral gain. The bank that `dv/scripts/comp_design.py` now designs in u
+  (zeros at 5 and 5 kHz, slowest closed-loop pole about 95 us against 170 us, `doc/comp.rst`,
+  Bank design) is not in the generated files yet, so the committed `dv/scripts/gen/comp_coeffs.*`
+  were produced by the version of the script before the feed-forward. With the new bank the four
+  `top_trn_step` cases passed (release at 48 V 236.6 mV and 28.8 us), and margining passed while
+  tracking still missed its band; the rest of the suite has not run with it.
+  `seq_stop_restart` logs one Vout taint-run warning as the channels start. The soft stop of
+  `seq_cold_start` reaches off with no fault but leaves Vout at 4.4 V, because the output falls at
+  about 15 V/ms behind a 24 V/ms reference. The 60 A start from a 12 V output droops to 11.70 V
+  during the prebias measurement, and recharging it at full load holds phases 3 and 4 at the 18 A
+  cycle-by-cycle limit until the fault latches (`float_full`, `loop_float`).
 - Load transients: `qd_transient` re-arms only inside its exit window, so of five steps 10 us
   apart the third is left to the compensator, and overcurrent hiccups follow (`xient_repeat`).
+  The expectation FSM now agrees with the restart ramp starts of that case.
 - Protection: a Vout code frozen under a reference step of 100 codes is found 151.41 us after
-  the step, against 100 us (`fault_adc_steady`, which passed before this landing's sequencer
-  changes). The reference now slews at every clean sample instead of stepping once per master
-  period, so the duty no longer takes a kick of several hundred LSB at each ramp step. It moves
-  only by the compensator's response to the error (about 8 LSB per code, then about 13 LSB per
-  1,000 clocks), which passes the span of 1,024 after 151 us. After the phase-off of a shorted
-  phase, the five other phases peak at the 18 A threshold, Vout stays below its band, and either
-  the Vout stuck rule of `qd_sample` latches or the other phases reach their overcurrent runs
-  (`fault_faulted_phase`). They keep the six-phase offsets, because `qd_offset` ignores bank loads
-  while the optimizer and the saturation check are off, but the same five phases with the same
-  offsets carry 45 A without a trip in `phase_fault_excluded`, so the cause is not confirmed.
-  The Vin dip to 16.5 V in 20 us outruns the loop, which has no Vin feed-forward: the inductor
-  currents reverse past the current ADC range and its rail rule latches (`fault_vin_dip`). The saturation check trips at four phases, but at six
+  the step, against 100 us (`fault_adc_steady`). The reference slews at every clean sample, so
+  the duty moves only by the compensator's response to the error (about 8 LSB per code, then
+  about 13 LSB per 1,000 clocks from the small integral gain), which passes the span of 1,024
+  after 151 us. The fix is a larger integral gain (the bank above) or a smaller span, neither
+  made yet. After the phase-off of a shorted phase, the five other phases peak at the 18 A
+  threshold, Vout stays below its band, and either the Vout stuck rule latches or the other
+  phases reach their overcurrent runs (`fault_faulted_phase`). They keep the six-phase offsets,
+  because `qd_offset` ignores bank loads while the optimizer and the saturation check are off;
+  that this causes the peaks is not confirmed. `fault_vin_dip` still latches the current ADC's
+  rail rule during the fall to 16.5 V. The saturation check trips at four phases, but at six
   phases and 60 A the winding only passes its knee at the top of its rise and the sampled rise
   stays below the ratio of 1.25 (`fault_saturation`).
 - Diode emulation at light load engages with no negative current beyond the comparator delay,
   but it starts at the continuous-conduction duty, which the compensator lowers by only about
-  14 LSB per us, so Vout rises to 13.12 V and then falls only at the load current. The duty winds
-  down to 2236, and on the return to 10 A an undervoltage hiccup drops Vout to 0.66 V
-  (`diode_emulation_light`).
+  14 LSB per us, so Vout rises to 13.12 V and then falls only at the load current. On the return
+  to 10 A an undervoltage hiccup drops Vout to 0.66 V (`diode_emulation_light`).
 - The loop checks that compare each duty with the plant's exact operating point (`loop_steady`,
-  the largest-duty check of `loopsteady` and the settled duty of `loopcheck`) sit up to 13.65 LSB
+  the largest-duty check of `loopsteady` and the settled duty of `loopcheck`) sit up to 14.35 LSB
   away, because the dead band lets the loop rest anywhere within half a code. They compare with a
   point the design is not meant to reach. `loop_settled`, `loop_reference_step` and the settled
   checks of `loopcheck` and `loopsteady` judge the band instead and pass, and the 2 LSB target is
@@ -177,22 +199,13 @@ Not done:
 - The mutant table has 30 rows. `make mutants` runs the rows of `qd_dpwm`, `qd_regs`,
   `qd_comp`, `qd_sample`, `qd_telem`, `qd_matrix` and `qd_offset`. The rows of `qd_fault`,
   `qd_seq`, `qd_phase` and `qd_transient` are not in the CI run yet, because those units still
-  have failing cases of their own. In a run outside CI, row 25 (the saturation limit compare of
-  `qd_fault`) survived `top_fault`. It differs from the design only where the measured rise
-  equals the limit exactly, which `fault_saturation` does not reach. Row 26 was killed by
-  `phase_load_ramp` and rows 28 and 29 by `trn_step_10_50` in runs outside CI, rows 28 and 29 on
-  a tree that still held a hold rule of `qd_transient` dropped since. Row 27 and the rows of
-  `qd_seq` have not been run since their lines moved.
-- The layout of every unit but `qd_phase` has not been run (`make pnr`). The block's 206,391
-  cells are past the 40,000-cell limit for one layout, so it runs unit by unit from one
-  configuration and SDC; `qd_dpwm` and `qd_offset` are past the limit themselves and are laid out
-  by their submodules. `qd_offset_check` now takes one phase pair and edge pair per clock on
-  shared subtractors, which brings it from 35,570 to 5,729 generic Yosys cells and `qd_offset`
-  from 46,773 to 19,095, but its ASAP7 count and a layout of `qd_offset` whole have not been run,
-  and the layout units still list its submodules. The netlist
-  has not been simulated (one top-level test and the Icarus start from X).
-- The trim step of `qd_matrix` is saturated to 22 bits ahead of its share multiply, so the final
-  add inside `qd_mul_2s` spans 31 bits instead of 51. The unit has not been synthesized or timed
-  again since.
+  have failing cases of their own. Rows 22 (`qd_offset_check`) and 28 (`qd_transient_duty`) left
+  the table with their lines, and rows 34 and 35 were drawn in their place; row 35 has not been
+  run. In a run outside CI, row 25 (the saturation limit compare of `qd_fault`) survived
+  `top_fault`, because `fault_saturation` does not reach a rise equal to the limit. Rows 26, 27,
+  29 and the rows of `qd_seq` have not been run since their lines moved.
+- The layout of every unit but `qd_phase` has not been run (`make pnr`). `qd_dpwm` is past the
+  40,000-cell limit and is laid out by its submodules; `qd_offset` is now laid out whole. The
+  netlist has not been simulated (one top-level test and the Icarus start from X).
 - Rows 16 and 30 of the mutant table are waived as equivalent by argument, not by an eqy proof
   (row 30 changes a signal that feeds only a cover point).
