@@ -29,7 +29,7 @@ Port                 Dir  Type or width           Description
 ``timebase_i``       in   ``timebase_t``          Master timebase from ``qd_dpwm``
 ``timing_i``         in   ``phase_timing_t`` x6   Per-phase timing bus from ``qd_dpwm``
 ``active_i``         in   ``phase_mask_t``        Active phase mask
-``duty_i``           in   ``duty_word_t``         Common duty from ``qd_comp``
+``duty_i``           in   ``duty_word_t``         Compensator output u (``duty_o`` of ``qd_comp``), which does not move with Vin
 ``vref_i``           in   ``ref_t``               Reference in use (``qd_seq``), for the stuck rule
 ``vout_req_o``       out  1                       Vout conversion request
 ``vout_data_i``      in   12                      Vout code
@@ -351,7 +351,7 @@ Rail run                   Per ADC (Vout, each current ADC, and each auxiliary c
                            count of consecutive untainted received codes at either rail (0 or
                            full scale). The flag is set while the count is at least
                            ``rail_run``. A code off the rail clears the count
-``vout_stuck`` (span)      The unit tracks the lowest and highest common duty received on
+``vout_stuck`` (span)      The unit tracks the lowest and highest compensator output u received on
                            ``duty_i`` since the Vout code last changed or was last inside the
                            band. An untainted Vout code that differs from the last one, or that
                            lies inside the band, restarts the tracking from the latest duty word

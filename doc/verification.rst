@@ -465,7 +465,7 @@ Duty path                   Every next-duty write against the model two clocks a
                             duty
 Path latency                From every ``vout_valid_i`` at the top port (or request plus 41 for a
                             missing sample) to the next-duty registers of every phase that is not
-                            killed, exactly MainPathLatency (15 clocks), reported as a figure
+                            killed, exactly MainPathLatency (18 clocks), reported as a figure
 Update points               Each update point's missed decision from the tags, against
                             ``missed_o`` and the duty in use, and ``CNT_MISSED`` against the count
 Missed updates              Zero in every fault-free case
@@ -928,7 +928,7 @@ models (5 cases)       every scheduled edge rebuilt at its fine time, ADC codes 
 regs (10 cases)        register header agrees with the register map, CRC of the      pass    7 s
                        header helper accepted, TLM_VIN and TLM_TEMP on the filter
                        recurrence, also after a Vin step
-latency_sweep          15 to 15 clocks over 2,397 samples (limit 48), 1,200 update   pass    8 s
+latency_sweep          18 to 18 clocks over 2,400 samples (limit 48), 1,200 update   pass    8 s
                        points, 0 missed
 missed_late_valids     late conversions counted in CNT_MISSING, 0 missed updates,    pass    9 s
                        CNT_MISSED 0
