@@ -106,24 +106,19 @@ module tb_formal
     drive();
   end
 
-  // Preload words against the measurement rule: duty from the 16 newest codes and the Vin
-  // reciprocal of the capture clock a, error from vref of a + 3 and the 12 newest codes of a + 4
+  // Preload words against the measurement rule: duty from the 16 newest codes of the capture
+  // clock a at the nominal input, error from vref of a + 3 and the 12 newest codes of a + 4
   localparam int History = 6;
 
   int unsigned codes        [      $];
   longint      sum16_at     [History];
   longint      sum12_at     [History];
   longint      vref_at      [History];
-  int unsigned vin_at       [History];
-  int unsigned vin_newest;
   longint      preloads = 0;
   bit          over_seen;
 
-  function automatic longint reciprocal(int unsigned vin_code);
-    longint entry;
-    entry = ((64'd1 << 27) / (longint'(vin_code / 16) * 16 + 8) + 1) / 2;
-    return entry > 65535 ? 65535 : entry;
-  endfunction
+  // Reciprocal of the nominal Vin code 3000, round(2^26 / 3000)
+  localparam longint NominalReciprocal = ((64'd1 << 27) / 3000 + 1) / 2;
 
   always @(posedge clk) begin
     longint sum16;
@@ -133,7 +128,6 @@ module tb_formal
     if (!rst_n) begin
       codes = {};
       for (int i = 0; i < 16; i++) codes.push_back(0);
-      vin_newest = 0;
       over_seen  = 1'b0;
     end else begin
       sum16 = 0;
@@ -146,19 +140,17 @@ module tb_formal
         sum16_at[i] = sum16_at[i-1];
         sum12_at[i] = sum12_at[i-1];
         vref_at[i]  = vref_at[i-1];
-        vin_at[i]   = vin_at[i-1];
       end
       sum16_at[0] = sum16;
       sum12_at[0] = sum12;
       vref_at[0]  = longint'(u_formal.ctrl.vref);
-      vin_at[0]   = vin_newest;
 
       if (u_formal.preload.valid) begin
         preloads++;
         error = (12 * vref_at[2] - 256 * sum12_at[1]) >>> 3;
         if (error > 131071) error = 131071;
         if (error < -131072) error = -131072;
-        duty_expect = (sum16_at[5] * reciprocal(vin_at[5])) >> 16;
+        duty_expect = (sum16_at[5] * NominalReciprocal) >> 16;
         if (longint'($signed(u_formal.preload.error)) != error)
           $error(
               "tb_formal: assertion SeqPreloadError_A failed, error %0d, expected %0d",
@@ -189,7 +181,6 @@ module tb_formal
         codes.push_front(int'(vout.code));
         void'(codes.pop_back());
       end
-      if (aux.valid && aux.chan == AuxVin && !aux.tainted) vin_newest = aux.code;
     end
   end
 `endif
