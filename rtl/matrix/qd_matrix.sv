@@ -34,24 +34,17 @@ module qd_matrix
   localparam int unsigned WindowShift = 15;
 
   // Reciprocal of the window count, round(2^16 / c)
-  localparam logic [15:0][WindowRecipW-1:0] WindowReciprocal = {
-    17'd4369,
-    17'd4681,
-    17'd5041,
-    17'd5461,
-    17'd5958,
-    17'd6554,
-    17'd7282,
-    17'd8192,
-    17'd9362,
-    17'd10923,
-    17'd13107,
-    17'd16384,
-    17'd21845,
-    17'd32768,
-    17'd65536,
-    17'd0
-  };
+  typedef logic [15:0][WindowRecipW-1:0] window_table_t;
+
+  function automatic window_table_t window_table();
+    window_table_t table_value;
+    for (int count = 0; count < 16; count++) begin
+      table_value[count] = WindowRecipW'(reciprocal(count, 16));
+    end
+    return table_value;
+  endfunction
+
+  localparam window_table_t WindowReciprocal = window_table();
 
   typedef logic [NumPhases-1:0][SumW-1:0] sums_t;
   typedef logic [PhaseIdxW-1:0] phase_idx_t;

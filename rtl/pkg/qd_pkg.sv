@@ -646,12 +646,20 @@ package qd_pkg;
   // Preload reciprocal of the nominal Vin code, round(2^26 / VinNominal), halves up
   localparam int unsigned VinNominalRecip = ((1 << 27) / VinNominal + 1) / 2;
 
-  // Reciprocal of an active phase count, round(2^shift / count) with halves up, 0 outside 1 to 6
-  function automatic logic [31:0] count_reciprocal(int unsigned count, int unsigned shift);
-    if (count == 0 || count > NumPhases) begin
+  // Reciprocal of a count, round(2^shift / count) with halves up, 0 for a count of 0
+  function automatic logic [31:0] reciprocal(int unsigned count, int unsigned shift);
+    if (count == 0) begin
       return '0;
     end
     return 32'(((64'd1 << (shift + 1)) / 64'(count) + 64'd1) / 64'd2);
+  endfunction
+
+  // Reciprocal of an active phase count, round(2^shift / count) with halves up, 0 outside 1 to 6
+  function automatic logic [31:0] count_reciprocal(int unsigned count, int unsigned shift);
+    if (count > NumPhases) begin
+      return '0;
+    end
+    return reciprocal(count, shift);
   endfunction
 
   // verilator lint_on UNUSEDPARAM
