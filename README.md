@@ -147,13 +147,13 @@ Missed targets:
 Open cases, all kept in `dv/known_issues.txt`:
 
 - Input feed-forward (`top_vin`): in a dip from 48 V to 16.5 V in 20 us at 45 A the transient
-  unit enters during the fall, before the duty word reaches its clamp and the input-limited flag
-  is set, and an undervoltage hiccup follows (`vin_dip`). A source step from 48 V to 40 V deviated
-  369.9 mV with `CMP_CTRL.VIN_JUMP` at 256, the reset value before it was raised to 1024
-  (`vin_source_steps`), and during a load step the source steps took 31.4 us and 546.8 mV
+  unit enters during the fall, the duty word never reaches its clamp and the input-limited flag
+  is never set, and an undervoltage hiccup follows (`vin_dip`). During a release from 50 A to 10 A
+  with the source stepping to 60 V the output deviates 551.8 mV and takes 60.0 us
   (`vin_source_load_step`). Over a 36 V to 60 V ramp u moves by 587 LSB against the 330 LSB that
-  `vin_ramp` allows, while the duty word follows Vin and no ADC fault is raised. These figures are
-  from runs before the integration of this tree.
+  `vin_ramp` allows, while the duty word follows Vin and no ADC fault is raised. The source steps
+  in regulation pass (`vin_source_steps`, 283.6 mV and 18.8 us for 48 V to 40 V), and so do the
+  Vin converter stuck at either rail (`vin_rail_high`, `vin_rail_low`).
 - Sequencing: in `seq_track_margin` the output settles slowly after every reference move
   (11.924 V 200 us after margining down to 11.88 V), because the regulate bank's zeros at 3 and
   4 kHz leave it a small integral gain. The bank that `dv/scripts/comp_design.py` now designs in u
