@@ -1408,7 +1408,7 @@ task automatic fault_vin_dip();
   vout_high  = -1.0e9;
   for (longint n = 0; n < 190 * ClocksPerUs; n++) begin
     @(negedge clk);
-    if (comp_last_duty >= duty_max && clamp_from < 0) clamp_from = cycle;
+    if (comp_last_word >= duty_max && clamp_from < 0) clamp_from = cycle;
     if (vout_volts < vout_low) vout_low = vout_volts;
   end
   dip_end   = cycle;
@@ -1417,7 +1417,7 @@ task automatic fault_vin_dip();
   recovered = -1;
   for (longint n = 0; n < 300 * ClocksPerUs; n++) begin
     @(negedge clk);
-    if (clamp_left < 0 && comp_last_duty < duty_max) clamp_left = cycle;
+    if (clamp_left < 0 && comp_last_word < duty_max) clamp_left = cycle;
     if (vout_volts > vout_high) vout_high = vout_volts;
     if (recovered < 0 && vout_volts > 0.99 * VoutTarget) recovered = cycle;
   end

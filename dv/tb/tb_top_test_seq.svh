@@ -374,9 +374,9 @@ task automatic hiccup_clamp_restart();
   seq_start(16.5, 5.0, 11.0, 32'h03C0_03C0, 32'h0028_0096);
   wait_state(SeqRegulate, 600 * ClocksPerUs, ok);
   clocks(400 * ClocksPerUs);
-  $display("  Vin 16.5 V: common duty %0d (clamp %0d), Vout %.3f V", comp_last_duty, duty_max,
+  $display("  Vin 16.5 V: duty word %0d (clamp %0d), Vout %.3f V", comp_last_word, duty_max,
            vout_volts);
-  check(comp_last_duty >= duty_max, "duty not at its clamp at 16.5 V input");
+  check(comp_last_word >= duty_max, "duty not at its clamp at 16.5 V input");
   fault_baseline();
 
   // Two limited periods on phase 0
