@@ -102,6 +102,11 @@ SIM_BUILDS := build-top build-macro build-standin build-model build-plant build-
 builds:
 	$(MAKE) --no-print-directory -j4 $(SIM_BUILDS)
 
+# A run depends on its own build, except in make test, which builds every bench before the first
+# run. Make starts the parts that wait on a shared build in no set order once it ends, so the
+# longest parts would not start first.
+built = $(if $(PREBUILT),,build-$1)
+
 # The long top-level tests run in shards side by side. Shard i of n (run-top_NAME@i) takes
 # every n-th case of the test from the i-th and leaves its own log.
 top_loop_SHARDS := 5
@@ -134,7 +139,8 @@ RUN_ORDER = $(filter $(TEST_PARTS),$(FIRST_PARTS)) $(filter-out $(FIRST_PARTS),$
 
 test:
 	@rm -rf $(LOGS) && mkdir -p $(LOGS)
-	-@$(MAKE) --no-print-directory -k $(addprefix run-,$(RUN_ORDER))
+	-@$(MAKE) --no-print-directory builds
+	-@$(MAKE) --no-print-directory -k PREBUILT=1 $(addprefix run-,$(RUN_ORDER))
 	@$(TALLY) $(addsuffix .log,$(addprefix $(LOGS)/,$(TEST_PARTS)))
 
 # Lines, branches and cover points of the RTL over every run of the last make test
@@ -150,7 +156,7 @@ build-model:
 	gcc $(CFLAGS_MODEL) dv/model/model_test.c dv/model/model_sample.c dv/model/model_comp.c \
 	  dv/model/model_duty.c -o $(BUILD)/model/model_test
 
-run-model: build-model
+run-model: $(call built,model)
 	@mkdir -p $(LOGS)
 	$(BUILD)/model/model_test > $(LOGS)/model.log 2>&1; $(TALLY) $(LOGS)/model.log
 
@@ -163,17 +169,17 @@ build-plant:
 	gcc $(CFLAGS_PLANT) -Idv/plant -Idv/scripts/gen -o $(BUILD)/plant/plant_loopcheck \
 	  dv/plant/plant_loopcheck.c dv/plant/qd_plant.c -lm
 
-run-plant: build-plant
+run-plant: $(call built,plant)
 	@mkdir -p $(LOGS)
 	$(BUILD)/plant/plant_selftest > $(LOGS)/plant.log 2>&1; $(TALLY) $(LOGS)/plant.log
 
-run-loopcheck: build-plant
+run-loopcheck: $(call built,plant)
 	@mkdir -p $(LOGS)
 	duty=$$($(PYTHON) dv/scripts/comp_response.py --load 10 --dead-rise 1 --dead-fall 1 --no-balance \
 	  --print-duty) && $(BUILD)/plant/plant_loopcheck $$duty > $(LOGS)/loopcheck.log 2>&1; \
 	  $(TALLY) $(LOGS)/loopcheck.log
 
-run-loopsteady: build-plant
+run-loopsteady: $(call built,plant)
 	@mkdir -p $(LOGS)
 	duty=$$($(PYTHON) dv/scripts/comp_response.py --load 45 --dead-rise 6 --dead-fall 4 --no-balance \
 	  --print-duty) && $(BUILD)/plant/plant_loopcheck --steady 45 6 4 $$duty > $(LOGS)/loopsteady.log 2>&1; \
@@ -186,7 +192,7 @@ build-comp:
 	  dv/unit/comp/qd_comp_tb.sv dv/model/model_comp.c > $(BUILD)/comp_tb.build.log 2>&1 || \
 	  { tail -30 $(BUILD)/comp_tb.build.log; exit 1; }
 
-run-comp_s%: build-comp
+run-comp_s%: $(call built,comp)
 	@mkdir -p $(LOGS)
 	$(BUILD)/comp_tb/qd_comp_tb +seed=$* +verilator+seed+$* $(RAND) $(PLUSARGS) > $(LOGS)/comp_s$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/comp_s$*.log
@@ -198,7 +204,7 @@ build-sample:
 	  -f rtl/sample/qd_sample.f dv/unit/sample/qd_sample_tb.sv dv/model/model_sample.c \
 	  > $(BUILD)/sample_tb.build.log 2>&1 || { tail -30 $(BUILD)/sample_tb.build.log; exit 1; }
 
-run-sample_s%: build-sample
+run-sample_s%: $(call built,sample)
 	@mkdir -p $(LOGS)
 	$(BUILD)/sample_tb/qd_sample_tb +seed=$* +verilator+seed+$* $(RAND) $(PLUSARGS) > $(LOGS)/sample_s$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/sample_s$*.log
@@ -210,7 +216,7 @@ build-matrix:
 	  -f rtl/matrix/qd_matrix.f dv/unit/common/tb_store_model.sv dv/unit/matrix/qd_matrix_tb.sv dv/model/model_matrix.c \
 	  > $(BUILD)/matrix_tb.build.log 2>&1 || { tail -30 $(BUILD)/matrix_tb.build.log; exit 1; }
 
-run-matrix_s%: build-matrix
+run-matrix_s%: $(call built,matrix)
 	@mkdir -p $(LOGS)
 	$(BUILD)/matrix_tb/qd_matrix_tb +seed=$* +verilator+seed+$* $(RAND) $(PLUSARGS) > $(LOGS)/matrix_s$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/matrix_s$*.log
@@ -227,7 +233,7 @@ build-offset:
 	  -f rtl/offset/qd_offset.f dv/unit/common/tb_store_model.sv dv/unit/offset/qd_offset_tb.sv dv/model/model_offset.c \
 	  > $(BUILD)/offset_tb.build.log 2>&1 || { tail -30 $(BUILD)/offset_tb.build.log; exit 1; }
 
-run-offset_s%: build-offset
+run-offset_s%: $(call built,offset)
 	@mkdir -p $(LOGS)
 	$(BUILD)/offset_tb/qd_offset_tb +seed=$* +verilator+seed+$* $(RAND) $(PLUSARGS) > $(LOGS)/offset_s$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/offset_s$*.log
@@ -244,7 +250,7 @@ build-dpwm:
 	  -CFLAGS "-O2 -I$(CURDIR)/dv/model" > $(BUILD)/dpwm_tb/build.log 2>&1 || \
 	  { tail -30 $(BUILD)/dpwm_tb/build.log; exit 1; }
 
-run-dpwm: build-dpwm
+run-dpwm: $(call built,dpwm)
 	@mkdir -p $(LOGS)
 	$(BUILD)/dpwm_tb/obj/tb_dpwm $(RAND) $(PLUSARGS) > $(LOGS)/dpwm.log 2>&1; $(TALLY) $(LOGS)/dpwm.log
 
@@ -287,7 +293,7 @@ $(BUILD)/tb/loop_expect.txt: dv/tb/tb_loop_expect.py dv/scripts/gen/comp_coeffs.
 TOP_ARGS = $(RAND) $(PLUSARGS) +verilator+seed+1 +verilator+error+limit+10000 \
   +LOOP_EXPECT=$(BUILD)/tb/loop_expect.txt
 
-run-top_models: build-standin
+run-top_models: $(call built,standin)
 	@mkdir -p $(LOGS)
 	$(BUILD)/tb/standin/tb_standin +TEST=models $(TOP_ARGS) > $(LOGS)/top_models.log 2>&1; \
 	  $(TALLY) $(LOGS)/top_models.log
@@ -297,7 +303,7 @@ run-top_fault run-top_fault_spike run-top_fault_long run-top_seq run-top_hiccup:
   $(BUILD)/tb/loop_expect.txt
 
 # Settled closed loop at an operating point, replayed through the floating-point compensator
-run-top_float_%: build-top $(BUILD)/tb/loop_expect.txt
+run-top_float_%: $(call built,top) $(BUILD)/tb/loop_expect.txt
 	@mkdir -p $(LOGS)
 	$(BUILD)/tb/top/tb_top +TEST=float +POINT=$* +FLOAT_RECORD=$(LOGS)/top_float_$*.rec $(TOP_ARGS) \
 	  > $(LOGS)/top_float_$*.sv.log 2>&1; \
@@ -311,13 +317,13 @@ run-top_audit run-top_vin: $(BUILD)/tb/loop_expect.txt
 # shard holds at least one shed case, so each leaves ripple figures of its own.
 RIPPLE_PARTS = $(filter top_ripple@%,$(SHARD_PARTS))
 
-run-top_ripple: build-top $(BUILD)/tb/loop_expect.txt
+run-top_ripple: $(call built,top) $(BUILD)/tb/loop_expect.txt
 	rm -f $(BUILD)/tb/ripple_results.txt
 	$(BUILD)/tb/top/tb_top +TEST=ripple $(TOP_ARGS) +RIPPLE_OUT=$(BUILD)/tb/ripple_results.txt \
 	  > $(LOGS)/top_ripple.log 2>&1; $(PYTHON) dv/tb/tb_ripple_check.py $(BUILD)/tb/ripple_results.txt \
 	  $(LOGS)/top_ripple.log >> $(LOGS)/top_ripple.log 2>&1; $(TALLY) $(LOGS)/top_ripple.log
 
-$(addprefix run-,$(RIPPLE_PARTS)): run-top_ripple@%: build-top $(BUILD)/tb/loop_expect.txt
+$(addprefix run-,$(RIPPLE_PARTS)): run-top_ripple@%: $(call built,top) $(BUILD)/tb/loop_expect.txt
 	@mkdir -p $(LOGS)
 	rm -f $(BUILD)/tb/ripple_results@$*.txt
 	$(BUILD)/tb/top/tb_top +TEST=ripple +SHARD=$*/$(top_ripple_SHARDS) $(TOP_ARGS) \
@@ -325,11 +331,11 @@ $(addprefix run-,$(RIPPLE_PARTS)): run-top_ripple@%: build-top $(BUILD)/tb/loop_
 	  $(PYTHON) dv/tb/tb_ripple_check.py $(BUILD)/tb/ripple_results@$*.txt $(LOGS)/top_ripple@$*.log \
 	  >> $(LOGS)/top_ripple@$*.log 2>&1; $(TALLY) $(LOGS)/top_ripple@$*.log
 
-run-top_%: build-top
+run-top_%: $(call built,top)
 	@mkdir -p $(LOGS)
 	$(BUILD)/tb/top/tb_top +TEST=$* $(TOP_ARGS) > $(LOGS)/top_$*.log 2>&1; $(TALLY) $(LOGS)/top_$*.log
 
-$(addprefix run-,$(filter-out $(RIPPLE_PARTS),$(SHARD_PARTS))): run-top_%: build-top \
+$(addprefix run-,$(filter-out $(RIPPLE_PARTS),$(SHARD_PARTS))): run-top_%: $(call built,top) \
   $(BUILD)/tb/loop_expect.txt
 	@mkdir -p $(LOGS)
 	$(BUILD)/tb/top/tb_top +TEST=$(firstword $(subst @, ,$*)) \
