@@ -88,8 +88,14 @@ TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dp
   $(addprefix top_float_,light nominal full vin_low vin_high)
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
+# Optimization levels of every Verilator build. They come from these alone, as a -O in the C flags
+# would override them. OPT_FAST also builds the plant, the models and the DPI code. At -O1 the
+# large test processes compile about four times faster than at -O2, and the cases compared ran
+# no slower. The slow files hold code that runs once, among it the coverage table of about 12,700
+# points in one function, which took over 360 s of CPU at -O1 and 13 s at -O0.
+VOPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 VBIN = $(VERILATOR) --binary -j $(VJOBS) $(VCACHE) $(VCOVER) --timing --assert --x-assign unique --x-initial unique -Idv/model \
-  -CFLAGS -O2
+  -MAKEFLAGS "$(VOPT)"
 RAND = +verilator+rand+reset+2 +verilator+coverage+file+$(LOGS)/cov_$@.dat
 # Extra plusargs of a run, such as +CASE=name to run one case
 PLUSARGS ?=
@@ -244,10 +250,10 @@ run-offset_s%: $(call built,offset)
 build-dpwm:
 	@mkdir -p $(BUILD)/dpwm_tb
 	$(VERILATOR) --binary --timing --assert --timescale 1ps/1ps -j $(VJOBS) $(VCACHE) $(VCOVER) -Wno-WIDTH -Wno-ZERODLY \
-	  -Wno-UNOPTFLAT \
+	  -Wno-UNOPTFLAT -MAKEFLAGS "$(VOPT)" \
 	  --top-module tb_dpwm -Mdir $(BUILD)/dpwm_tb/obj -o tb_dpwm -f rtl/lib/qd_lib.f \
 	  -f rtl/dpwm/qd_dpwm.f -f dv/unit/dpwm/tb_dpwm.f dv/model/model_dpwm.c \
-	  -CFLAGS "-O2 -I$(CURDIR)/dv/model" > $(BUILD)/dpwm_tb/build.log 2>&1 || \
+	  -CFLAGS "-I$(CURDIR)/dv/model" > $(BUILD)/dpwm_tb/build.log 2>&1 || \
 	  { tail -30 $(BUILD)/dpwm_tb/build.log; exit 1; }
 
 run-dpwm: $(call built,dpwm)
@@ -256,15 +262,9 @@ run-dpwm: $(call built,dpwm)
 
 # Top-level testbench: the block with its observers, and the converter
 # models alone against the plant
-# The optimization levels come from these alone, as a -O in the C flags would override them.
-# OPT_FAST also builds the plant, the models and the DPI code. At -O1 the large test processes
-# compile about four times faster than at -O2, and the cases compared ran no slower.
-# The slow files hold code that runs once, among it the coverage table of about 12,700 points in
-# one function, which took over 360 s of CPU at -O1 and 13 s at -O0.
-VTOP_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 VTOP = $(VERILATOR) --binary $(VCOVER) --timing --assert -O2 --timescale 1ps/1ps --x-assign unique \
   --x-initial unique -Wno-fatal -Idv/tb -Idv/model -CFLAGS -I$(CURDIR)/dv/plant -CFLAGS -I$(CURDIR)/sw \
-  -MAKEFLAGS "$(VTOP_OPT)" -j $(VJOBS) $(VCACHE) --top-module tb_top
+  -MAKEFLAGS "$(VOPT)" -j $(VJOBS) $(VCACHE) --top-module tb_top
 
 build-top:
 	@mkdir -p $(BUILD)/tb
