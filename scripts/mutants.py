@@ -34,6 +34,7 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"\b(if|case|else)\b|state|valid|ready|start|kill|pending|run|_en\b|==|!=|&&|\|\|")
+CONNECTION = re.compile(r"^\s*\.\w+\s*\(")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|"
                   r"logic|function|endfunction|end|begin|default|always|assign\s+unused|for\s*\(|genvar)")
 
@@ -261,8 +262,11 @@ def run(args):
                            check=True).stdout.split()
     args.build = os.path.abspath(args.build)
 
-    # Start the top-level rows first, as they take longest
-    rows.sort(key=lambda row: (not row["test"].startswith("top_"), int(row["id"])))
+    # Start the top-level rows first, as they take longest. Among them, a fault on the port or
+    # parameter list of an instance goes first: a changed parameter gives the module a class
+    # header of its own, which every generated file includes, so that copy compiles cold.
+    rows.sort(key=lambda row: (not row["test"].startswith("top_"),
+                               not CONNECTION.match(row["old"]), int(row["id"])))
     waived = {row["id"] for row in rows if row.get("waiver")}
     print(f"running {len(rows)} mutant rows, {args.jobs} at a time", flush=True)
     killed = survived = 0
