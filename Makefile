@@ -137,7 +137,7 @@ SHARD_PARTS = $(filter-out $(TESTS),$(TEST_PARTS))
 FIRST_PARTS := top_phase@3 top_phase@2 top_fault_long@1 top_loop@3 top_fault_long@5 \
   top_fault_long@2 top_loop@1 top_loop@2 top_loop@4 top_loop@5 top_fault_spike@1 top_fault_long@3 \
   top_fault_long@4 top_balance top_seq@1 top_ripple@1 top_ripple@2 top_ripple@3 top_ripple@4 \
-  top_ripple@5 top_hiccup@1 top_reset top_spike top_xient@5 \
+  top_ripple@5 macro_regs top_hiccup@1 top_reset top_spike top_xient@5 \
   top_xient@1 top_xient@2 top_xient@3 top_xient@4 top_xient@6 top_xient@7 top_xient@8 top_xient@9 \
   top_phase@1 top_float_nominal top_float_vin_low top_float_vin_high top_float_light top_float_full
 RUN_ORDER = $(filter $(TEST_PARTS),$(FIRST_PARTS)) $(filter-out $(FIRST_PARTS),$(SHARD_PARTS)) \
@@ -271,7 +271,11 @@ build-top:
 	$(VTOP) -DQD_TB_HOOKS -CFLAGS -I$(CURDIR)/dv/model --Mdir $(BUILD)/tb/top -o tb_top \
 	  -f dv/tb/tb_top.f > $(BUILD)/tb/top.build.log 2>&1 || { tail -30 $(BUILD)/tb/top.build.log; exit 1; }
 
-# The same block with the bank stores on the ASAP7 macro models
+# The same block with the bank stores on the ASAP7 macro models. Its class header differs from
+# the top-level build, so it shares no object with it and compiles cold. Only the register test
+# runs on it, so its fast files are compiled at -O0 too, which takes about a third of the CPU of
+# -O1 per file and about four times the CPU in the run.
+build-macro: VOPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 build-macro:
 	@mkdir -p $(BUILD)/tb
 	$(VTOP) -DQD_TB_HOOKS -DQD_ASAP7 -CFLAGS -I$(CURDIR)/dv/model --Mdir $(BUILD)/tb/macro -o tb_top \
