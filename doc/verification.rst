@@ -143,8 +143,9 @@ Stage  Checks
 =====  =========================================================================================
 1      ``make builds`` (every simulation build, ``VJOBS`` set to the number of cores). ``make
        lint``, ``make elab`` and ``make formal`` start beside it and run on into stage two.
-2      ``make test`` with ``-j`` set to seven eighths of the cores, and beside it ``make
-       mutants`` on a quarter of them (``MUTANT_JOBS``, each copy with ``VJOBS=2``)
+2      ``make test`` with ``-j`` set to three quarters of the cores, and beside it ``make
+       mutants`` with three eighths of them as rows (``MUTANT_JOBS``), each copy built with
+       ``VJOBS`` set to half the cores
 3      ``make coverage`` over the runs of ``make test``
 =====  =========================================================================================
 
@@ -153,15 +154,19 @@ uses the same ``VJOBS``, because Verilator verilates again whenever its command 
 ``make test`` with another ``VJOBS`` than the builds would verilate every bench again before the
 first run (78 s for the top level), while with the same one every build is up to date.
 
-``make test`` starts the parts named in ``FIRST_PARTS`` first, longest first, then the other
-shards and the remaining tests in the order of ``TESTS``. A new test runs after them unless you
-add it to ``FIRST_PARTS``. The long top-level tests run in shards: ``top_loop`` in 5,
-``top_fault`` in 4, ``top_fault_spike`` in 2, ``top_fault_long`` in 5, ``top_seq`` in 5,
-``top_hiccup`` in 2, ``top_trn_step`` in 4, ``top_xient`` in 9, ``top_audit`` in 3 and
-``top_phase`` in 4, so every shard but those of ``top_fault`` holds one case. Shard i of n (``make
-run-top_NAME@i``, ``+SHARD=i/n``) takes every n-th case of the test from the i-th, leaves its own
-log, and the closing line counts the cases of every shard. ``make run-top_NAME`` still runs the
-whole test in one process.
+``make test`` runs ``make builds`` first and then every part with ``PREBUILT=1``, which takes the
+builds out of the runs' prerequisites. It starts the parts named in ``FIRST_PARTS`` first, longest
+first, then the other shards and the remaining tests in the order of ``TESTS``. A new test runs
+after them unless you add it to ``FIRST_PARTS``. When every top-level part still waited on the
+shared ``build-top``, make started them in no set order once that build ended: in a CI run the
+parts of ``FIRST_PARTS`` had not started eight minutes into ``make test``, while ``top_regs``,
+``top_latency``, ``top_missed`` and ``top_dead`` ran. The long top-level tests run in shards:
+``top_loop`` in 5, ``top_fault`` in 4, ``top_fault_spike`` in 2, ``top_fault_long`` in 5,
+``top_seq`` in 5, ``top_hiccup`` in 2, ``top_trn_step`` in 4, ``top_xient`` in 9, ``top_audit`` in
+3 and ``top_phase`` in 4, so every shard but those of ``top_fault`` holds one case. Shard i of n
+(``make run-top_NAME@i``, ``+SHARD=i/n``) takes every n-th case of the test from the i-th, leaves
+its own log, and the closing line counts the cases of every shard. ``make run-top_NAME`` still runs
+the whole test in one process.
 
 The testbench draws the plant seed of each case from the random sequence of the run, so a case that
 moved to the head of a shard with these counts meets another seed than before. Of those cases,
@@ -170,12 +175,13 @@ moved to the head of a shard with these counts meets another seed than before. O
 ``phase_fault_excluded`` failed with the errors that the known issues give. ``fault_saturation``, a
 known issue, was not run in its new shard.
 
-The top-level, macro and stand-in builds are compiled with ``OPT_FAST=-O1 OPT_SLOW=-O0
-OPT_GLOBAL=-O2``. The C flags carry no ``-O`` of their own, because one there would override
-these levels for every file. The slow files hold only code that runs once: constructors, the
-initial settle and the coverage table. The coverage table of the top-level testbench is one
-function of about 12,700 points in ``Vtb_top_tb_top__3__Slow.cpp``. At -O1 it took longer than
-the rest of the build on eight cores, and it ended the top-level build.
+Every Verilator build is compiled with ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2`` (``VOPT``),
+except the macro build, whose fast files are compiled at -O0 as well. The C flags carry no ``-O``
+of their own, because one there would override these levels for every file. The slow files hold
+only code that runs once: constructors, the initial settle and the coverage table. The coverage
+table of the top-level testbench is one function of about 12,700 points in
+``Vtb_top_tb_top__3__Slow.cpp``. At -O1 it took longer than the rest of the build on eight cores,
+and it ended the top-level build.
 
 The figures below were measured on the eight-core build machine while other builds shared it
 (load average 12 to 19), so the wall times are about twice those of an idle machine. Compare the
@@ -234,6 +240,31 @@ The other parts were ordered from the wall times in the result tables below, sca
 the measured cases. The last whole runs of ``.ci/run`` on a clean clone took 3,436 s (builds 1,054
 s, then ``make test`` 1,890 s beside the mutants 2,351 s, coverage 7 s) and 56 minutes (builds 1,432
 s, ``make test`` 2,239 s beside the mutants 1,354 s, coverage 7 s), both before these changes.
+
+The figures below come from single builds and runs on the same machine while a whole CI run and
+other builds shared it (27 runnable processes on eight cores), so only the CPU times compare. The
+"before" runs are those of that CI run where no single run is named.
+
+============================================  ==============================  ==================================
+Step                                          Before                          After
+============================================  ==============================  ==================================
+Largest DPWM bench file                       232.9 s CPU at -O2              170.0 s CPU at -O1
+DPWM bench, whole build                       1,198 s wall in the CI run,     293 s CPU, ``VJOBS=2``
+                                              every file at -O2
+``dpwm`` run                                  48.5 s CPU                      59.0 s CPU
+Compensator bench, whole build                165 s CPU, every file at -O2    74 s CPU
+``comp_s1`` run                               10.8 s CPU                      12.4 s CPU
+Top-level file ``Vtb_top_tb_top__41.cpp``     21.2 s CPU at -O1               7.6 s CPU at -O0
+Macro build                                   not measured alone at -O1       691 s CPU at -O0, ``VJOBS=3``
+``macro_regs`` run                            77.5 s CPU                      324.8 s CPU
+Mutant row 7                                  whole ``top_regs``: build 587   ``+CASE=regs_access``: 69 s CPU
+                                              s, run 577 s wall               for the row, run 3 s wall
+============================================  ==============================  ==================================
+
+In that CI run the copies of mutant rows 5 and 6 took every unchanged object from the cache
+within seconds of their verilation, so the cache serves the copies. Their builds still took 786 s
+of wall time on that load, mostly verilation, and a top-level row costs about 70 s of CPU before
+its run. ``.ci/run`` was not run whole after these changes.
 
 Coverage
 --------

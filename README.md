@@ -73,7 +73,7 @@ the known-issues list below names them.
 
 | Command | What it does |
 |---|---|
-| `make test` | Unit and top-level tests, closing with `N passed, N failed` |
+| `make test` | Every simulation build, then the unit and top-level tests, longest first, closing with `N passed, N failed` |
 | `make formal` | SymbiYosys proofs of the sequencer, fault manager and phase manager, and the same properties in Verilator |
 | `make mutants` | Runs the mutant rows of the units in `MUTANT_UNITS`, each against the case that kills it (after `make builds`, so that the copies find the cache warm) |
 | `make builds` | Every simulation build, the top level first |
