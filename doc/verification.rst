@@ -254,6 +254,8 @@ DPWM bench, whole build                       1,198 s wall in the CI run,     29
 ``dpwm`` run                                  48.5 s CPU                      59.0 s CPU
 Compensator bench, whole build                165 s CPU, every file at -O2    74 s CPU
 ``comp_s1`` run                               10.8 s CPU                      12.4 s CPU
+Sampling bench, whole build                   133 s CPU, every file at -O2    77 s CPU
+``sample_s1`` run                             76.6 s CPU                      86.1 s CPU
 Top-level file ``Vtb_top_tb_top__41.cpp``     21.2 s CPU at -O1               7.6 s CPU at -O0
 Macro build                                   not measured alone at -O1       691 s CPU at -O0, ``VJOBS=3``
 ``macro_regs`` run                            77.5 s CPU                      324.8 s CPU
