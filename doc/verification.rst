@@ -243,7 +243,8 @@ s, ``make test`` 2,239 s beside the mutants 1,354 s, coverage 7 s), both before 
 
 The figures below come from single builds and runs on the same machine while a whole CI run and
 other builds shared it (27 runnable processes on eight cores), so only the CPU times compare. The
-"before" runs are those of that CI run where no single run is named.
+"before" figures of the ``dpwm``, ``comp_s1`` and ``macro_regs`` runs, of the whole DPWM build and
+of mutant row 7 come from that CI run, the others from single runs.
 
 ============================================  ==============================  ==================================
 Step                                          Before                          After
