@@ -147,7 +147,9 @@ Both off, no current                  open, the winding carries no current
 An open winding stays open as long as the voltage induced in it by the other windings lies between
 the two diode clamps. When it would pass a clamp, that body diode conducts and the winding joins the
 conducting set. This matters on a coupled array, because a shed phase can pick up current from its
-neighbours at high duty.
+neighbours at high duty. A scaled winding (shorted turns or saturation) couples to the others by
+the root of its inductance factor in both directions, so the voltage induced in it while it is
+open is scaled by that root too.
 
 Each call of ``plant_step`` covers one clock. The plant splits the clock at the fine edges of that
 clock (turn-offs first where two edges share a fine step) and takes one Heun step per interval.
@@ -572,11 +574,12 @@ SciPy. Put every output under your own build folder.
 
 The self-test checks the ADC codes, the current change against the fine code of an edge, the body
 diode and open windings, diode conduction induced in an open winding, the saturating winding
-against the scaled matrix, the stimulus profiles, the strobe and spike statistics, and an open-loop
+against the scaled matrix, an open winding with shorted turns beside five switching phases (it
+stays open and the other phases match a run with the winding healed), the stimulus profiles, the strobe and spike statistics, and an open-loop
 run of six phases at 25% duty and 60 A with 6 and 10 fine steps of dead time. In that run the mean
 Vout matches the DC solution (11.9657 V), the phase ripple is within 0.5% of the analytic coupled
 value, and the energy from the source equals the load energy, the losses and the change in stored
-energy to within 2e-9 of the input. It passes 49 checks. ``plant_loopcheck`` runs the floating-point
+energy to within 2e-9 of the input. It passes 56 checks. ``plant_loopcheck`` runs the floating-point
 bank 0 with the window error on the plant with one clock of dead time, checks the load step against
 the target and the settled duty against ``comp_response.py``, and passes 4 checks. With
 ``--open`` it passes its 2 checks at 10 A, 30 A and 45 A. With ``--steady`` (load, dead times in

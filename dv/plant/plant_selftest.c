@@ -332,6 +332,47 @@ static void test_fault_injection(void)
     check_near("source off, output holds (V)", plant_vout(), held, 1e-9);
 }
 
+/* Five phases at the six-phase offsets with phase 4 open, its winding scaled by factor */
+
+static void five_phase_run(double factor, double peak[NP], double *open_max)
+{
+    const int offsets[NP] = {0, 200, 400, 600, 800, 1000};
+    plant_init(9, 0);
+    plant_set_vout(12.0);
+    plant_set_load(45.0, 0.0);
+    plant_set_winding_fault(4, factor);
+    *open_max = 0.0;
+    for (int k = 0; k < NP; k++) peak[k] = 0.0;
+    for (long n = 0; n < 300L * PERIOD; n++) {
+        int hs = 0, ls = 0;
+        for (int k = 0; k < NP; k++) {
+            int at = (int)((n - offsets[k] + PERIOD) % PERIOD);
+            if (k == 4) continue;
+            if (at < PERIOD / 4)
+                hs |= 1 << k;
+            else if (at >= PERIOD / 4 + 3 && at < PERIOD - 2)
+                ls |= 1 << k;
+        }
+        plant_step(hs, ls, 0, 0);
+        if (fabs(plant_iph(4)) > *open_max) *open_max = fabs(plant_iph(4));
+        if (n < 200L * PERIOD) continue;
+        for (int k = 0; k < NP; k++)
+            if (plant_iph(k) > peak[k]) peak[k] = plant_iph(k);
+    }
+}
+
+static void test_open_shorted(void)
+{
+    printf("Open winding with shorted turns (phase 4 off, five phases at 45 A)\n");
+    double healed[NP], shorted[NP], healed_open, shorted_open, worst = 0.0;
+    five_phase_run(1.0, healed, &healed_open);
+    five_phase_run(0.15, shorted, &shorted_open);
+    for (int k = 0; k < NP; k++)
+        if (fabs(shorted[k] - healed[k]) > worst) worst = fabs(shorted[k] - healed[k]);
+    check_near("shorted winding current while open (A)", shorted_open, 0.0, 0.0);
+    check(worst < 0.1, "phase peaks against the healed winding (A)", worst, 0.1);
+}
+
 static void test_stimulus(void)
 {
     printf("Load, source, temperature, prebias\n");
@@ -581,6 +622,7 @@ int main(int argc, char **argv)
     test_induced();
     test_saturation();
     test_fault_injection();
+    test_open_shorted();
     test_stimulus();
     test_noise();
 

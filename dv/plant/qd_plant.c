@@ -323,9 +323,12 @@ static int classify(int *mode)
         double vin = vin_of(&st.x, st.t);
         for (int f = 0; f < NP; f++) {
             if (mode[f] != MODE_FLOAT) continue;
-            double induced = vout;
+            double across = 0.0;
             for (int a = 0; a < NP; a++)
-                if ((active >> a) & 1) induced += st.l[f][a] * dx.i[a] / sat_scale(a, st.x.i[a]);
+                if ((active >> a) & 1) across += st.l[f][a] * dx.i[a] / sat_scale(a, st.x.i[a]);
+
+            /* A scaled open winding (shorted turns) couples by its own scale as well */
+            double induced = vout + across / sat_scale(f, st.x.i[f]);
             if (induced < -params.v_diode) {
                 mode[f] = MODE_DIODE_LS;
                 changed = 1;
