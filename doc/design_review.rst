@@ -120,9 +120,9 @@ Review of the plan
      - medium-high
      - A per-bank expected-slope coefficient for each phase, stored with the offsets, times
        (Vin - Vout) times the on-time.
-     - ``fault_saturation``: at six and at four phases, with each phase's coefficient computed
-       from the plant's own current rise, a ratio of 1.25 gives no trip, and phase 2 with a
-       saturating inductor is turned off.
+     - ``fault_saturation``: at six phases (72 A, balancing on) and at four phases (48 A), with
+       each phase's coefficient computed from the plant's own current rise, a ratio of 1.25 gives
+       no trip, and phase 2 with a saturating inductor is turned off.
 
 Second review of the plan
 -------------------------

@@ -334,6 +334,16 @@ e + 8 and the kill in clock e + 9. The multiplies use the two-stage ``qd_mul_2s`
 Saturation is not one of the 8-clock paths, because it depends on a current sample. A saturating
 phase is protected first by its cycle-by-cycle limit.
 
+The limit applies to the whole sampled rise, so a winding that passes its knee only near the top
+of its rise adds a few percent to it and is not flagged at a ratio of 1.25. In the plant of the
+testbench at six phases and 60 A with equal duties, the saturating winding passes its knee only at
+the top of its rise, and its sampled rise grows from 184 to 187 codes to at most 202 codes, against
+a limit of 243. With the current balancing on at 72 A, the winding carries its share past the knee
+and the phase is turned off (``make run-top_fault_long``, case ``fault_saturation``). Note also
+that the peak is sampled ``SMP_LEAD.IPH_LEAD`` clocks before the turn-off, so the sampled rise of
+a healthy winding sits a few percent below the expected rise. Choose the factor from the rise that
+you measure in operation.
+
 ADC faults and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

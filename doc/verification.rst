@@ -676,7 +676,8 @@ loop_constant_on_time  Over 1 ms at 48 V and 45 A every high-side pulse keeps  N
 loop_float             Settled loop at one operating point, every accepted     Steady-state duty      top-float-*
                        sample, compensator preload and latched duty recorded   within 2 LSB
                        and replayed through the floating-point compensator of
-                       the scripts
+                       the scripts. A point above 45 A starts at 45 A and
+                       ramps the load at 0.1 A/us 500 us after the enable
 dead_below_minimum     Dead times of 7 and 0 fine steps act as 16 at the       Dead time, one rule    top-dead
                        plant, with the grid fixed so that Vout samples fall
                        4 to 6 clocks ahead of the high-side turn-ons, where
@@ -726,8 +727,10 @@ fault_vin_dip          Dip to 16.5 V holds the duty at its clamp: no input     C
                        undervoltage, no windup, recovery; dip to 10 V trips
 fault_faulted_phase    Shorted turns on phase 4: phase-off, five phases        Corner case            top-fault-long
                        regulate within 1%
-fault_saturation       Six and four phases: no trip without saturation, a      Review 11              top-fault-long
-                       saturating inductor trips its phase-off
+fault_saturation       12 A a phase, six phases at 72 A in closed loop with    Review 11              top-fault-long
+                       balancing, four at 48 A with the duty held: no trip
+                       without saturation, a saturating inductor trips its
+                       phase-off
 seq_cold_start         Soft start from 0 V (800 periods), power good after     Sequencing             top-seq
                        400 periods, soft stop (800 periods), expectation FSM
 seq_prebias_below      Soft start from 6 V: Vout never 50 mV below the         Prebias                top-seq
@@ -738,6 +741,9 @@ seq_track_margin       Margining by +-30 codes, tracking below, above and      S
                        released, reference checked every period
 seq_stop_restart       Enable dropped in soft start and returned in soft       Sequencing             top-seq
                        stop: no rearm, the ramp turns around
+seq_start_full_load    Start from 12 V into a 60 A constant-current load with  Sequencing             top-seq
+                       no inductor current: regulate and power good, no
+                       fault event
 hiccup_clamp_restart   Hiccup with the duty at its clamp, each channel         Review 6               top-hiccup
                        restarts at its own boundary, below the stale duty
 hiccup_retry_latch     A fault that stays: three restarts, then the latch,     Hiccup, latch          top-hiccup
@@ -1141,4 +1147,31 @@ loopcheck                step 193 mV, within 1% after 13.9 us; settled duty 4.23
                          on-time +2.57 LSB from the model (limit 2.73)
 loopsteady               duty code 16,431 against 16,426.35 (4.65, limit 2); mean    fail    1 s
                          code +0.417 codes, mean on-time +2.02 LSB (limit 2.73)
+=======================  ==========================================================  ======  =========
+
+The cases below were run once each with ``+CASE`` on seed 1 from the top-level binary, four at a
+time on a heavily shared machine. The first four ran after the plant fix of the voltage induced in
+an open winding with shorted turns and with the test changes of this table, and ``fault_vin_dip``
+and ``fault_adc_steady`` ran before them, which neither case uses. ``float_full`` was replayed by ``comp_response.py --compare`` as
+``make run-top_float_full`` does it. ``fault_adc_steady`` ran with the loop expectations
+generated from the compensator redesign (bank 0 with b0 609277), which the suite does not use yet.
+
+=======================  ==========================================================  ======  =========
+Case                     Figure                                                      Result  Wall time
+=======================  ==========================================================  ======  =========
+fault_faulted_phase      phase-off of phase 4 (clock 1,207,094) and no other event,  pass    11.9 min
+                         five phases hold Vout at 11.987 to 12.026 V for 200 us
+fault_saturation         six phases at 72 A with balancing and four at 48 A with     pass    5.9 min
+                         the duty held: no trip in 200 us without saturation, a
+                         phase-off of phase 2 with it
+float_full               48 V, 60 A after a ramp from 45 A: 720 latched duties,      pass    12.4 min
+                         largest 0.360 LSB from the floating-point compensator
+seq_start_full_load      60 A from 12 V: overcurrent hiccups of phases 4, 2 and 2,   fail    3.6 min
+                         then the latch on phase 3, regulate never reached
+fault_vin_dip            duty word at its clamp 27.7 us into the dip, FaultUv        fail    9.7 min
+                         warning, overcurrent latch of phase 1, Vout not back
+                         within 1% in 100 us; the dip to 10 V trips
+fault_adc_steady         2 ms noiseless with no event; the code frozen at 2998       fail    24.7 min
+                         under the reference step gives an overcurrent hiccup
+                         29.83 us after the step and no Vout ADC latch
 =======================  ==========================================================  ======  =========

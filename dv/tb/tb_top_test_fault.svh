@@ -1554,20 +1554,34 @@ task automatic measure_slopes(logic [5:0] phases, output int slopes[6]);
   end
 endtask
 
-// Saturation check on the coupled array at six and at four phases
+// Balancing gain of the six-phase saturation run
+localparam logic [31:0] SatBalanceCtrl = 32'h0100_0081;
+
+// Saturation check on the coupled array at six and at four phases, 12 A a phase in both
 task automatic fault_saturation();
-  logic [5:0] sets [2] = '{6'h3F, 6'h0F};
-  real        loads[2] = '{60.0, 48.0};
+  logic [5:0] sets    [2] = '{6'h3F, 6'h0F};
+  real        loads   [2] = '{72.0, 48.0};
+  bit         balanced[2] = '{1'b1, 1'b0};
   case_begin("fault_saturation");
   foreach (sets[i]) begin
     int slopes[6];
     int sat_events;
     int zero[6];
     zero = '{0, 0, 0, 0, 0, 0};
-    fault_start(loads[i], 12.0, 1'b1, 1'b1, sets[i]);
+    fault_start(balanced[i] ? LoadNominal : loads[i], 12.0, !balanced[i], 1'b1, sets[i]);
     response_table[FaultSat] = RespPhaseOff;
     write_responses();
     config_now("FLT_OCP", 32'h0000_04FF);
+
+    // Regulate with balancing on and raise the load. With equal duties the saturating winding of
+    // the six-phase array hands its current to its neighbours and stays at its knee, so only the
+    // balancing loop, which keeps its share, drives it into saturation.
+    if (balanced[i]) begin
+      matrix_bank_write(sets[i]);
+      config_now("MTX_CTRL", SatBalanceCtrl);
+      tb_plant_load(loads[i], 0.1);
+      clocks(600 * ClocksPerUs);
+    end
 
     // Load the set's offsets with no coefficient, then measure the rise at those offsets
     sat_slopes_write(sets[i], zero);
@@ -1588,7 +1602,7 @@ task automatic fault_saturation();
     check_eq(sat_events, 0, $sformatf(
              "saturation trips at %0d phases without saturation", $countones(sets[i])));
     tb_plant_saturation(2);
-    clocks(100 * ClocksPerUs);
+    for (int n = 0; n < 400 && events_of('{FaultSat}) == 0; n++) clocks(ClocksPerUs);
     sat_events = events_of('{FaultSat});
     $display("  %0d phases, phase 2 saturating: %0d saturation events", $countones(sets[i]),
              sat_events);

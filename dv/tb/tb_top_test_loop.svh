@@ -523,6 +523,7 @@ task automatic loop_float();
   string  path;
   real    vin;
   real    load;
+  real    start_load;
   longint window_start;
   case_begin("loop_float");
   if (!$value$plusargs("POINT=%s", point)) point = "nominal";
@@ -541,7 +542,17 @@ task automatic loop_float();
   end
   $display("  operating point %s: %.1f V, %.1f A, record %s", point, vin, load, path);
   $fwrite(float_record, "point %s %.3f %.3f\n", point, vin, load);
-  loop_start(load, 20, 1'b1, vin);
+
+  // Start at the nominal load at most and ramp to the point's load in regulation. A start into a
+  // full constant-current load from a charged output is a sequencing case of its own
+  // (seq_start_full_load), and the steady state compared here does not depend on it.
+  start_load = (load > LoadNominal) ? LoadNominal : load;
+  loop_start(start_load, 20, 1'b1, vin);
+  if (load != start_load) begin
+    clocks(500 * ClocksPerUs);
+    $display("  load ramp from %.1f A to %.1f A at 0.1 A/us", start_load, load);
+    tb_plant_load(load, 0.1);
+  end
   clocks(settle_us * ClocksPerUs);
   window_start = cycle;
   vout_window();

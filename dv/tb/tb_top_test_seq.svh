@@ -136,6 +136,7 @@ task automatic test_seq();
   run_case("seq_prebias_above");
   run_case("seq_track_margin");
   run_case("seq_stop_restart");
+  run_case("seq_start_full_load");
 endtask
 
 `TB_CASE_PROCESS(seq_cold_start)
@@ -143,6 +144,7 @@ endtask
 `TB_CASE_PROCESS(seq_prebias_above)
 `TB_CASE_PROCESS(seq_track_margin)
 `TB_CASE_PROCESS(seq_stop_restart)
+`TB_CASE_PROCESS(seq_start_full_load)
 
 // Cold start from 0 V with the reset ramp and power-good delay, then soft stop
 task automatic seq_cold_start();
@@ -513,3 +515,23 @@ always @(posedge clk) begin
     end
   end
 end
+
+// Start into a 60 A constant-current load from a 12 V output with no inductor current
+task automatic seq_start_full_load();
+  bit ok;
+  case_begin("seq_start_full_load");
+  seq_start(48.0, 60.0, 12.0, 32'h03C0_03C0, 32'h0028_0096, 1'b0);
+  seq_window();
+  apb.write(AddrCtrl, CtrlEn);
+  ctrl_keep = CtrlEn;
+  wait_state(SeqRegulate, 600 * ClocksPerUs, ok);
+  seq_watch = 1'b0;
+  $display("  start at 60 A: Vout %.4f to %.4f V until regulate, lowest phase current %.3f A",
+           seq_vout_min, seq_vout_max, seq_iph_min);
+  if (ok) wait_pgood(3000, ok);
+  check(vout_volts > 0.99 * VoutTarget && vout_volts < 1.01 * VoutTarget, $sformatf(
+        "Vout %.3f V at the end of the start", vout_volts));
+  check_eq(fault_events.size(), 0, "fault events");
+  seq_expect_report();
+  case_end();
+endtask

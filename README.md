@@ -113,7 +113,7 @@ requirements.
 | No missed update in fault-free tests | 0 in every fault-free top-level case | `make test` (top_*) |
 | 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | Vout 11.986 to 12.011 V (largest deviation 0.12%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
 | Real 15% overvoltage during spikes trips within 2 us | fast comparator: safe state 0.014 us after a 15 V source is connected, also with an inverter strobe at the same time (`fault_spike_target`). Raw-sample rule alone, with the fast comparator out of reach and Vout rising through 13.8 V behind a 1 V/us source: safe state 0.409 us after the crossing, 0.562 us with inverter edges at the crossing, and no trip with Vout held at 13.60 to 13.73 V for 50 us (`fault_ov_sampled_*`) | `make run-top_fault_spike` |
-| Steady-state duty within 2 LSB of the floating-point model | with the input feed-forward, every duty word latched over 120 master periods within 0.568 LSB (48 V, 10 A), 0.559 LSB (48 V, 45 A), 0.551 LSB (36 V, 45 A) and 0.739 LSB (60 V, 45 A) of the floating-point compensator and feed-forward fed with the same samples, Vin samples and preloads. Not measured at 60 A, where the integrated design trips in the start (known issue) | `make test` (top_float_*) |
+| Steady-state duty within 2 LSB of the floating-point model | with the input feed-forward, every duty word latched over 120 master periods within 0.568 LSB (48 V, 10 A), 0.559 LSB (48 V, 45 A), 0.551 LSB (36 V, 45 A) and 0.739 LSB (60 V, 45 A) of the floating-point compensator and feed-forward fed with the same samples, Vin samples and preloads, and within 0.360 LSB at 48 V and 60 A, which the case reaches by a load ramp from 45 A | `make test` (top_float_*) |
 | 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 114.5 mV at 36 V, 116.1 mV at 60 V and 114.5 mV at 40 V with the slowest Vout conversion, and 102.1 mV at 48 V from two active phases (`xient_two_phases`), Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 211.0 mV and 21.6 us at 36 V, 187.1 mV and 23.4 us at 60 V, 131.8 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 38.3 us at 60 V (`xient_vin_high`) | `make test` (top_trn_step, top_xient) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | 2.559 A, 1.073 times the minimum (1.055 times with dither). Four phases at 40 V 1.072 times (1.087 times with dither), three phases 1.000 times. Five phases 1.774 times and 1.367 times with dither (missed) | `make run-top_ripple` |
@@ -164,25 +164,21 @@ Open cases, all kept in `dv/known_issues.txt`:
   tracking still missed its band; the rest of the suite has not run with it.
   `seq_stop_restart` logs one Vout taint-run warning as the channels start. The soft stop of
   `seq_cold_start` reaches off with no fault but leaves Vout at 4.4 V, because the output falls at
-  about 15 V/ms behind a 24 V/ms reference. The 60 A start from a 12 V output droops to 11.70 V
-  during the prebias measurement, and recharging it at full load holds phases 3 and 4 at the 18 A
-  cycle-by-cycle limit until the fault latches (`float_full`, `loop_float`).
+  about 15 V/ms behind a 24 V/ms reference. A start into a 60 A constant-current load from a
+  12 V output droops while the prebias is measured, and recharging it at full load runs the
+  phases into the 18 A cycle-by-cycle limit until the fault latches (`seq_start_full_load`).
+  The floating-point comparison at 60 A therefore starts at 45 A and ramps the load.
 - Load transients: `qd_transient` re-arms only inside its exit window, so of five steps 10 us
   apart the third is left to the compensator, and overcurrent hiccups follow (`xient_repeat`).
   The expectation FSM now agrees with the restart ramp starts of that case.
 - Protection: a Vout code frozen under a reference step of 100 codes is found 151.41 us after
   the step, against 100 us (`fault_adc_steady`). The reference slews at every clean sample, so
-  the duty moves only by the compensator's response to the error (about 8 LSB per code, then
-  about 13 LSB per 1,000 clocks from the small integral gain), which passes the span of 1,024
-  after 151 us. The fix is a larger integral gain (the bank above) or a smaller span, neither
-  made yet. After the phase-off of a shorted phase, the five other phases peak at the 18 A
-  threshold, Vout stays below its band, and either the Vout stuck rule latches or the other
-  phases reach their overcurrent runs (`fault_faulted_phase`). They keep the six-phase offsets,
-  because `qd_offset` ignores bank loads while the optimizer and the saturation check are off;
-  that this causes the peaks is not confirmed. `fault_vin_dip` still latches the current ADC's
-  rail rule during the fall to 16.5 V. The saturation check trips at four phases, but at six
-  phases and 60 A the winding only passes its knee at the top of its rise and the sampled rise
-  stays below the ratio of 1.25 (`fault_saturation`).
+  the compensator moves u only by its response to the error and its small integral gain, which
+  passes the span of 1,024 late. With the faster bank 0 of the compensator redesign the loop
+  instead drives the blind output into a cycle-by-cycle overcurrent hiccup 29.83 us after the
+  step, before the span is passed, so the span would have to be smaller as well. In
+  `fault_vin_dip` the duty word now reaches its clamp 27.7 us into the fall to 16.5 V, but the
+  output leaves its band and an overcurrent run of phase 1 latches.
 - Diode emulation at light load engages with no negative current beyond the comparator delay,
   but it starts at the continuous-conduction duty, which the compensator lowers by only about
   14 LSB per us, so Vout rises to 13.12 V and then falls only at the load current. On the return
