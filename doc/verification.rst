@@ -1150,7 +1150,7 @@ loopsteady               duty code 16,431 against 16,426.35 (4.65, limit 2); mea
 =======================  ==========================================================  ======  =========
 
 The cases below were run once each with ``+CASE`` on seed 1 from the top-level binary, four at a
-time on a heavily shared machine. The first four ran after the plant fix of the voltage induced in
+time on a heavily shared machine. The first five ran after the plant fix of the voltage induced in
 an open winding with shorted turns and with the test changes of this table, and ``fault_vin_dip``
 and ``fault_adc_steady`` ran before them, which neither case uses. ``float_full`` was replayed by ``comp_response.py --compare`` as
 ``make run-top_float_full`` does it. ``fault_adc_steady`` ran with the loop expectations
@@ -1166,6 +1166,9 @@ fault_saturation         six phases at 72 A with balancing and four at 48 A with
                          phase-off of phase 2 with it
 float_full               48 V, 60 A after a ramp from 45 A: 720 latched duties,      pass    12.4 min
                          largest 0.360 LSB from the floating-point compensator
+phase_fault_excluded     shorted phase 4 turned off, 8 count changes (4 down) over   pass    11.8 min
+                         1 to 5 phases, phase 4 never active again, banks of the
+                         new set in use after 8 of 8 changes
 seq_start_full_load      60 A from 12 V: overcurrent hiccups of phases 4, 2 and 2,   fail    3.6 min
                          then the latch on phase 3, regulate never reached
 fault_vin_dip            duty word at its clamp 27.7 us into the dip, FaultUv        fail    9.7 min
