@@ -165,8 +165,8 @@ Open cases, all kept in `dv/known_issues.txt`:
   `seq_stop_restart` logs one Vout taint-run warning as the channels start. The soft stop of
   `seq_cold_start` reaches off with no fault but leaves Vout at 4.4 V, because the output falls at
   about 15 V/ms behind a 24 V/ms reference. A start into a 60 A constant-current load from a
-  12 V output droops while the prebias is measured, and recharging it at full load runs the
-  phases into the 18 A cycle-by-cycle limit until the fault latches (`seq_start_full_load`).
+  12 V output, which the load discharges before the first pulse, runs the phases into the 18 A
+  cycle-by-cycle limit until the fault latches (`seq_start_full_load`).
   The floating-point comparison at 60 A therefore starts at 45 A and ramps the load.
 - Load transients: `qd_transient` re-arms only inside its exit window, so of five steps 10 us
   apart the third is left to the compensator, and overcurrent hiccups follow (`xient_repeat`).
