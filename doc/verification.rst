@@ -1152,10 +1152,10 @@ loopsteady               duty code 16,431 against 16,426.35 (4.65, limit 2); mea
 The cases below were run once each with ``+CASE`` on seed 1 from the top-level binary, four at a
 time on a heavily shared machine. The first five ran after the plant fix of the voltage induced in
 an open winding with shorted turns and with the test changes of this table, and ``fault_vin_dip``
-and the first ``fault_adc_steady`` ran before them, which neither case uses. ``float_full`` was replayed by ``comp_response.py --compare`` as
-``make run-top_float_full`` does it. The first ``fault_adc_steady`` run used the loop
-expectations generated from the compensator redesign (bank 0 with b0 609277), which the suite does
-not use yet, and the second the committed ones.
+and the first ``fault_adc_steady`` ran before them, which neither case uses. ``float_full`` was
+replayed by ``comp_response.py --compare`` as ``make run-top_float_full`` does it. The first
+``fault_adc_steady`` run used the loop expectations generated from the compensator redesign (bank 0
+with b0 609277), which the suite does not use yet, and the second the committed ones.
 
 =======================  ==========================================================  ======  =========
 Case                     Figure                                                      Result  Wall time
