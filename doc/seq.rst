@@ -434,9 +434,17 @@ Soft stop
 
 Soft stop is entered from ``SeqSoftStart`` or ``SeqRegulate`` when the enable falls. level ramps
 down by P per master period to 0, and vref follows it as above. Soft stop does not run in diode
-emulation, so the output follows the reference down. In the clock after level has reached 0, the
-state is ``SeqOff`` and ``run`` falls. From a regulated 12 V with the reset step soft stop takes
-800 master periods.
+emulation, so the low sides sink current and the output follows the reference down. In the clock
+after level has reached 0, the state is ``SeqOff`` and ``run`` falls. From a regulated 12 V with
+the reset step soft stop takes 800 master periods.
+
+The output follows only as fast as the compensator can move u. A ramp of u needs a constant error
+on the integral path, and the error saturates at 341 codes (1.37 V). With the regulate bank of
+the top-level testbench, u then moves by at most 4.33 LSB per sample, 52 LSB per master period,
+which is 15.2 V/ms at 48 V in. A step P above about 2,400 outruns the loop, and a smaller one
+leaves the output about P / 7 codes behind the reference. When the gates turn off, the load
+discharges what is left. In ``make run-top_seq`` (case ``seq_cold_start``, P of 3840, 24 V/ms at
+5 A) the output fell at 15.2 V/ms and was still at 4.39 V when ``run`` fell.
 
 If the enable returns during soft stop, the state goes back to ``SeqSoftStart`` and level ramps
 up again from where it is. There is no prebias measurement and no preload, because the channels
