@@ -162,11 +162,14 @@ Open cases, all kept in `dv/known_issues.txt`:
   were produced by the version of the script before the feed-forward. With the new bank the four
   `top_trn_step` cases passed (release at 48 V 236.6 mV and 28.8 us), and margining passed while
   tracking still missed its band; the rest of the suite has not run with it.
-  `seq_stop_restart` logs one Vout taint-run warning as the channels start. The soft stop of
-  `seq_cold_start` reaches off with no fault but leaves Vout at 4.4 V, because the output falls at
-  about 15 V/ms behind a 24 V/ms reference. The 60 A start from a 12 V output droops to 11.70 V
-  during the prebias measurement, and recharging it at full load holds phases 3 and 4 at the 18 A
-  cycle-by-cycle limit until the fault latches (`float_full`, `loop_float`).
+  The soft stop of `seq_cold_start` runs in continuous conduction and reaches off with no fault,
+  but leaves Vout at 4.39 V, because at its saturated error the regulate bank moves the duty by
+  at most 15.2 V/ms, behind a 24 V/ms reference (`doc/seq.rst`, Soft stop). The clamp check of
+  `hiccup_clamp_restart` reads a duty word of 45,874 at 16.5 V in, the word that the compensator
+  document gives for u at its limit there, against a check for 45,875. The 60 A start from a
+  12 V output droops to 11.70 V during the prebias measurement, and recharging it at full load
+  holds phases 3 and 4 at the 18 A cycle-by-cycle limit until the fault latches (`float_full`,
+  `loop_float`).
 - Load transients: `qd_transient` re-arms only inside its exit window, so of five steps 10 us
   apart the third is left to the compensator, and overcurrent hiccups follow (`xient_repeat`).
   The expectation FSM now agrees with the restart ramp starts of that case.
