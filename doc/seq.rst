@@ -444,7 +444,7 @@ the top-level testbench, u then moves by at most 4.33 LSB per sample, 52 LSB per
 which is 15.2 V/ms at 48 V in. A step P above about 2,400 outruns the loop, and a smaller one
 leaves the output about P / 7 codes behind the reference. When the gates turn off, the load
 discharges what is left. In ``make run-top_seq`` (case ``seq_cold_start``, P of 3840, 24 V/ms at
-5 A) the output fell at 15.2 V/ms and was still at 4.39 V when ``run`` fell.
+5 A) the output fell at 15.2 V/ms and was still at 4.41 V when ``run`` fell.
 
 If the enable returns during soft stop, the state goes back to ``SeqSoftStart`` and level ramps
 up again from where it is. There is no prebias measurement and no preload, because the channels

@@ -163,7 +163,7 @@ Open cases, all kept in `dv/known_issues.txt`:
   `top_trn_step` cases passed (release at 48 V 236.6 mV and 28.8 us), and margining passed while
   tracking still missed its band; the rest of the suite has not run with it.
   The soft stop of `seq_cold_start` runs in continuous conduction and reaches off with no fault,
-  but leaves Vout at 4.39 V, because at its saturated error the regulate bank moves the duty by
+  but leaves Vout at 4.41 V, because at its saturated error the regulate bank moves the duty by
   at most 15.2 V/ms, behind a 24 V/ms reference (`doc/seq.rst`, Soft stop). The clamp check of
   `hiccup_clamp_restart` reads a duty word of 45,874 at 16.5 V in, the word that the compensator
   document gives for u at its limit there, against a check for 45,875. The 60 A start from a
