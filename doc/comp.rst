@@ -226,8 +226,9 @@ the small differences between K and 1 / G.
 ================  ===========  ===============================================================
 Quantity          Format       Meaning
 ================  ===========  ===============================================================
-``A0`` to ``A3``  12 bits      Taps of the Vin filter, ``A0`` the newest
-``Vu``            12 bits      Vin code in use, filtered and clamped
+``A0`` to ``A2``  12 bits      Taps of the Vin filter, ``A0`` the newest
+``M``             13 bits      Signed trend of the taps, Vin codes per sample
+``Vu``            12 bits      Vin code in use, extrapolated and clamped
 ``K``             18 bits      Ratio ``3000 / Vu``, unsigned with 16 fraction bits
 ``G``             17 bits      Gain ``Vu / 3000``, unsigned with 16 fraction bits
                                (``vin_gain_t``)
@@ -244,12 +245,12 @@ Other samples change nothing, so rail codes never enter the filter and the last 
 held while the auxiliary ADC is faulted. A candidate updates the taps by the first rule that
 applies:
 
-1. The first candidate after reset loads x into all four taps.
-2. A candidate with ``|x - A0| <= J`` (J of clock a) shifts into the taps (``A3 = A2``,
-   ``A2 = A1``, ``A1 = A0``, ``A0 = x``) and clears the jump count.
+1. The first candidate after reset loads x into all three taps.
+2. A candidate with ``|x - A0| <= J`` (J of clock a) shifts into the taps (``A2 = A1``,
+   ``A1 = A0``, ``A0 = x``) and clears the jump count.
 3. Any other candidate increments the jump count. When the count reaches 3
-   (``VinEscapeRun``), x is loaded into all four taps and the count is cleared. Otherwise the taps
-   keep their values.
+   (``VinEscapeRun``), x is loaded into all three taps and the count is cleared. Otherwise the
+   taps keep their values.
 
 The taps hold their new values from clock a + 1. The escape makes sure that a real step of Vin
 larger than J is followed after three master periods. The reset value of J, 1024 codes (16.4 V
@@ -260,13 +261,28 @@ winds u up against the sag, and the catch-up then overshoots.
 Reset sets every tap to 3000 and clears the jump count. The value in use follows the taps
 through two registers, with these values in clock t::
 
-    S(t)   = A0 + A1 + A2 + A3                      taps of clock t - 1
-    L(t)   = max(vin_low_i, 1016)                   vin_low_i of clock t - 1
-    Vu(t)  = min(max(floor((S(t - 1) + 2) / 4), L(t - 1)), 3750)
+    M(t)   = trend(A0 - A1, A1 - A2)                taps of clock t - 1
+    N(t)   = A0                                     taps of clock t - 1
+    L(t)   = min(max(vin_low_i, 1016), 3750)        vin_low_i of clock t - 1
+    Vu(t)  = min(max(N(t - 1) + trunc(M(t - 1) / 2), L(t - 1)), 3750)
 
-The lower limit is the input undervoltage threshold, and never below 1016 (16.3 V), the first
-entry of the table. The upper limit, 3750, is the top of the specification's input range
-(60 V). Reset loads S with 12000, L with 1016 and Vu with 3000.
+    trend(n, o) = min(n, o)   if n >= 0 and o >= 0
+                  max(n, o)   if n < 0 and o < 0
+                  0           otherwise
+
+``trunc`` rounds toward zero, so a rise and a fall of the same rate are carried forward by the
+same amount. The lower limit is the input undervoltage threshold, and never below 1016 (16.3 V),
+the first entry of the table. The upper limit, 3750, is the top of the specification's input
+range (60 V). Reset loads M with 0, N with 3000, L with 1016 and Vu with 3000.
+
+The newest clean sample is used, carried forward by half a sample of its trend. Vin is converted
+once per master period, so a sample is between 0 and one master period old when a duty word
+uses it, half a period on average. On a steady ramp both steps are equal and the extrapolation
+removes that average lag, so the duty word follows a ramp of Vin without the loop having to
+move u. The trend is the smaller of the two newest steps and is zero when they point in
+opposite directions. A single step of the source (one step and one flat step) and a code that
+alternates between neighbouring values are therefore not extrapolated, and the first sample
+after the end of a ramp ends the extrapolation.
 
 Ratio and gain
 ~~~~~~~~~~~~~~
@@ -612,6 +628,7 @@ Assertion                   Property
 ``CompLimitedAtMax_A``      ``input_limited_o`` is 1 only while u equals the ``u_max`` that
                             clamped it
 ``CompVinHeld_A``           The Vin taps do not change in a clock after ``vin_hold_i`` was 1
+``CompVinTrend_A``          The trend is 0 or has the sign of both tap steps
 ``CompVinRange_A``          ``Vu`` lies within ``[max(vin_low, 1016), 3750]``, or is 3750 when
                             that range is empty
 ``CompRatioNominal_A``      K and G are 65536 three clocks after ``Vu`` was 3000

@@ -176,20 +176,26 @@ int64_t qd_comp_scale(int64_t value, int64_t ratio) {
   return floor_shift(value * ratio + (1LL << 15), 16);
 }
 
-int64_t qd_comp_vin_used(int64_t tap_sum, int64_t vin_low) {
-  int64_t value = floor_shift(tap_sum + 2, 2);
+int64_t qd_comp_vin_trend(int64_t newer_step, int64_t older_step) {
+  if ((newer_step < 0) != (older_step < 0)) return 0;
+  if (newer_step >= 0) return newer_step < older_step ? newer_step : older_step;
+  return newer_step > older_step ? newer_step : older_step;
+}
+
+int64_t qd_comp_vin_used(int64_t extrapolated, int64_t vin_low) {
   int64_t low = vin_low > QD_COMP_VIN_FIRST ? vin_low : QD_COMP_VIN_FIRST;
 
-  if (value < low) value = low;
-  return value > QD_COMP_VIN_TOP ? QD_COMP_VIN_TOP : value;
+  if (low > QD_COMP_VIN_TOP) low = QD_COMP_VIN_TOP;
+  if (extrapolated > QD_COMP_VIN_TOP) return QD_COMP_VIN_TOP;
+  return extrapolated < low ? low : extrapolated;
 }
 
 static void feed_reset(qd_comp_feed_t *feed) {
   int i;
 
   memset(feed, 0, sizeof(*feed));
-  for (i = 0; i < 4; i++) feed->tap[i] = QD_COMP_VIN_NOMINAL;
-  feed->tap_sum = 4 * QD_COMP_VIN_NOMINAL;
+  for (i = 0; i < 3; i++) feed->tap[i] = QD_COMP_VIN_NOMINAL;
+  feed->base = QD_COMP_VIN_NOMINAL;
   feed->low = QD_COMP_VIN_FIRST;
   feed->vin_used = QD_COMP_VIN_NOMINAL;
   feed->ratio = QD_COMP_UNITY;
@@ -198,8 +204,9 @@ static void feed_reset(qd_comp_feed_t *feed) {
 
 /* Advance the Vin filter and the ratio pipelines by one clock */
 static void feed_clock(qd_comp_feed_t *feed, const qd_comp_in_t *in) {
-  int64_t next_tap[4];
-  int64_t next_sum;
+  int64_t next_tap[3];
+  int64_t next_base;
+  int64_t next_trend;
   int64_t next_low;
   int64_t next_used;
   int64_t next_ratio;
@@ -223,9 +230,12 @@ static void feed_clock(qd_comp_feed_t *feed, const qd_comp_in_t *in) {
   if (feed->past_count < 3) feed->past_count++;
 
   /* registers of the next clock from this one */
-  next_sum = feed->tap[0] + feed->tap[1] + feed->tap[2] + feed->tap[3];
+  next_base = feed->tap[0];
+  next_trend = qd_comp_vin_trend(feed->tap[0] - feed->tap[1], feed->tap[1] - feed->tap[2]);
   next_low = in->vin_low > QD_COMP_VIN_FIRST ? in->vin_low : QD_COMP_VIN_FIRST;
-  next_used = qd_comp_vin_used(feed->tap_sum, feed->low);
+  if (next_low > QD_COMP_VIN_TOP) next_low = QD_COMP_VIN_TOP;
+  /* the halving truncates toward zero, as C division does */
+  next_used = qd_comp_vin_used(feed->base + feed->trend / 2, feed->low);
 
   /* the clocks of reset held Vu at 3000, so K and G stay at 1 until three clocks have passed */
   if (feed->past_count == 3) {
@@ -247,25 +257,25 @@ static void feed_clock(qd_comp_feed_t *feed, const qd_comp_in_t *in) {
 
     if (step < 0) step = -step;
     if (!feed->loaded) {
-      for (i = 0; i < 4; i++) next_tap[i] = code;
+      for (i = 0; i < 3; i++) next_tap[i] = code;
       feed->loaded = 1;
       feed->jump_count = 0;
     } else if (step <= in->vin_jump) {
-      next_tap[3] = feed->tap[2];
       next_tap[2] = feed->tap[1];
       next_tap[1] = feed->tap[0];
       next_tap[0] = code;
       feed->jump_count = 0;
     } else if (++feed->jump_count >= QD_COMP_VIN_ESCAPE) {
-      for (i = 0; i < 4; i++) next_tap[i] = code;
+      for (i = 0; i < 3; i++) next_tap[i] = code;
       feed->jump_count = 0;
     } else {
-      for (i = 0; i < 4; i++) next_tap[i] = feed->tap[i];
+      for (i = 0; i < 3; i++) next_tap[i] = feed->tap[i];
     }
-    for (i = 0; i < 4; i++) feed->tap[i] = next_tap[i];
+    for (i = 0; i < 3; i++) feed->tap[i] = next_tap[i];
   }
 
-  feed->tap_sum = next_sum;
+  feed->base = next_base;
+  feed->trend = next_trend;
   feed->low = next_low;
   feed->vin_used = next_used;
   feed->ratio = next_ratio;
@@ -564,6 +574,7 @@ long long qd_dpi_comp_feed_math(int function, long long a, long long b) {
     case 3: return qd_comp_vin_used(a, b);
     case 4: return qd_comp_u_limit(a, b);
     case 5: return qd_comp_scale(a, b);
+    case 6: return qd_comp_vin_trend(a, b);
     default: return -1;
   }
 }

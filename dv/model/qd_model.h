@@ -420,8 +420,10 @@ int64_t qd_comp_vin_ratio(int64_t vin_used);
 int64_t qd_comp_vin_gain(int64_t vin_used);
 int64_t qd_comp_u_limit(int64_t duty_limit, int64_t gain);
 int64_t qd_comp_scale(int64_t value, int64_t ratio);
-/* Vin code in use from the sum of the four taps and the undervoltage threshold */
-int64_t qd_comp_vin_used(int64_t tap_sum, int64_t vin_low);
+/* Common trend of the two newest tap steps, and the Vin code in use from the extrapolated code
+   and the undervoltage threshold */
+int64_t qd_comp_vin_trend(int64_t newer_step, int64_t older_step);
+int64_t qd_comp_vin_used(int64_t extrapolated, int64_t vin_low);
 
 /* Inputs sampled in one clock */
 typedef struct {
@@ -464,10 +466,11 @@ typedef struct {
 
 /* Vin filter, ratio and limits of u, each register with the value of the present clock */
 typedef struct {
-  int64_t tap[4];
+  int64_t tap[3];
   int loaded;
   int jump_count;
-  int64_t tap_sum;
+  int64_t base;
+  int64_t trend;
   int64_t low;
   int64_t vin_used;
   int64_t ratio;
@@ -970,9 +973,9 @@ long long qd_dpi_comp_clock(int instance, int sample_valid, int code, int tag, i
    0 scaled valid, 1 scaled duty, 2 scaled tag, 3 input limited, 4 vin_gain_o,
    5 Vu, 6 K, 7 u_max, 8 u_min (the last four for the present clock) */
 int qd_dpi_comp_out(int instance, int field);
-/* Feed-forward arithmetic for hand-computed checks: 0 entry, 1 ratio, 2 gain, 3 Vu from a tap
-   sum with argument b as the threshold, 4 limit of u from duty limit a and gain b,
-   5 duty word of u a and ratio b */
+/* Feed-forward arithmetic for hand-computed checks: 0 entry, 1 ratio, 2 gain, 3 Vu from an
+   extrapolated code with argument b as the threshold, 4 limit of u from duty limit a and gain b,
+   5 duty word of u a and ratio b, 6 trend of the newer step a and the older step b */
 long long qd_dpi_comp_feed_math(int function, long long a, long long b);
 /* Rewrite check: output at error e_h right after a rewrite to duty, unclamped */
 long long qd_dpi_comp_rewrite_output(long long b0, long long b1, long long b2, long long b3,

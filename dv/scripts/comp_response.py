@@ -486,11 +486,12 @@ AUX_VIN = 0
 
 
 class VinFilter:
-    """Four-tap Vin filter of the compensator. The taps are a measurement like the error window,
-    so their rules are followed exactly, and only the ratio is taken in floating point."""
+    """Vin filter of the compensator: the newest tap carried forward by half the smaller of the
+    last two steps when both point the same way. The taps are a measurement like the error
+    window, so their rules are followed exactly, and only the ratio is taken in floating point."""
 
     def __init__(self):
-        self.taps = [VIN_NOMINAL] * 4
+        self.taps = [VIN_NOMINAL] * 3
         self.loaded = False
         self.jumps = 0
 
@@ -498,21 +499,27 @@ class VinFilter:
         if chan != AUX_VIN or tainted or hold or code in (0, 4095):
             return
         if not self.loaded:
-            self.taps = [code] * 4
+            self.taps = [code] * 3
             self.loaded = True
             self.jumps = 0
         elif abs(code - self.taps[0]) <= jump:
-            self.taps = [code] + self.taps[:3]
+            self.taps = [code] + self.taps[:2]
             self.jumps = 0
         else:
             self.jumps += 1
             if self.jumps >= VIN_ESCAPE:
-                self.taps = [code] * 4
+                self.taps = [code] * 3
                 self.jumps = 0
 
     def used(self, low):
-        value = (sum(self.taps) + 2) // 4
-        return min(max(value, max(low, VIN_FLOOR)), VIN_TOP)
+        newer = self.taps[0] - self.taps[1]
+        older = self.taps[1] - self.taps[2]
+        trend = 0
+        if (newer < 0) == (older < 0):
+            trend = min(newer, older) if newer >= 0 else max(newer, older)
+        value = self.taps[0] + int(trend / 2)
+        low = min(max(low, VIN_FLOOR), VIN_TOP)
+        return min(max(value, low), VIN_TOP)
 
 
 class FloatCompensator:

@@ -19,7 +19,6 @@ module qd_comp_vin
     output duty_t       limit_max_o
 );
 
-  localparam int unsigned SumW = AuxCodeW + 2;
   localparam int unsigned CountW = $clog2(VinEscapeRun + 1);
   localparam int unsigned IndexW = $clog2(VinRatioEntries);
   localparam int unsigned StepW = VinRatioW - 2;
@@ -95,25 +94,64 @@ module qd_comp_vin
     end
   end
 
-  // Average the taps and clamp to the input range
-  logic      [SumW-1:0] sum_q;
-  aux_code_t            low_q;
-  aux_code_t            vin_q;
-  aux_code_t            mean;
-  aux_code_t            raised;
+  // Take half the smaller of the last two steps when both point the same way
+  logic signed [AuxCodeW:0] newer_step;
+  logic signed [AuxCodeW:0] older_step;
+  logic signed [AuxCodeW:0] trend;
 
-  assign mean   = AuxCodeW'((sum_q + SumW'(2)) >> 2);
-  assign raised = (mean < low_q) ? low_q : mean;
+  assign newer_step = $signed({1'b0, tap_q[0]}) - $signed({1'b0, tap_q[1]});
+  assign older_step = $signed({1'b0, tap_q[1]}) - $signed({1'b0, tap_q[2]});
+
+  always_comb begin
+    if (newer_step[AuxCodeW] != older_step[AuxCodeW]) begin
+      trend = '0;
+    end else if (!newer_step[AuxCodeW]) begin
+      trend = (newer_step < older_step) ? newer_step : older_step;
+    end else begin
+      trend = (newer_step > older_step) ? newer_step : older_step;
+    end
+  end
+
+  // Extrapolate the newest code and clamp it to the input range. The code is up to a master
+  // period old when a duty word uses it, so a steady ramp is carried forward by half a step.
+  localparam int unsigned RawW = AuxCodeW + 2;
+
+  aux_code_t                code_q;
+  logic signed [AuxCodeW:0] trend_q;
+  aux_code_t                low_q;
+  aux_code_t                vin_q;
+  logic signed [  RawW-1:0] half_trend;
+  logic                     toward_zero;
+  logic signed [  RawW-1:0] raw;
+
+  // Halve toward zero, so a rise and a fall of the same size are treated alike
+  assign half_trend = {trend_q[AuxCodeW], trend_q[AuxCodeW], trend_q[AuxCodeW:1]};
+  assign toward_zero = trend_q[AuxCodeW] && trend_q[0];
+  assign raw = $signed({2'b00, code_q}) + half_trend + $signed({{(RawW - 1) {1'b0}}, toward_zero});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_q <= SumW'(VinTaps * VinNominal);
-      low_q <= aux_code_t'(VinFloor);
-      vin_q <= aux_code_t'(VinNominal);
+      code_q  <= aux_code_t'(VinNominal);
+      trend_q <= '0;
+      low_q   <= aux_code_t'(VinFloor);
+      vin_q   <= aux_code_t'(VinNominal);
     end else begin
-      sum_q <= SumW'(tap_q[0]) + SumW'(tap_q[1]) + SumW'(tap_q[2]) + SumW'(tap_q[3]);
-      low_q <= (low_i > aux_code_t'(VinFloor)) ? low_i : aux_code_t'(VinFloor);
-      vin_q <= (raised > aux_code_t'(VinTop)) ? aux_code_t'(VinTop) : raised;
+      code_q  <= tap_q[0];
+      trend_q <= trend;
+      if (low_i > aux_code_t'(VinTop)) begin
+        low_q <= aux_code_t'(VinTop);
+      end else if (low_i > aux_code_t'(VinFloor)) begin
+        low_q <= low_i;
+      end else begin
+        low_q <= aux_code_t'(VinFloor);
+      end
+      if (raw > $signed(RawW'(VinTop))) begin
+        vin_q <= aux_code_t'(VinTop);
+      end else if (raw < $signed({2'b00, low_q})) begin
+        vin_q <= low_q;
+      end else begin
+        vin_q <= aux_code_t'(raw);
+      end
     end
   end
 
@@ -242,6 +280,9 @@ module qd_comp_vin
   `QD_ASSERT(CompRatioNominal_A,
              ($past(vin_q, 3)
              == aux_code_t'(VinNominal)) |-> ((ratio_q == RatioOne) && (gain_q == GainOne)))
+  `QD_ASSERT(
+      CompVinTrend_A,
+      (trend == '0) || ((trend[AuxCodeW] == newer_step[AuxCodeW]) && (trend[AuxCodeW] == older_step[AuxCodeW])))
   `QD_ASSERT(CompJumpCount_A, jump_count_q < CountW'(VinEscapeRun))
   `QD_ASSERT_KNOWN(CompVinKnown_A, {ratio_o, gain_o, limit_min_o, limit_max_o})
   `QD_COVER(CompVinEscape_C, candidate && seeded_q && !plausible && escape)

@@ -50,7 +50,7 @@ package qd_pkg;
   localparam int unsigned VinNominal = 3000;
   localparam int unsigned VinFloor = 1016;
   localparam int unsigned VinTop = 3750;
-  localparam int unsigned VinTaps = 4;
+  localparam int unsigned VinTaps = 3;
   localparam int unsigned VinEscapeRun = 3;
   localparam int unsigned VinJumpReset = 1024;
   localparam int unsigned VinRatioStepW = 4;

@@ -1046,13 +1046,16 @@ module qd_comp_tb;
     check(qd_dpi_comp_feed_math(1, 3000, 0) == 65536, "K at code 3000");
     check(qd_dpi_comp_feed_math(2, 3000, 0) == 65536, "G at code 3000");
     check(qd_dpi_comp_feed_math(2, 3750, 0) == 81920, "G at code 3750");
-    check(qd_dpi_comp_feed_math(3, 12000, 0) == 3000, "Vu of four taps of 3000");
-    check(qd_dpi_comp_feed_math(3, 12001, 0) == 3000, "Vu rounds a quarter down");
-    check(qd_dpi_comp_feed_math(3, 12002, 0) == 3001, "Vu rounds a half up");
-    check(qd_dpi_comp_feed_math(3, 3200, 0) == 1016, "Vu floor of the table");
-    check(qd_dpi_comp_feed_math(3, 3200, 1500) == 1500, "Vu at the undervoltage threshold");
-    check(qd_dpi_comp_feed_math(3, 16000, 0) == 3750, "Vu at the top of the range");
-    check(qd_dpi_comp_feed_math(3, 8000, 4000) == 3750, "Vu with an empty range");
+    check(qd_dpi_comp_feed_math(3, 3000, 0) == 3000, "Vu of code 3000");
+    check(qd_dpi_comp_feed_math(3, 800, 0) == 1016, "Vu floor of the table");
+    check(qd_dpi_comp_feed_math(3, 800, 1500) == 1500, "Vu at the undervoltage threshold");
+    check(qd_dpi_comp_feed_math(3, 4000, 0) == 3750, "Vu at the top of the range");
+    check(qd_dpi_comp_feed_math(3, 2000, 4000) == 3750, "Vu with an empty range");
+    check(qd_dpi_comp_feed_math(6, 10, 20) == 10, "trend of two rises");
+    check(qd_dpi_comp_feed_math(6, 20, 10) == 10, "trend of two rises, smaller first");
+    check(qd_dpi_comp_feed_math(6, -10, -20) == -10, "trend of two falls");
+    check(qd_dpi_comp_feed_math(6, 10, -5) == 0, "trend of opposite steps");
+    check(qd_dpi_comp_feed_math(6, -3, 0) == 0, "trend after a flat step");
     check(qd_dpi_comp_feed_math(4, 45875, 81920) == 57343, "u_max at 60 V");
     check(qd_dpi_comp_feed_math(4, 65535, 81920) == 65535, "u_max saturates");
     check(qd_dpi_comp_feed_math(5, 20000, 65536) == 20000, "duty word at unity");
@@ -1174,26 +1177,66 @@ module qd_comp_tb;
           "third jump: vin_gain %0d expected %0d", vin_gain, gain_of(3257)));
     send_aux(3257 + 256);
     wait_clocks(12);
-    check(int'(vin_gain) == gain_of((3 * 3257 + 3513 + 2) / 4), "jump of exactly J shifts in");
+    check(int'(vin_gain) == gain_of(3257 + 256), "jump of exactly J shifts in");
 
     // smaller and zero J
     cfg.vin_jump <= 12'd16;
     vin_settle(3100);
+    send_aux(3108);
+    wait_clocks(20);
     send_aux(3116);
+    wait_clocks(12);
+    check(int'(vin_gain) == gain_of(3116 + 4), "J of 16 on a steady rise");
     send_aux(3133);
     wait_clocks(12);
-    check(int'(vin_gain) == gain_of((3 * 3100 + 3116 + 2) / 4), "J of 16");
+    check(int'(vin_gain) == gain_of(3116 + 4), "jump of 17 held with J of 16");
     cfg.vin_jump <= 12'd0;
     send_aux(3116);
-    send_aux(3116);
     wait_clocks(12);
-    check(int'(vin_gain) == gain_of((3 * 3116 + 3100 + 2) / 4), "J of 0 takes an equal code");
+    check(int'(vin_gain) == gain_of(3116), "J of 0 takes an equal code");
     repeat (3) begin
       send_aux(2900);
       sample_and_wait(code_for_error(0), 40);
     end
     check(int'(vin_gain) == gain_of(2900), "J of 0 escapes on the third");
     cfg.vin_jump <= 12'(VinJumpDefault);
+    end_test();
+  endtask
+
+  // Send Vin codes in turn and check the code in use
+  task automatic vin_trend_case(int codes[$], int expected, string what);
+    foreach (codes[i]) begin
+      send_aux(codes[i]);
+      wait_clocks(20);
+    end
+    check(int'(vin_gain) == gain_of(expected), $sformatf(
+          "%s: vin_gain %0d, Vu %0d gives %0d", what, vin_gain, expected, gain_of(expected)));
+  endtask
+
+  // The newest code is carried forward by half the smaller of its last two steps, halved
+  // toward zero, and only when both steps point the same way
+  task automatic test_vin_trend();
+    begin_test("vin_trend");
+    hold_u(20000);
+    vin_settle(3000);
+    vin_trend_case('{2990, 2980}, 2975, "fall of 10 per sample");
+    vin_settle(3000);
+    vin_trend_case('{2991, 2982}, 2978, "fall of 9 per sample");
+    vin_settle(3000);
+    vin_trend_case('{3009, 3018}, 3022, "rise of 9 per sample");
+    vin_settle(3000);
+    vin_trend_case('{3020, 3030}, 3035, "rises of 20 and 10");
+    vin_settle(3000);
+    vin_trend_case('{3010, 3000}, 3000, "alternating code");
+    vin_settle(3000);
+    vin_trend_case('{3100}, 3100, "single step");
+    vin_trend_case('{3200}, 3250, "second step of 100");
+    vin_trend_case('{3200}, 3200, "flat after the steps");
+    vin_settle(1100);
+    vin_trend_case('{1050, 1000}, 1016, "fall under the floor of the table");
+    vin_settle(3700);
+    vin_trend_case('{3730, 3760}, 3750, "rise over the top of the range");
+    vin_settle(3000);
     end_test();
   endtask
 
@@ -1383,6 +1426,7 @@ module qd_comp_tb;
     if (only == "all" || only == "vin_sweep") test_vin_sweep();
     if (only == "all" || only == "vin_rails") test_vin_rails();
     if (only == "all" || only == "vin_jumps") test_vin_jumps();
+    if (only == "all" || only == "vin_trend") test_vin_trend();
     if (only == "all" || only == "vin_hold") test_vin_hold();
     if (only == "all" || only == "input_limited") test_input_limited();
     if (only == "all" || only == "pin") test_pin();
