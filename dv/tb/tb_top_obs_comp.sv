@@ -161,6 +161,7 @@ module tb_top_obs_comp
       end
       comp_vref = int'(vref_i);
       comp_input_limited = input_limited_o === 1'b1;
+      comp_vin_gain = int'(vin_gain_o);
       if (cfg_i !== cfg_q) begin
         load_coefficients(cfg_i);
         cfg_q = cfg_i;

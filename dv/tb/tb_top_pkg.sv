@@ -58,6 +58,7 @@ package tb_top_pkg;
   int comp_last_duty = 0;
   int comp_last_word = 0;
   bit comp_input_limited = 1'b0;
+  int comp_vin_gain = 65536;
   int comp_vref = 0;
 
   int comp_duties[$];

@@ -25,6 +25,30 @@ endtask
 `TB_CASE_PROCESS(vin_source_steps)
 `TB_CASE_PROCESS(vin_source_load_step)
 
+// Print the feed-forward every master period with +VIN_TRACE
+bit vin_trace_on = 1'b0;
+longint vin_trace_next = 0;
+initial vin_trace_on = $test$plusargs("VIN_TRACE");
+
+function automatic void vin_trace();
+  if (!vin_trace_on || cycle < vin_trace_next) return;
+  vin_trace_next = cycle + 1200;
+  $display("  trace %9.2f us: Vin %.3f V, in use %.3f V, Vout %.4f V, u %0d, duty word %0d, limited %b, entries %0d",
+           real'(cycle) / real'(ClocksPerUs), vin_volts,
+           48.0 * real'(comp_vin_gain) / 65536.0, vout_volts, comp_last_duty, comp_last_word,
+           comp_input_limited, transient_entries);
+endfunction
+
+// Run for a number of clocks with the trace
+task automatic vin_wait(longint count);
+  longint until;
+  until = cycle + count;
+  while (cycle < until) begin
+    clocks((until - cycle > 100) ? 100 : until - cycle);
+    vin_trace();
+  end
+endtask
+
 // Regulate at a source voltage and load with the reset fault responses, then clear the log.
 // Power good is shortened to four master periods, because the transient unit arms on it.
 task automatic vin_start(real vin, real load, bit transient = 1'b0);
@@ -79,6 +103,7 @@ task automatic vin_ramp_to(real from, real to, ref int u_low, ref int u_high);
   for (int n = 1; n <= steps; n++) begin
     tb_plant_vin(from + (to > from ? 1.0 : -1.0) * VinRampStep * real'(n));
     clocks(VinRampStepClocks);
+    vin_trace();
     if (comp_last_duty < u_low) u_low = comp_last_duty;
     if (comp_last_duty > u_high) u_high = comp_last_duty;
   end
@@ -154,6 +179,7 @@ task automatic vin_dip();
     if (comp_input_limited) limited_seen = 1'b1;
     if (word_clamped < 0 && comp_last_word >= DutyMaxReset) word_clamped = cycle;
     if (vout_volts < vout_low) vout_low = vout_volts;
+    vin_trace();
   end
   back_at = cycle;
   $display("  dip to 16.5 V: duty word at its clamp %s, input limited %s, Vout down to %.4f V",
@@ -169,6 +195,7 @@ task automatic vin_dip();
   while (cycle < back_at + 300 * ClocksPerUs) begin
     clocks(1);
     if (flag_left < 0 && !comp_input_limited) flag_left = cycle;
+    vin_trace();
   end
   band_watch = 1'b0;
   vout_watch = 1'b0;
@@ -249,7 +276,7 @@ task automatic vin_source_steps();
     band_watch = 1'b1;
     tb_plant_vin(volts[i]);
     stepped = cycle;
-    clocks(60 * ClocksPerUs);
+    vin_wait(60 * ClocksPerUs);
     band_watch = 1'b0;
     vout_watch = 1'b0;
     vin_measure($sformatf("source step to %.0f V, duty word %0d", volts[i], comp_last_word),
@@ -276,9 +303,9 @@ task automatic vin_source_load_step();
     band_watch = 1'b1;
     tb_plant_load(loads[i], 100.0);
     stepped = cycle;
-    clocks(2 * ClocksPerUs);
+    vin_wait(2 * ClocksPerUs);
     tb_plant_vin(volts[i]);
-    clocks(58 * ClocksPerUs);
+    vin_wait(58 * ClocksPerUs);
     band_watch = 1'b0;
     vout_watch = 1'b0;
     vin_measure($sformatf("load step to %.0f A with a source step to %.0f V", loads[i],
