@@ -41,10 +41,10 @@ endfunction
 
 // Run for a number of clocks with the trace
 task automatic vin_wait(longint count);
-  longint until;
-  until = cycle + count;
-  while (cycle < until) begin
-    clocks((until - cycle > 100) ? 100 : until - cycle);
+  longint stop_at;
+  stop_at = cycle + count;
+  while (cycle < stop_at) begin
+    clocks((stop_at - cycle > 100) ? 100 : stop_at - cycle);
     vin_trace();
   end
 endtask
