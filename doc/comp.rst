@@ -233,7 +233,7 @@ Quantity          Format       Meaning
 ``G``             17 bits      Gain ``Vu / 3000``, unsigned with 16 fraction bits
                                (``vin_gain_t``)
 ``J``             12 bits      Largest plausible change of the Vin code per sample
-                               (``cfg_i.vin_jump``, ``CMP_CTRL.VIN_JUMP``, reset 1024)
+                               (``cfg_i.vin_jump``, ``CMP_CTRL.VIN_JUMP``, reset 1500)
 ================  ===========  ===============================================================
 
 Vin filter
@@ -253,10 +253,10 @@ applies:
    taps keep their values.
 
 The taps hold their new values from clock a + 1. The escape makes sure that a real step of Vin
-larger than J is followed after three master periods. The reset value of J, 1024 codes (16.4 V
-per master period), passes a step of the source across most of the input range at once, because
-a rejected step leaves the duty word on the old input for three master periods while the loop
-winds u up against the sag, and the catch-up then overshoots.
+larger than J is followed after three master periods. The reset value of J, 1500 codes (24 V), is
+the width of the specification's input range from 36 V to 60 V, so any step of the source within
+that range is taken at once. A rejected step leaves the duty word on the old input for three
+master periods, which after a step from 40 V to 60 V is half as large again as the input needs.
 
 Reset sets every tap to 3000 and clears the jump count. The value in use follows the taps
 through two registers, with these values in clock t::

@@ -455,7 +455,7 @@ Word  Address  Name          Reset
 11    0x14C    SMP_FILTER    0x08030020
 12    0x150    SMP_STUCK     0x04001010
 13    0x154    SMP_STUCK_ON  0x100F0140
-14    0x180    CMP_CTRL      0x04000000
+14    0x180    CMP_CTRL      0x05DC0000
 15    0x184    CMP_VREF      0x000BB800
 16    0x188    CMP_B0_B0     0x00000000
 17    0x18C    CMP_B0_B1     0x00000000
@@ -542,7 +542,7 @@ SMP_STUCK_ON  11:0     IPH_ON        320         ``sample.iph_stuck_on``
 SMP_STUCK_ON  19:16    TEMP_EVERY    15          ``sample.temp_every``
 SMP_STUCK_ON  31:24    VOUT_MARGIN   16          ``sample.vout_margin``
 CMP_CTRL      0        BANK          0           ``comp.bank_sel``
-CMP_CTRL      27:16    VIN_JUMP      1024        ``comp.vin_jump``
+CMP_CTRL      27:16    VIN_JUMP      1500        ``comp.vin_jump``
 CMP_VREF      19:0     VREF          0xBB800     ``comp.vref``
 CMP_B0_B0     23:0     COEF          0           ``comp.bank0.b0``
 CMP_B0_B1     23:0     COEF          0           ``comp.bank0.b1``

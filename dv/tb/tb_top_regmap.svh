@@ -25,7 +25,7 @@ config_word_t config_words[NumConfigWords] = '{
     '{"SMP_FILTER", 12'h14C, 32'h0803_0020, 32'h0F0F_0FFF},
     '{"SMP_STUCK", 12'h150, 32'h0400_1010, 32'h0FFF_FFFF},
     '{"SMP_STUCK_ON", 12'h154, 32'h100F_0140, 32'hFF0F_0FFF},
-    '{"CMP_CTRL", 12'h180, 32'h0400_0000, 32'h0FFF_0001},
+    '{"CMP_CTRL", 12'h180, 32'h05DC_0000, 32'h0FFF_0001},
     '{"CMP_VREF", 12'h184, 32'h000B_B800, 32'h000F_FFFF},
     '{"CMP_B0_B0", 12'h188, 32'h0000_0000, 32'h00FF_FFFF},
     '{"CMP_B0_B1", 12'h18C, 32'h0000_0000, 32'h00FF_FFFF},

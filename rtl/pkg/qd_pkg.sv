@@ -52,7 +52,7 @@ package qd_pkg;
   localparam int unsigned VinTop = 3750;
   localparam int unsigned VinTaps = 3;
   localparam int unsigned VinEscapeRun = 3;
-  localparam int unsigned VinJumpReset = 1024;
+  localparam int unsigned VinJumpReset = 1500;
   localparam int unsigned VinRatioStepW = 4;
   localparam int unsigned VinRatioEntries = ((VinTop - VinFloor) >> VinRatioStepW) + 2;
   localparam int unsigned VinRatioW = 18;
