@@ -3,6 +3,8 @@
 localparam longint VinSettleUs = 400;
 localparam real VinRampStep = 0.05;
 localparam longint VinRampStepClocks = 300;
+localparam real VinRampLow = 36.0;
+localparam real VinMasterUs = 2.5;
 localparam int DutyMaxReset = 45875;
 localparam longint VinRecoveryUs = 100;
 localparam longint VinUnclampUs = 20;
@@ -96,16 +98,42 @@ task automatic vin_measure(string what, longint from, real deviation_limit = Ste
   check(settle_us <= settle_limit, $sformatf("%s: %.1f us to settle within 1%%", what, settle_us));
 endtask
 
-// Ramp the source in small steps and follow u and the duty word
-task automatic vin_ramp_to(real from, real to, ref int u_low, ref int u_high);
-  int steps;
+// Mean of u over the last master period, from one word per Vout grid step
+localparam int VinMeanWords = 12;
+int vin_u_words[VinMeanWords];
+int vin_u_at = 0;
+
+function automatic void vin_mean_fill(int value);
+  foreach (vin_u_words[i]) vin_u_words[i] = value;
+  vin_u_at = 0;
+endfunction
+
+function automatic real vin_mean_take(int value);
+  real total;
+  vin_u_words[vin_u_at] = value;
+  vin_u_at = (vin_u_at + 1) % VinMeanWords;
+  total = 0.0;
+  foreach (vin_u_words[i]) total += real'(vin_u_words[i]);
+  return total / real'(VinMeanWords);
+endfunction
+
+// Ramp the source in small steps and follow u, word by word and over a master period
+task automatic vin_ramp_to(real from, real to, ref int u_low, ref int u_high, ref real mean_low,
+                           ref real mean_high);
+  int  steps;
+  real mean;
   steps = int'($floor((to > from ? to - from : from - to) / VinRampStep + 0.5));
   for (int n = 1; n <= steps; n++) begin
     tb_plant_vin(from + (to > from ? 1.0 : -1.0) * VinRampStep * real'(n));
-    clocks(VinRampStepClocks);
+    for (longint k = 0; k < VinRampStepClocks; k += 100) begin
+      clocks(100);
+      mean = vin_mean_take(comp_last_duty);
+      if (comp_last_duty < u_low) u_low = comp_last_duty;
+      if (comp_last_duty > u_high) u_high = comp_last_duty;
+      if (mean < mean_low) mean_low = mean;
+      if (mean > mean_high) mean_high = mean;
+    end
     vin_trace();
-    if (comp_last_duty < u_low) u_low = comp_last_duty;
-    if (comp_last_duty > u_high) u_high = comp_last_duty;
   end
 endtask
 
@@ -119,32 +147,51 @@ task automatic vin_ramp();
   int          u_low;
   int          u_high;
   real         follow;
+  real         rate;
+  int          u_allowed;
+  real         mean_low;
+  real         mean_high;
   case_begin("vin_ramp");
-  vin_start(36.0, LoadNominal);
+  vin_start(VinRampLow, LoadNominal);
   vout_window();
   word_low_vin = comp_last_word;
   u_low  = comp_last_duty;
   u_high = comp_last_duty;
+  mean_low = real'(comp_last_duty);
+  mean_high = real'(comp_last_duty);
+  vin_mean_fill(comp_last_duty);
+
+  // Allow the mean of u over a master period to move by a Vin in use one master period late on
+  // the way up and on the way down, which weighs most at 36 V, and by the dead band of one Vout
+  // code at the nominal input. Single words also carry the proportional response to each new
+  // clean code, which does not depend on Vin.
+  rate = VinRampStep * real'(ClocksPerUs) / real'(VinRampStepClocks);
+  u_allowed = int'($ceil(2.0 * real'(comp_last_duty) * rate * VinMasterUs / VinRampLow +
+                         65536.0 * VoutLsb / 48.0));
+  $display("  u %0d at %.0f V, ramp at %.0f mV/us, u may move by %0d LSB", comp_last_duty,
+           VinRampLow, 1000.0 * rate, u_allowed);
 
   // Go up at 80 mV/us, hold, and come back
-  vin_ramp_to(36.0, 60.0, u_low, u_high);
+  vin_ramp_to(VinRampLow, 60.0, u_low, u_high, mean_low, mean_high);
   clocks(50 * ClocksPerUs);
   word_high_vin = comp_last_word;
   $display("  at 60 V: u %0d, duty word %0d (%0d at 36 V), Vout %.4f V", comp_last_duty,
            word_high_vin, word_low_vin, vout_volts);
-  vin_ramp_to(60.0, 36.0, u_low, u_high);
+  vin_ramp_to(60.0, VinRampLow, u_low, u_high, mean_low, mean_high);
   clocks(50 * ClocksPerUs);
   word_back = comp_last_word;
   vout_watch = 1'b0;
 
   // Judge the duty word by the volt-seconds it gives, which the losses change only a little
   follow = (real'(word_high_vin) * 60.0) / (real'(word_low_vin) * 36.0);
-  $display("  ramp 36 V to 60 V and back: Vout %.4f to %.4f V, u %0d to %0d, duty word times Vin %.4f of its 36 V value, %0d at 36 V again",
-           vout_min, vout_max, u_low, u_high, follow, word_back);
+  $display("  ramp 36 V to 60 V and back: Vout %.4f to %.4f V, u %0d to %0d word by word and %.1f to %.1f over a master period, duty word times Vin %.4f of its 36 V value, %0d at 36 V again",
+           vout_min, vout_max, u_low, u_high, mean_low, mean_high, follow, word_back);
   check(follow > 0.98 && follow < 1.02, $sformatf(
         "duty word does not follow Vin: %0d at 60 V against %0d at 36 V", word_high_vin,
         word_low_vin));
-  check(u_high - u_low <= 330, $sformatf("u moved by %0d LSB over the ramp", u_high - u_low));
+  check(mean_high - mean_low <= real'(u_allowed), $sformatf(
+        "u over a master period moved by %.1f LSB over the ramp (limit %0d)", mean_high - mean_low,
+        u_allowed));
   check(vout_min > 0.99 * VoutTarget && vout_max < 1.01 * VoutTarget, "Vout outside 1% in the ramp");
   vin_events();
   check_eq(events_of('{FaultAdcVout, FaultAdcIph, FaultAdcAux}), 0, "ADC fault events");
