@@ -413,8 +413,9 @@ the input feed-forward of the compensator.
      - Every rule that watches the loop's activity takes the compensator output u, which does not
        move with Vin.
      - ``vin_ramp`` in ``top_vin``: 36 V to 60 V and back at 80 mV/us in regulation with a
-       noiseless Vout converter, no ADC fault, the duty word follows Vin while u stays put. No
-       ADC fault was raised, but u moved by 587 LSB against the case's 330 (known issue).
+       noiseless Vout converter, no ADC fault, the duty word follows Vin while u stays put. It
+       passes: no ADC fault, and the mean of u over a master period moved by 182.7 LSB against
+       a derived bound of 188.
    * - 37
      - Vin dips with the duty at its clamp. Vout sags, ``qd_transient`` enters on the undershoot
        and forces pulses past the clamp, hands back at the clamp and enters again, which can end
@@ -424,8 +425,9 @@ the input feed-forward of the compensator.
        ``qd_transient`` neither enters on an undershoot nor forces pulses while the flag is set.
      - ``vin_dip`` in ``top_vin``: 48 V to 16.5 V and back at 45 A, no transient entry, the flag
        clears within 20 us and Vout is within 1% within 100 us of Vin's return. Unit bench
-       ``input_limited`` passes. ``vin_dip`` fails: the unit enters during the fall, before the
-       flag is set, and an undervoltage hiccup follows (known issue).
+       ``input_limited`` passes. ``vin_dip`` fails: the duty word now reaches its clamp with the
+       flag set, but the unit enters once early in the fall, while the Vin in use still lags,
+       and an undervoltage hiccup follows at the bottom of the dip (known issue).
    * - 38
      - The Vin converter sticks at 4095 while Vin is 48 V. The rail codes pass the filter, the
        ratio falls to about 0.6 and the duty drops like a 40% line step, and the hold then keeps

@@ -47,8 +47,9 @@ the known-issues list below names them.
   band of half a code that keeps the loop free of limit cycles without dither, two coefficient
   banks, bumpless swap, preload and anti-windup.
 - Input-voltage feed-forward: the compensator output u is the duty at 48 V and is scaled to the
-  present input through one interpolated reciprocal table of a filtered Vin that rejects rail
-  codes and implausible jumps and holds while the Vin converter is faulted. The duty clamps are
+  present input through one interpolated reciprocal table of the newest clean Vin sample,
+  carried forward by its trend. Rail codes and implausible jumps are rejected, and the value
+  holds while the Vin converter is faulted. The duty clamps are
   carried back to u, and an input-limited flag keeps the transient unit from entering on an
   undershoot that the clamp causes.
 - Six-channel DPWM with trailing, leading and dual-edge modulation, dead times, minimum on and off
@@ -146,14 +147,14 @@ Missed targets:
 
 Open cases, all kept in `dv/known_issues.txt`:
 
-- Input feed-forward (`top_vin`): in a dip from 48 V to 16.5 V in 20 us at 45 A the transient
-  unit enters during the fall, the duty word never reaches its clamp and the input-limited flag
-  is never set, and an undervoltage hiccup follows (`vin_dip`). During a release from 50 A to 10 A
-  with the source stepping to 60 V the output deviates 551.8 mV and takes 60.0 us
-  (`vin_source_load_step`). Over a 36 V to 60 V ramp u moves by 587 LSB against the 330 LSB that
-  `vin_ramp` allows, while the duty word follows Vin and no ADC fault is raised. The source steps
-  in regulation pass (`vin_source_steps`, 283.6 mV and 18.8 us for 48 V to 40 V), and so do the
-  Vin converter stuck at either rail (`vin_rail_high`, `vin_rail_low`).
+- Input feed-forward (`top_vin`): in a dip from 48 V to 16.5 V in 20 us at 45 A the duty word
+  reaches its clamp with the input-limited flag set, but the transient unit enters once early in
+  the fall, while the Vin in use still lags by about one master period, and an undervoltage
+  hiccup follows at the bottom of the dip (`vin_dip`). The 36 V to 60 V ramp (`vin_ramp`), the
+  source steps in regulation (`vin_source_steps`, 65.1 mV for 48 V to 40 V and 142.7 mV and
+  9.7 us for 40 V to 60 V) and during load steps (`vin_source_load_step`, 134.1 mV and 2.0 us for
+  the release with the source to 60 V) pass, and so does the Vin converter stuck at a rail
+  (`vin_rail_high`).
 - Sequencing: in `seq_track_margin` the output settles slowly after every reference move
   (11.924 V 200 us after margining down to 11.88 V), because the regulate bank's zeros at 3 and
   4 kHz leave it a small integral gain. The bank that `dv/scripts/comp_design.py` now designs in u
@@ -179,8 +180,8 @@ Open cases, all kept in `dv/known_issues.txt`:
   threshold, Vout stays below its band, and either the Vout stuck rule latches or the other
   phases reach their overcurrent runs (`fault_faulted_phase`). They keep the six-phase offsets,
   because `qd_offset` ignores bank loads while the optimizer and the saturation check are off;
-  that this causes the peaks is not confirmed. `fault_vin_dip` still latches the current ADC's
-  rail rule during the fall to 16.5 V. The saturation check trips at four phases, but at six
+  that this causes the peaks is not confirmed. In `fault_vin_dip` the duty word reaches its clamp
+  in the fall to 16.5 V, but Vout falls to 9.835 V and is not back within 1% within 100 us. The saturation check trips at four phases, but at six
   phases and 60 A the winding only passes its knee at the top of its rise and the sampled rise
   stays below the ratio of 1.25 (`fault_saturation`).
 - Diode emulation at light load engages with no negative current beyond the comparator delay,
