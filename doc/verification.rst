@@ -536,6 +536,10 @@ vin_rails           Codes 0 and 4095, tainted samples and temperature samples le
                     was, and the next clean sample is taken
 vin_jumps           A jump of J + 1 is ignored twice and taken the third time, a plausible sample
                     between clears the count, a jump of exactly J shifts in, J of 16 and of 0
+vin_trend           The code in use after two steps: half the smaller step, halved toward zero,
+                    when both point the same way (falls of 10 and 9, a rise of 9, rises of 20 and
+                    10), no trend for an alternating code, a single step or a flat step, and the
+                    clamps at the table floor and the top of the range
 vin_hold            No sample enters while ``vin_hold_i`` is high, also when the hold rises in the
                     clock of the sample
 input_limited       u held at its limit at 36 V (34,406 for a duty limit of 45,875) with the flag
@@ -583,10 +587,8 @@ The recovery figure of ``vin_dip`` is a requirement of the case itself, because 
 give none for a dip. It is the 100 us that the earlier ``fault_vin_dip`` case held the recovery
 to, timed from the end of the rise.
 
-``make run-comp_s1 run-comp_s2`` passed 19 of 19 cases on each seed against the feed-forward RTL,
-with the RTL's assertions on. An earlier revision of the RTL stopped every case at its first
-sample on ``CompScaledFlight_A``, with every output equal to the model when the assertions were
-compiled out, and the RTL's assertion was corrected.
+``make run-comp_s1 run-comp_s2`` passed 20 of 20 cases on each seed against the RTL with the
+extrapolating Vin filter, with the RTL's assertions on.
 
 The figures below were measured on the RTL with the extrapolating Vin filter and
 ``CMP_CTRL.VIN_JUMP`` resetting to 1500. Each case was run alone with the top-level build of
