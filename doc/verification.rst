@@ -593,7 +593,7 @@ extrapolating Vin filter, with the RTL's assertions on.
 The figures below were measured on the RTL with the extrapolating Vin filter and
 ``CMP_CTRL.VIN_JUMP`` resetting to 1500. Each case was run alone with the top-level build of
 ``make build-top`` (``make run-top_vin PLUSARGS=+CASE=name`` runs the same), and
-``vin_rail_low`` and the ``top_float_*`` points other than ``float_nominal`` were not run again.
+the ``top_float_*`` points other than ``float_nominal`` were not run again.
 ``vin_rail_high`` ran on the build with ``VIN_JUMP`` at 1024, which does not act on rail codes.
 
 =====================  ===========================================================================
@@ -610,6 +610,7 @@ vin_dip                Fails. The duty word reaches its clamp 17.8 us into the d
                        issues). With the four-tap filter the duty word never reached its clamp
 vin_rail_high          auxiliary ADC warning 37.6 us after the code stuck, duty word 16,359 to
                        16,482 (16,420 before), Vout 11.9792 V to 12.0073 V, no other event
+vin_rail_low           the same figures as vin_rail_high
 vin_source_steps       48 V to 40 V: 65.1 mV, never outside 1%. 40 V to 60 V: 142.7 mV, 9.7 us
                        (266.9 mV and 20.3 us with ``VIN_JUMP`` at 1024). With the four-tap filter
                        369.9 mV and 291.6 mV
@@ -617,6 +618,8 @@ vin_source_load_step   Passes. 110.3 mV and never outside 1% for the step to 50 
                        to 40 V, 134.1 mV and 2.0 us for the release to 10 A with the source to
                        60 V, two transient entries. With ``VIN_JUMP`` at 1024 the release gave
                        676.2 mV, because the step to 60 V was held off for three master periods
+float_nominal          Passes. 720 latched duties within 0.559 LSB of the floating-point duty word
+                       (48 V), whose replay runs the same Vin filter, and ``loop_float`` passes
 =====================  ===========================================================================
 
 The banks of the design script (see the compensator document, Bank design) were run only in two
