@@ -47,8 +47,9 @@ the known-issues list below names them.
   band of half a code that keeps the loop free of limit cycles without dither, two coefficient
   banks, bumpless swap, preload and anti-windup.
 - Input-voltage feed-forward: the compensator output u is the duty at 48 V and is scaled to the
-  present input through one interpolated reciprocal table of a filtered Vin that rejects rail
-  codes and implausible jumps and holds while the Vin converter is faulted. The duty clamps are
+  present input through one interpolated reciprocal table of the newest clean Vin sample,
+  carried forward by its trend. Rail codes and implausible jumps are rejected, and the value
+  holds while the Vin converter is faulted. The duty clamps are
   carried back to u, and an input-limited flag keeps the transient unit from entering on an
   undershoot that the clamp causes.
 - Six-channel DPWM with trailing, leading and dual-edge modulation, dead times, minimum on and off
@@ -114,7 +115,7 @@ requirements.
 | 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | Vout 11.986 to 12.011 V (largest deviation 0.12%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
 | Real 15% overvoltage during spikes trips within 2 us | fast comparator: safe state 0.014 us after a 15 V source is connected, also with an inverter strobe at the same time (`fault_spike_target`). Raw-sample rule alone, with the fast comparator out of reach and Vout rising through 13.8 V behind a 1 V/us source: safe state 0.409 us after the crossing, 0.562 us with inverter edges at the crossing, and no trip with Vout held at 13.60 to 13.73 V for 50 us (`fault_ov_sampled_*`) | `make run-top_fault_spike` |
 | Steady-state duty within 2 LSB of the floating-point model | with the input feed-forward, every duty word latched over 120 master periods within 0.568 LSB (48 V, 10 A), 0.559 LSB (48 V, 45 A), 0.551 LSB (36 V, 45 A) and 0.739 LSB (60 V, 45 A) of the floating-point compensator and feed-forward fed with the same samples, Vin samples and preloads, and within 0.360 LSB at 48 V and 60 A, which the case reaches by a load ramp from 45 A | `make test` (top_float_*) |
-| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 114.5 mV at 36 V, 116.1 mV at 60 V and 114.5 mV at 40 V with the slowest Vout conversion, and 102.1 mV at 48 V from two active phases (`xient_two_phases`), Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 211.0 mV and 21.6 us at 36 V, 187.1 mV and 23.4 us at 60 V, 131.8 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 38.3 us at 60 V (`xient_vin_high`) | `make test` (top_trn_step, top_xient) |
+| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 114.5 mV at 36 V, 116.1 mV at 60 V and 119.1 mV at 40 V with the slowest Vout conversion (after a source step from 48 V, with the extrapolating Vin filter), and 102.1 mV at 48 V from two active phases (`xient_two_phases`), Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 211.0 mV and 21.6 us at 36 V, 187.1 mV and 23.4 us at 60 V, 134.0 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 38.3 us at 60 V (`xient_vin_high`) | `make test` (top_trn_step, top_xient) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | 2.559 A, 1.073 times the minimum (1.055 times with dither). Four phases at 40 V 1.072 times (1.087 times with dither), three phases 1.000 times. Five phases 1.774 times and 1.367 times with dither (missed) | `make run-top_ripple` |
 | Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.4% (4,476 of 4,547), branches 97.5% (7,739 of 7,934), 23 of 23 cover points hit | `make coverage` after `make test` |
@@ -146,14 +147,14 @@ Missed targets:
 
 Open cases, all kept in `dv/known_issues.txt`:
 
-- Input feed-forward (`top_vin`): in a dip from 48 V to 16.5 V in 20 us at 45 A the transient
-  unit enters during the fall, the duty word never reaches its clamp and the input-limited flag
-  is never set, and an undervoltage hiccup follows (`vin_dip`). During a release from 50 A to 10 A
-  with the source stepping to 60 V the output deviates 551.8 mV and takes 60.0 us
-  (`vin_source_load_step`). Over a 36 V to 60 V ramp u moves by 587 LSB against the 330 LSB that
-  `vin_ramp` allows, while the duty word follows Vin and no ADC fault is raised. The source steps
-  in regulation pass (`vin_source_steps`, 283.6 mV and 18.8 us for 48 V to 40 V), and so do the
-  Vin converter stuck at either rail (`vin_rail_high`, `vin_rail_low`).
+- Input feed-forward (`top_vin`): in a dip from 48 V to 16.5 V in 20 us at 45 A the duty word
+  reaches its clamp with the input-limited flag set, but the transient unit enters once early in
+  the fall, while the Vin in use still lags by about one master period, and an undervoltage
+  hiccup follows at the bottom of the dip (`vin_dip`). The 36 V to 60 V ramp (`vin_ramp`), the
+  source steps in regulation (`vin_source_steps`, 65.1 mV for 48 V to 40 V and 142.7 mV and
+  9.7 us for 40 V to 60 V) and during load steps (`vin_source_load_step`, 134.1 mV and 2.0 us for
+  the release with the source to 60 V) pass, and so does the Vin converter stuck at a rail
+  (`vin_rail_high`).
 - Sequencing: in `seq_track_margin` the output settles slowly after every reference move
   (11.924 V 200 us after margining down to 11.88 V), because the regulate bank's zeros at 3 and
   4 kHz leave it a small integral gain. The bank that `dv/scripts/comp_design.py` now designs in u
@@ -180,8 +181,8 @@ Open cases, all kept in `dv/known_issues.txt`:
   passes the span of 1,024 late. With the faster bank 0 of the compensator redesign the loop
   instead drives the blind output into a cycle-by-cycle overcurrent hiccup 29.83 us after the
   step, before the span is passed, so the span would have to be smaller as well. In
-  `fault_vin_dip` the duty word now reaches its clamp 27.7 us into the fall to 16.5 V, but the
-  output leaves its band and an overcurrent run of phase 1 latches.
+  `fault_vin_dip` the duty word reaches its clamp 17.7 us into the fall to 16.5 V, but Vout falls
+  to 9.835 V and is not back within 1% within 100 us.
 - Diode emulation at light load engages with no negative current beyond the comparator delay,
   but it starts at the continuous-conduction duty, which the compensator lowers by only about
   14 LSB per us, so Vout rises to 13.12 V and then falls only at the load current. On the return
