@@ -58,6 +58,26 @@ always @(posedge clk) begin
   xient_state_q <= u_dut.u_transient.state_q;
 end
 
+// Trace the plant and the unit through a step window, with +TRN_TRACE
+always @(posedge clk) begin
+  if (trn_trace && xient_watch &&
+      (u_dut.u_transient.state_q !== xient_state_q || cycle % 48 == 0)) begin
+    real itotal;
+    real ipeak;
+    itotal = 0.0;
+    ipeak  = -1.0e9;
+    foreach (iph_amps[k]) begin
+      itotal += iph_amps[k];
+      if (iph_amps[k] > ipeak) ipeak = iph_amps[k];
+    end
+    $display(
+        "    trace %0d: state %0d vout %.4f iload %.2f itotal %.2f ipeak %.2f on %b off %b cbc %b u %0d duty %0d",
+        cycle, u_dut.u_transient.state_q, vout_volts, tb_plant_iload(), itotal, ipeak,
+        u_dut.u_transient.ctrl_o.force_on, u_dut.u_transient.ctrl_o.force_off,
+        u_dut.u_transient.cbc_i, u_dut.u_comp.duty_o.duty, u_dut.u_comp.scaled_duty_o.duty);
+  end
+end
+
 // Power good only in regulation
 bit     xient_pgood_watch = 1'b0;
 longint xient_pgood_early = 0;
