@@ -386,9 +386,17 @@ proofs and the review of the code.
      - None yet. A hold that removed at least half of the drive volt-seconds once the error went
        below zero settled every release within 1.5 us, but after a 10 A to 50 A step it also took
        away half of the rise the load needs, and phases tripped overcurrent after the handback
-       (``trn_step_40v_slow_adc``, ``xient_handback``), so it was dropped.
+       (``trn_step_40v_slow_adc``, ``xient_handback``), so it was dropped. The trace at 48 V
+       shows three parts that belong to the unit (transient document, Excess current and Release
+       recovery). Drive on the release ends 277 clocks after the plant passes the balance point,
+       with the current 69 A under the load. Hold removes 41% of the swing where 64% lies beyond
+       the load (42% where 60% lies beyond on the step). The handback then pins the duty for
+       5.0 us with the current 25 A short, and Vout sags to 11.89 V before the compensator
+       takes over.
      - ``top_trn_step`` release figures at 36 V, 40 V, 48 V and 60 V (within 1% after 2.8 to
-       25.8 us) and the releases of ``top_xient``, which stay outside 1% for up to 43.3 us.
+       25.8 us) and the releases of ``top_xient``, which stay outside 1% for longer. With
+       ``+TRN_OFF`` the compensator alone settles the 48 V release after 17.3 us, against
+       23.3 us with the unit (``trn_step_10_50``).
 
 Review of the input feed-forward
 --------------------------------
@@ -495,3 +503,31 @@ This fault was found by the Python model of the descent on the plant, before the
      - ``make ripple-check`` (trial counts 25, 24 and 17 of 60). In ``top_ripple`` the
        shed-to-four case reaches 1.073 times the minimum by period 300 and the 40 V case 1.072
        times, but the shed-to-five case stays at 1.774 times (known issue).
+
+Findings from the repeated load steps
+-------------------------------------
+
+This fault was found by the top-level case of five load steps 10 us apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 42
+     - Steps 10 us apart between 10 A and 50 A at 48 V. The handback of the first release comes
+       with the current 27 A under the load and pins the duty for 5.25 us, so Vout leaves the
+       transient at 11.84 V and still falling. The next step, 2.7 us later, finds the unit
+       unarmed, and the compensator alone must make up the sag and the step together, which runs
+       the phases into their cycle-by-cycle limit until they hiccup.
+     - high
+     - None yet. An entry at twice the enter threshold while the unit is not armed entered on
+       the 203 mV undershoot after the release and made both ``xient_repeat`` and
+       ``xient_handback`` worse, so it was dropped. The fix belongs to the hold share and the
+       pinned handback wait of row 35.
+     - ``xient_repeat`` in ``top_xient`` (known issue). ``xient_handback`` checks one entry per
+       step.

@@ -161,7 +161,13 @@ duty is about 5,000 LSB below the operating point, which the compensator then ta
 microseconds to recover. A load step that comes before Vout is back inside the exit window is
 left to the compensator. Re-arming inside the enter window instead was tried on the top-level
 cases, and every 50 A to 10 A release then entered a second time on the undershoot that follows
-the overshoot handback, which kept Vout outside 1% for longer.
+the overshoot handback, which kept Vout outside 1% for longer. An entry at twice the enter
+threshold (200 mV) while the unit is not armed was also tried (``make run-top_xient`` with that
+rule) and dropped. In ``xient_repeat`` the undershoot after a release handback reached 203 mV and
+entered before the next step came. That case then saw seven entries, a deviation of 1.61 V and an
+overcurrent hiccup, and ``xient_handback`` saw six entries on its first release. Both undershoots
+come from the handback (see Release recovery), so the arming rule cannot be relaxed until the
+handback leaves the current at the load.
 
 The directed error s of a sample is ``err`` for an undershoot and ``-err`` for an overshoot.
 
@@ -257,13 +263,27 @@ error fell by ``P - T`` while the current rose by ``Vd``, and the part ``max(0, 
 lies beyond the load. Hold therefore removes the share ``max(0, -T) / (P - T)`` of ``Vd``.
 
 That share assumes that the error follows the current. The output filter of this stage has a
-time constant of 1.2 us (800 uF and 1.5 mOhm), which is as long as drive itself, so at the end of
-drive the capacitor still holds charge that the ESR drop of the excess current hides. At the
-release from 50 A to 10 A at 48 V, drive ends with the plant's Vout 44 mV below the reference,
-after a peak of 133 mV above it, and with the current 64 A below the load, where the ESR share is
-25% of ``Vd`` and 59% lies beyond the load. The handback then leaves the current short of the
-load, and the compensator recovers the rest, which is why the release settles more slowly than
-the step.
+time constant of 1.2 us (800 uF and 1.5 mOhm), which is as long as drive itself, so the error at
+the end of drive still holds a capacitor part that the share does not see, and hold removes too
+little in both directions. The figures below come from the trace of ``trn_step_10_50`` at 48 V
+(``make run-top_trn_step PLUSARGS="+CASE=trn_step_10_50 +TRN_TRACE"``) and are the plant's.
+
+=====================================  ===================  ===================
+Quantity                               10 A to 50 A         50 A to 10 A
+=====================================  ===================  ===================
+Entry after the load ramp ends         0.60 us              1.23 us
+Peak deviation before drive ends       101 mV below         107 mV above
+Drive length                           304 clocks           604 clocks
+Total current at the end of drive      110 A (60 A over)    -59 A (69 A under)
+Share of the swing beyond the load     60%                  64%
+Share that hold removed                42%                  41%
+Total current at handback              68 A (18 A over)     -15 A (25 A under)
+=====================================  ===================  ===================
+
+Drive also ends late on the release. At 48 V the balance point leaves a quarter of the peak, and
+the plant's Vout passes it 277 clocks before drive ends, during which the current falls by another
+49 A. The sample spacing (100 clocks), the converter latency (20 clocks), the median of three of the
+clean stream (one sample) and the pipeline of the unit add up to about 230 clocks at most.
 
 From V, Vd, P and T of every clock t in hold the unit forms
 
@@ -490,6 +510,33 @@ that it never left the band.
 
 The figures of each case are printed in its log (``make run-top_trn_step``) and summarized in
 the README, which names the run they come from.
+
+Release recovery
+~~~~~~~~~~~~~~~~
+
+The release from 50 A to 10 A settles more slowly with the unit than without it. With
+``+TRN_OFF`` the compensator alone brings the 48 V release back within 1% after 17.3 us
+(154.0 mV), while the step from 10 A to 50 A then deviates 206.6 mV and needs 40.9 us, which
+misses the target (``make run-top_trn_step PLUSARGS="+CASE=trn_step_10_50 +TRN_OFF"``). With the
+unit the release needs 23.3 us. The handback comes with the total current 25 A under the load (see
+Excess current), and the phases then run at the pinned duty for 5.0 us while the unit waits for
+two clean current samples of every phase. That duty is right for the new load, so nothing makes
+up the shortfall, and Vout sags from 11.98 V to 11.89 V before the compensator takes over. The
+rest of the time is the compensator's recovery from that sag, and it depends on the bank.
+
+The same release in ``xient_repeat`` (``make run-top_xient PLUSARGS="+CASE=xient_repeat
++TRN_TRACE"``) hands back with the current 27 A under the load, pins the duty for 5.25 us, and
+leaves idle with Vout at 11.84 V, still falling, so the unit is not armed when the next step comes
+2.7 us later. The compensator then has to make up that sag and the new 40 A step together, and
+the case ends in overcurrent hiccups (see the known issues). From a settled output the
+compensator alone keeps the same step to 206.6 mV with phase peaks of 13.0 A to 15.9 A (the
+``+TRN_OFF`` run above), so the limit is not reached from the balancing trims or the offsets of a
+settled loop. The trims and offsets during the sag were not examined.
+
+The part that belongs to the unit is therefore the late end of drive, the share that hold
+removes and the pinned wait. A hold that removed 1.5 times its present share would have removed
+62% and 63% of the swing in this trace, against the 64% and 60% that lie beyond the load, but
+that factor comes from one operating point and has not been run.
 
 Interaction with qd_dpwm
 ------------------------

@@ -169,6 +169,10 @@ Open cases, all kept in `dv/known_issues.txt`:
   cycle-by-cycle limit until the fault latches (`float_full`, `loop_float`).
 - Load transients: `qd_transient` re-arms only inside its exit window, so of five steps 10 us
   apart the third is left to the compensator, and overcurrent hiccups follow (`xient_repeat`).
+  The release handback before it leaves the current 27 A under the load and pins the duty for
+  5.25 us, so Vout is still falling when that step comes. The same handback makes the 48 V
+  release slower with the unit (23.3 us) than without it (17.3 us, `trn_step_10_50` with
+  `+TRN_OFF`), as the transient document explains under Release recovery.
   The expectation FSM now agrees with the restart ramp starts of that case.
 - Protection: a Vout code frozen under a reference step of 100 codes is found 151.41 us after
   the step, against 100 us (`fault_adc_steady`). The reference slews at every clean sample, so
