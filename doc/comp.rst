@@ -308,10 +308,15 @@ The gain is a multiply by the Vin code with the constant ``1431656 = ceil(2^32 /
 
 G is exactly 65536 at code 3000 and 81920 at 3750. The limits of u follow from G::
 
-    u_max = min(65535, floor(duty_max * G / 2^16))
+    u_max = min(65535, floor((duty_max * G + 2^17 - 1) / 2^16))
     u_min = min(65535, floor(duty_min * G / 2^16))
 
-At code 3000 they equal the duty limits. Each quantity is a register with these values in clock
+The upper limit is raised to the next code and one more because K and G are exact only to about
+6 x 10^-5, and the floor alone left the duty word of u at ``u_max`` up to 4 LSB below
+``duty_max`` at 1,749 of the table's codes. With the raise the duty word of ``u_max`` is at or
+above ``duty_max`` at every code from 1016 to 3750 for the reset ``duty_max``, so the duty clamp
+holds the word exactly at its limit. At code 3000 ``u_min`` equals ``duty_min`` and ``u_max`` is
+``duty_max + 1``. Each quantity is a register with these values in clock
 t:
 
 ==============  ===========================================================================

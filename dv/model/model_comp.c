@@ -172,6 +172,13 @@ int64_t qd_comp_u_limit(int64_t duty_limit, int64_t gain) {
   return limit > 65535 ? 65535 : limit;
 }
 
+/* upper limit: the next code above the product and one more */
+int64_t qd_comp_u_limit_max(int64_t duty_limit, int64_t gain) {
+  int64_t limit = floor_shift(duty_limit * gain + (2LL << 16) - 1, 16);
+
+  return limit > 65535 ? 65535 : limit;
+}
+
 int64_t qd_comp_scale(int64_t value, int64_t ratio) {
   return floor_shift(value * ratio + (1LL << 15), 16);
 }
@@ -241,7 +248,7 @@ static void feed_clock(qd_comp_feed_t *feed, const qd_comp_in_t *in) {
   if (feed->past_count == 3) {
     next_ratio = qd_comp_vin_ratio(feed->vin_used_past[2]);
     next_gain = qd_comp_vin_gain(feed->vin_used_past[2]);
-    next_max = qd_comp_u_limit(feed->duty_max_past[2], feed->gain_past[2]);
+    next_max = qd_comp_u_limit_max(feed->duty_max_past[2], feed->gain_past[2]);
     next_min = qd_comp_u_limit(feed->duty_min_past[2], feed->gain_past[2]);
   } else {
     next_ratio = QD_COMP_UNITY;
@@ -575,6 +582,7 @@ long long qd_dpi_comp_feed_math(int function, long long a, long long b) {
     case 4: return qd_comp_u_limit(a, b);
     case 5: return qd_comp_scale(a, b);
     case 6: return qd_comp_vin_trend(a, b);
+    case 7: return qd_comp_u_limit_max(a, b);
     default: return -1;
   }
 }

@@ -419,6 +419,7 @@ int64_t qd_comp_vin_entry(int index);
 int64_t qd_comp_vin_ratio(int64_t vin_used);
 int64_t qd_comp_vin_gain(int64_t vin_used);
 int64_t qd_comp_u_limit(int64_t duty_limit, int64_t gain);
+int64_t qd_comp_u_limit_max(int64_t duty_limit, int64_t gain);
 int64_t qd_comp_scale(int64_t value, int64_t ratio);
 /* Common trend of the two newest tap steps, and the Vin code in use from the extrapolated code
    and the undervoltage threshold */

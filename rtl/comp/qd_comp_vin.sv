@@ -254,13 +254,17 @@ module qd_comp_vin
     return (whole > (LimitProductW - VinRatioFracW)'({DutyW{1'b1}})) ? '1 : duty_t'(whole);
   endfunction
 
+  // Raise the upper limit to the next code and one more. The ratio table is exact only to about
+  // 6e-5, and the floor of the carried-back limit left the duty word up to 4 LSB below its clamp.
+  localparam logic signed [LimitProductW-1:0] LimitRaise = LimitProductW'((2 << VinRatioFracW) - 1);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       limit_min_q <= '0;
       limit_max_q <= '0;
     end else if (limit_valid) begin
       limit_min_q <= limit_of(min_product);
-      limit_max_q <= limit_of(max_product);
+      limit_max_q <= limit_of(max_product + LimitRaise);
     end
   end
 

@@ -730,7 +730,8 @@ module qd_comp_tb;
 
     // drive into the upper clamp for a long time
     repeat (400) sample_and_wait(code_for_error(500), 40);
-    check(last_word == 30000, "upper clamp reached");
+    check(last_word == u_max_of(30000, 65536), "upper clamp reached");
+    check(last_scaled == 30000, "duty word at the upper clamp");
 
     // reverse the error: without windup the output leaves the clamp within a few samples of
     // the window error changing sign
@@ -739,7 +740,7 @@ module qd_comp_tb;
     for (int n = 0; n < 12; n++) begin
       if (reversal == 0 && next_error(code_for_error(-500)) < 0) reversal = n + 1;
       sample_and_wait(code_for_error(-500), 40);
-      if (last_word < 30000 && recovered == 0) recovered = n + 1;
+      if (last_word < u_max_of(30000, 65536) && recovered == 0) recovered = n + 1;
     end
     check(reversal != 0 && recovered != 0 && recovered <= reversal + 2, $sformatf(
           "left the upper clamp after %0d, error reversed at %0d", recovered, reversal));
@@ -772,7 +773,8 @@ module qd_comp_tb;
       duty_min <= duty_t'(50000 + offset);
       duty_max <= duty_t'(50000 + offset);
       wait_clocks(40 - offset);
-      check(last_word == ((offset <= 2) ? 50000 : 10000) + offset, $sformatf(
+      check(last_word >= ((offset <= 2) ? 50000 : 10000) + offset &&
+            last_word <= u_max_of(((offset <= 2) ? 50000 : 10000) + offset, 65536), $sformatf(
             "limits changed at c + %0d gave u %0d", offset, last_word));
       check(last_scaled == 50000 + offset, $sformatf(
             "limits changed at c + %0d gave the duty word %0d", offset, last_scaled));
@@ -995,6 +997,13 @@ module qd_comp_tb;
     return int'((longint'(vin_used) * 64'd1431656) >> 16);
   endfunction
 
+  // Upper limit of u for a duty limit and a gain
+  function automatic int u_max_of(int duty_limit, int gain);
+    longint limit;
+    limit = (longint'(duty_limit) * longint'(gain) + 64'd131071) >> 16;
+    return (limit > 65535) ? 65535 : int'(limit);
+  endfunction
+
   // Vin code in use once every tap holds this code
   function automatic int vin_in_use(int code, int low);
     int lower;
@@ -1056,8 +1065,19 @@ module qd_comp_tb;
     check(qd_dpi_comp_feed_math(6, -10, -20) == -10, "trend of two falls");
     check(qd_dpi_comp_feed_math(6, 10, -5) == 0, "trend of opposite steps");
     check(qd_dpi_comp_feed_math(6, -3, 0) == 0, "trend after a flat step");
-    check(qd_dpi_comp_feed_math(4, 45875, 81920) == 57343, "u_max at 60 V");
-    check(qd_dpi_comp_feed_math(4, 65535, 81920) == 65535, "u_max saturates");
+    check(qd_dpi_comp_feed_math(4, 45875, 81920) == 57343, "u_min formula at 60 V");
+    check(qd_dpi_comp_feed_math(7, 45875, 81920) == 57345, "u_max at 60 V");
+    check(qd_dpi_comp_feed_math(7, 45875, 65536) == 45876, "u_max at code 3000");
+    check(qd_dpi_comp_feed_math(7, 65535, 81920) == 65535, "u_max saturates");
+
+    // Check that u at its upper limit scales to the duty clamp over the whole table
+    for (int code = 1016; code <= 3750; code++) begin
+      longint u_max;
+      longint word;
+      u_max = qd_dpi_comp_feed_math(7, 45875, qd_dpi_comp_feed_math(2, longint'(code), 0));
+      word  = qd_dpi_comp_feed_math(5, u_max, qd_dpi_comp_feed_math(1, longint'(code), 0));
+      check(word >= 45875, $sformatf("duty word %0d at u_max below the clamp at code %0d", word, code));
+    end
     check(qd_dpi_comp_feed_math(5, 20000, 65536) == 20000, "duty word at unity");
     check(qd_dpi_comp_feed_math(5, 1, 32768) == 1, "duty word rounds a half up");
     worst_range = 0.0;
@@ -1292,7 +1312,7 @@ module qd_comp_tb;
     cfg.bank1 <= integrator_bank();
     hold_u(20000);
     vin_settle(2250);
-    u_limit = int'((longint'(DutyMaxDefault) * longint'(gain_of(2250))) >> 16);
+    u_limit = u_max_of(int'(DutyMaxDefault), gain_of(2250));
     repeat (30) sample_and_wait(code_for_error(300), 40);
     check(last_word == u_limit, $sformatf("u %0d at its limit %0d", last_word, u_limit));
     check(last_limited, "input_limited_o low with u at its limit");
@@ -1303,13 +1323,12 @@ module qd_comp_tb;
     // Vin rises: the limit of u moves with it and u follows
     vin_settle(3000);
     repeat (40) sample_and_wait(code_for_error(300), 40);
-    check(last_word == int'(DutyMaxDefault) && last_limited, "limit of u at 48 V");
+    check(last_word == u_max_of(int'(DutyMaxDefault), 65536) && last_limited, "limit of u at 48 V");
 
     // Vin falls again: u is clamped to the lower limit at once
     vin_settle(2400);
     sample_and_wait(code_for_error(300), 40);
-    check(last_word == int'((longint'(DutyMaxDefault) * longint'(gain_of(2400))) >> 16),
-          "u at the limit of 2400");
+    check(last_word == u_max_of(int'(DutyMaxDefault), gain_of(2400)), "u at the limit of 2400");
 
     // the error reverses: u leaves the limit within two samples of the sign change
     recovered = 0;
