@@ -31,15 +31,15 @@ STEP = (10.0, 50.0, 100.0)
 MAX_DEVIATION = 0.30
 MAX_SETTLE = 20e-6
 
-ZERO_GRID = [1.5e3, 2e3, 2.5e3, 3e3, 3.5e3, 4e3, 4.5e3, 5e3, 5.5e3, 6e3, 6.5e3, 7e3, 7.5e3, 8e3, 10e3,
-             12e3, 15e3]
+ZERO_GRID = [1.5e3, 2e3, 2.5e3, 3e3, 3.5e3, 4e3, 4.5e3, 5e3, 5.5e3, 6e3, 6.5e3, 7e3, 7.5e3, 8e3,
+             10e3, 12e3, 15e3]
 
 # The light bank rolls off earlier to cut noise gain at light load. The settle masks are the
 # active sets whose slowest closed-loop pole the settle objective minimizes. The regulate bank
 # keeps the sweep margins from two phases up and only a smaller phase margin at one phase,
 # because a zero fast enough to settle a reference step lies above the one-phase crossover.
 # The crossover at the design mask is searched too. For the same zeros a higher crossover gives
-# a larger integral gain and so a faster slow pole, until the gain margin at the design mask runs out.
+# a larger integral gain and a faster slow pole, until the gain margin at the design mask runs out.
 BANKS = [
     {'name': 'regulate', 'mask': 0x3F, 'crossovers': (40e3, 44e3, 48e3), 'counts': range(2, 7),
      'step': True, 'poles': ([150e3, 250e3, 400e3, 600e3], [600e3, 900e3, 1.2e6, 1.6e6]),

@@ -256,8 +256,8 @@ def reference_step(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None, codes=30, band_co
             'final': float(vout[-1])}
 
 
-def reference_ramp(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None, codes=-250, rate=1.5, read_us=300.0,
-                   timing=TIMING):
+def reference_ramp(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None, codes=-250, rate=1.5,
+                   read_us=300.0, timing=TIMING):
     """Vout minus the reference, in codes, read_us after the reference starts a ramp of codes at
     rate codes per us, on the sampled linear loop."""
     m, n, out, _ = closed_loop(b, a, mask, vin, duty, timing, reference=True)

@@ -113,8 +113,8 @@ requirements.
 | No missed update in fault-free tests | 0 in every fault-free top-level case | `make test` (top_*) |
 | 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | Vout 11.986 to 12.011 V (largest deviation 0.12%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
 | Real 15% overvoltage during spikes trips within 2 us | fast comparator: safe state 0.014 us after a 15 V source is connected, also with an inverter strobe at the same time (`fault_spike_target`). Raw-sample rule alone, with the fast comparator out of reach and Vout rising through 13.8 V behind a 1 V/us source: safe state 0.409 us after the crossing, 0.562 us with inverter edges at the crossing, and no trip with Vout held at 13.60 to 13.73 V for 50 us (`fault_ov_sampled_*`) | `make run-top_fault_spike` |
-| Steady-state duty within 2 LSB of the floating-point model | with the input feed-forward, every duty word latched over 120 master periods within 0.568 LSB (48 V, 10 A), 0.559 LSB (48 V, 45 A), 0.551 LSB (36 V, 45 A) and 0.739 LSB (60 V, 45 A) of the floating-point compensator and feed-forward fed with the same samples, Vin samples and preloads. Not measured at 60 A, where the integrated design trips in the start (known issue) | `make test` (top_float_*) |
-| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 114.5 mV at 36 V, 116.1 mV at 60 V and 114.5 mV at 40 V with the slowest Vout conversion, and 102.1 mV at 48 V from two active phases (`xient_two_phases`), Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 211.0 mV and 21.6 us at 36 V, 187.1 mV and 23.4 us at 60 V, 131.8 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 38.3 us at 60 V (`xient_vin_high`) | `make test` (top_trn_step, top_xient) |
+| Steady-state duty within 2 LSB of the floating-point model | with the input feed-forward, every duty word latched over 120 master periods within 0.499 LSB (48 V, 10 A), 0.464 LSB (48 V, 45 A), 0.534 LSB (36 V, 45 A) and 0.520 LSB (60 V, 45 A) of the floating-point compensator and feed-forward fed with the same samples, Vin samples and preloads. Not measured at 60 A, where the integrated design tripped in the start with the banks before (known issue, not run with the present banks) | `make run-top_float_light`, `run-top_float_nominal`, `run-top_float_vin_low`, `run-top_float_vin_high` |
+| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.5 mV at 48 V, 112.4 mV at 36 V, 116.4 mV at 60 V and 116.2 mV at 40 V with the slowest Vout conversion, Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 254.4 mV and 28.7 us at 48 V, 211.9 mV and 20.9 us at 36 V, 160.2 mV and 20.8 us at 60 V, 194.6 mV and 23.4 us at 40 V. The xient cases ran only with the banks before the present ones (102.1 mV at 48 V from two active phases in `xient_two_phases`, and releases outside 1% for up to 43.3 us at 48 V in `xient_handback` and 38.3 us at 60 V in `xient_vin_high`, which those cases do not hold to 30 us) | `make run-top_trn_step@1` to `@4` (top_trn_step), `make test` (top_xient) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | 2.559 A, 1.073 times the minimum (1.055 times with dither). Four phases at 40 V 1.072 times (1.087 times with dither), three phases 1.000 times. Five phases 1.774 times and 1.367 times with dither (missed) | `make run-top_ripple` |
 | Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.4% (4,476 of 4,547), branches 97.5% (7,739 of 7,934), 23 of 23 cover points hit | `make coverage` after `make test` |
@@ -154,28 +154,25 @@ Open cases, all kept in `dv/known_issues.txt`:
   `vin_ramp` allows, while the duty word follows Vin and no ADC fault is raised. The source steps
   in regulation pass (`vin_source_steps`, 283.6 mV and 18.8 us for 48 V to 40 V), and so do the
   Vin converter stuck at either rail (`vin_rail_high`, `vin_rail_low`).
-- Sequencing: in `seq_track_margin` the output settles slowly after every reference move
-  (11.924 V 200 us after margining down to 11.88 V), because the regulate bank's zeros at 3 and
-  4 kHz leave it a small integral gain. The bank that `dv/scripts/comp_design.py` now designs in u
-  (zeros at 5 and 5 kHz, slowest closed-loop pole about 95 us against 170 us, `doc/comp.rst`,
-  Bank design) is not in the generated files yet, so the committed `dv/scripts/gen/comp_coeffs.*`
-  were produced by the version of the script before the feed-forward. With the new bank the four
-  `top_trn_step` cases passed (release at 48 V 236.6 mV and 28.8 us), and margining passed while
-  tracking still missed its band; the rest of the suite has not run with it.
-  `seq_stop_restart` logs one Vout taint-run warning as the channels start. The soft stop of
-  `seq_cold_start` reaches off with no fault but leaves Vout at 4.4 V, because the output falls at
+- Sequencing: with the banks of `dv/scripts/comp_design.py` (`doc/comp.rst`, Bank design)
+  margining and the tracking step of `seq_track_margin` now settle inside their 40 mV bands
+  (11.892 V 200 us after margining down to 11.88 V, 11.033 V 300 us after tracking at 11.0 V,
+  against 11.924 V and 11.157 V with the banks before), but phase 1 then trips its cycle-by-cycle
+  overcurrent run as the tracking input ramps back up, and after the hiccup restart Vout stands
+  at 12.116 V with tracking above the target (`make run-top_seq PLUSARGS=+CASE=seq_track_margin`).
+  The following ran only with the banks before. `seq_stop_restart` logs one Vout taint-run
+  warning as the channels start. The soft stop of `seq_cold_start` reaches off with no fault but leaves Vout at 4.4 V, because the output falls at
   about 15 V/ms behind a 24 V/ms reference. The 60 A start from a 12 V output droops to 11.70 V
   during the prebias measurement, and recharging it at full load holds phases 3 and 4 at the 18 A
   cycle-by-cycle limit until the fault latches (`float_full`, `loop_float`).
 - Load transients: `qd_transient` re-arms only inside its exit window, so of five steps 10 us
   apart the third is left to the compensator, and overcurrent hiccups follow (`xient_repeat`).
   The expectation FSM now agrees with the restart ramp starts of that case.
-- Protection: a Vout code frozen under a reference step of 100 codes is found 151.41 us after
-  the step, against 100 us (`fault_adc_steady`). The reference slews at every clean sample, so
-  the duty moves only by the compensator's response to the error (about 8 LSB per code, then
-  about 13 LSB per 1,000 clocks from the small integral gain), which passes the span of 1,024
-  after 151 us. The fix is a larger integral gain (the bank above) or a smaller span, neither
-  made yet. After the phase-off of a shorted phase, the five other phases peak at the 18 A
+- Protection: with a Vout code frozen under a reference step of 100 codes, the present banks
+  raise the duty fast enough that an overcurrent hiccup comes 29.83 us after the step, before
+  the Vout stuck rule acts, so the expected ADC fault latch is not seen (`fault_adc_steady`,
+  `make run-top_fault_long@1`). With the banks before, the stuck rule latched only 151.41 us after
+  the step, against 100 us. A smaller span of the stuck rule has not been tried. After the phase-off of a shorted phase, the five other phases peak at the 18 A
   threshold, Vout stays below its band, and either the Vout stuck rule latches or the other
   phases reach their overcurrent runs (`fault_faulted_phase`). They keep the six-phase offsets,
   because `qd_offset` ignores bank loads while the optimizer and the saturation check are off;
@@ -184,11 +181,13 @@ Open cases, all kept in `dv/known_issues.txt`:
   phases and 60 A the winding only passes its knee at the top of its rise and the sampled rise
   stays below the ratio of 1.25 (`fault_saturation`).
 - Diode emulation at light load engages with no negative current beyond the comparator delay,
-  but it starts at the continuous-conduction duty, which the compensator lowers by only about
-  14 LSB per us, so Vout rises to 13.12 V and then falls only at the load current. On the return
-  to 10 A an undervoltage hiccup drops Vout to 0.66 V (`diode_emulation_light`).
-- The loop checks that compare each duty with the plant's exact operating point (`loop_steady`,
-  the largest-duty check of `loopsteady` and the settled duty of `loopcheck`) sit up to 14.35 LSB
+  but it starts at the continuous-conduction duty near 16,000 LSB, which the integrator of the
+  compensator cannot carry to the 2,200 LSB of diode emulation in time. With the present banks
+  Vout swings from 12.64 V down to 11.55 V in diode emulation and falls to 10.98 V on the return
+  to 10 A, with no fault event. The banks before left 12.21 to 12.99 V and an undervoltage hiccup
+  on the return (`diode_emulation_light`, `make run-top_phase@2`).
+- The loop checks that compare each duty with the plant's exact operating point (`loop_steady`
+  and the largest-duty check of `loopsteady`) sit up to 14.35 LSB
   away, because the dead band lets the loop rest anywhere within half a code. They compare with a
   point the design is not meant to reach. `loop_settled`, `loop_reference_step` and the settled
   checks of `loopcheck` and `loopsteady` judge the band instead and pass, and the 2 LSB target is
