@@ -632,6 +632,17 @@ Target                      Figures                                             
                             fine step
 ``run-loopsteady``          largest duty from the model 4.65 LSB, as before        fail
 ``run-top_trn_step@1..4``   see the table of ``top_trn_step`` below                pass
+``run-top_loop@1``          ``loop_steady``: largest duty 16.65 LSB from the       fail
+                            plant's operating point (14.35 LSB before)
+``run-top_loop@2``          ``loop_settled``: mean on-time 1.43 LSB from the       pass
+                            floating-point point (band 2.73)
+``run-top_loop@3``          ``loop_reference_step``: mean on-time 1.47 LSB and     pass
+                            2.02 LSB from the floating-point point (band 2.73)
+``run-top_loop@4``          ``loop_load_step``: every duty word at 50 A is         fail
+                            16,434, 3.83 LSB from the plant's operating point
+                            (limit 2), with the mean on-time 1.62 LSB from it.
+                            The case passed with the banks before and is not in
+                            the known-issues list
 ``run-top_float_*``         light 0.499 LSB, nominal 0.464 LSB, vin_low 0.534      pass
                             LSB, vin_high 0.520 LSB. ``float_full`` was not run
 ``seq_track_margin``        margining and the tracking step settle inside their    fail
@@ -646,8 +657,8 @@ Target                      Figures                                             
 
 ``seq_track_margin`` ran with ``make run-top_seq PLUSARGS=+CASE=seq_track_margin``,
 ``fault_adc_steady`` with ``make run-top_fault_long@1`` and ``diode_emulation_light`` with
-``make run-top_phase@2``. The three failing cases failed with the banks before as well, and their
-entries in the known-issues list give the figures. The shards of ``top_xient``, the other cases of
+``make run-top_phase@2``. Except ``loop_load_step``, the failing cases failed with the banks
+before as well, and their entries in the known-issues list give the figures. The shards of ``top_xient``, the other cases of
 ``top_seq``, ``top_fault_long``, ``top_phase`` and every other top-level test have not run with
 these banks.
 

@@ -187,11 +187,13 @@ Open cases, all kept in `dv/known_issues.txt`:
   to 10 A, with no fault event. The banks before left 12.21 to 12.99 V and an undervoltage hiccup
   on the return (`diode_emulation_light`, `make run-top_phase@2`).
 - The loop checks that compare each duty with the plant's exact operating point (`loop_steady`
-  and the largest-duty check of `loopsteady`) sit up to 14.35 LSB
+  and the largest-duty check of `loopsteady`) sit up to 16.65 LSB
   away, because the dead band lets the loop rest anywhere within half a code. They compare with a
   point the design is not meant to reach. `loop_settled`, `loop_reference_step` and the settled
   checks of `loopcheck` and `loopsteady` judge the band instead and pass, and the 2 LSB target is
-  measured against the floating-point compensator.
+  measured against the floating-point compensator. With the present banks `loop_load_step` fails
+  the same comparison at 50 A (every duty word 3.83 LSB from the operating point, limit 2), which
+  it passed with the banks before. It is not in the known-issues list (`make run-top_loop@4`).
 
 Not done:
 
