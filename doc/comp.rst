@@ -651,10 +651,10 @@ after a reference move, a handover or a preload comes from the closed-loop pole 
 integrator leaves below the compensator zeros. Its speed is set by the integral gain, sum(b),
 against the gain of the plant at DC, which does not depend on the phase count, so this pole hardly
 moves from two to six phases. The integral gain grows with the zeros and with the crossover, and
-the phase margins at one and two phases and the gain margin at six phases bound both. The script
-finds the fastest slowest pole over the settle masks (two to six phases for bank 0, phase 0 alone
-and phases 0 and 3 for bank 1) and takes the largest integral gain among the designs within 5% of
-it. Only poles that carry more than 1% of a reference step into Vout count, because the
+the phase margins at one and two phases and the gain margin at six phases bound both. For every
+design the script takes the slowest pole over the settle masks (two to six phases for bank 0,
+phase 0 alone and phases 0 and 3 for bank 1). Among the designs whose slowest pole lies within 5%
+of the fastest one, it takes the largest integral gain. Only poles that carry more than 1% of a reference step into Vout count, because the
 differential modes of the array (about 0.7 ms) hardly reach Vout under a common duty. That rule
 also hides a pole that a zero nearly cancels, and the 5% window keeps the search from such a bank.
 The fastest light bank of the search (zeros 1.5 and 3 kHz) has a slowest pole of 148 us but

@@ -625,6 +625,8 @@ list and the tables of this document give them.
 ==========================  =====================================================  ======
 Target                      Figures                                                Result
 ==========================  =====================================================  ======
+``run-comp_s1``, ``s2``     19 of 19 cases on each seed. The bench programs its    pass
+                            own banks
 ``run-loopcheck``           176.5 mV and 8.8 us for the 10 A to 50 A step (193.1   pass
                             mV and 13.9 us before). The settled duty check passes
                             at 3.23 LSB (limit 4), because the loop now rests at
@@ -643,6 +645,7 @@ Target                      Figures                                             
                             (limit 2), with the mean on-time 1.62 LSB from it.
                             The case passed with the banks before and is not in
                             the known-issues list
+``run-top_loop@5``          ``loop_constant_on_time``                              pass
 ``run-top_float_*``         light 0.499 LSB, nominal 0.464 LSB, vin_low 0.534      pass
                             LSB, vin_high 0.520 LSB. ``float_full`` was not run
 ``seq_track_margin``        margining and the tracking step settle inside their    fail
