@@ -646,6 +646,11 @@ Target                      Figures                                             
                             The case passed with the banks before and is not in
                             the known-issues list
 ``run-top_loop@5``          ``loop_constant_on_time``                              pass
+``run-top_xient@4``         ``xient_handback``: releases 165.9 mV and 20.8 us,     pass
+                            135.0 mV and 13.4 us outside 1% (261.0 mV and 38.3
+                            us, 252.3 mV and 43.3 us before)
+``run-top_xient@9``         ``xient_commit``: bank 1 taken after the handback,     pass
+                            112.8 mV for the step with the commit
 ``run-top_float_*``         light 0.499 LSB, nominal 0.464 LSB, vin_low 0.534      pass
                             LSB, vin_high 0.520 LSB. ``float_full`` was not run
 ``seq_track_margin``        margining and the tracking step settle inside their    fail
@@ -661,9 +666,9 @@ Target                      Figures                                             
 ``seq_track_margin`` ran with ``make run-top_seq PLUSARGS=+CASE=seq_track_margin``,
 ``fault_adc_steady`` with ``make run-top_fault_long@1`` and ``diode_emulation_light`` with
 ``make run-top_phase@2``. Except ``loop_load_step``, the failing cases failed with the banks
-before as well, and their entries in the known-issues list give the figures. The shards of ``top_xient``, the other cases of
-``top_seq``, ``top_fault_long``, ``top_phase`` and every other top-level test have not run with
-these banks.
+before as well, and their entries in the known-issues list give the figures. The other shards of ``top_xient``, the other
+cases of ``top_seq``, ``top_fault_long``, ``top_phase`` and every other top-level test have not
+run with these banks.
 
 Test plan
 ---------

@@ -114,7 +114,7 @@ requirements.
 | 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | Vout 11.986 to 12.011 V (largest deviation 0.12%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
 | Real 15% overvoltage during spikes trips within 2 us | fast comparator: safe state 0.014 us after a 15 V source is connected, also with an inverter strobe at the same time (`fault_spike_target`). Raw-sample rule alone, with the fast comparator out of reach and Vout rising through 13.8 V behind a 1 V/us source: safe state 0.409 us after the crossing, 0.562 us with inverter edges at the crossing, and no trip with Vout held at 13.60 to 13.73 V for 50 us (`fault_ov_sampled_*`) | `make run-top_fault_spike` |
 | Steady-state duty within 2 LSB of the floating-point model | with the input feed-forward, every duty word latched over 120 master periods within 0.499 LSB (48 V, 10 A), 0.464 LSB (48 V, 45 A), 0.534 LSB (36 V, 45 A) and 0.520 LSB (60 V, 45 A) of the floating-point compensator and feed-forward fed with the same samples, Vin samples and preloads. Not measured at 60 A, where the integrated design tripped in the start with the banks before (known issue, not run with the present banks) | `make run-top_float_light`, `run-top_float_nominal`, `run-top_float_vin_low`, `run-top_float_vin_high` |
-| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.5 mV at 48 V, 112.4 mV at 36 V, 116.4 mV at 60 V and 116.2 mV at 40 V with the slowest Vout conversion, Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 254.4 mV and 28.7 us at 48 V, 211.9 mV and 20.9 us at 36 V, 160.2 mV and 20.8 us at 60 V, 194.6 mV and 23.4 us at 40 V. The xient cases ran only with the banks before the present ones (102.1 mV at 48 V from two active phases in `xient_two_phases`, and releases outside 1% for up to 43.3 us at 48 V in `xient_handback` and 38.3 us at 60 V in `xient_vin_high`, which those cases do not hold to 30 us) | `make run-top_trn_step@1` to `@4` (top_trn_step), `make test` (top_xient) |
+| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.5 mV at 48 V, 112.4 mV at 36 V, 116.4 mV at 60 V and 116.2 mV at 40 V with the slowest Vout conversion, Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 254.4 mV and 28.7 us at 48 V, 211.9 mV and 20.9 us at 36 V, 160.2 mV and 20.8 us at 60 V, 194.6 mV and 23.4 us at 40 V. The xient cases do not hold the release to 30 us. `xient_handback` released within 1% after 20.8 and 13.4 us (`make run-top_xient@4`). The other xient cases ran only with the banks before the present ones (102.1 mV at 48 V from two active phases in `xient_two_phases`, and a release outside 1% for 38.3 us at 60 V in `xient_vin_high`, `make test`) | `make run-top_trn_step@1` to `@4`, `make run-top_xient@4` |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | 2.559 A, 1.073 times the minimum (1.055 times with dither). Four phases at 40 V 1.072 times (1.087 times with dither), three phases 1.000 times. Five phases 1.774 times and 1.367 times with dither (missed) | `make run-top_ripple` |
 | Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.4% (4,476 of 4,547), branches 97.5% (7,739 of 7,934), 23 of 23 cover points hit | `make coverage` after `make test` |
