@@ -308,7 +308,7 @@ Proof             Unit    Engine     Kind        Result   Property
                                                           outside ``SeqSoftStart``
 ``seq:stop``      seq     abc pdr    unbounded   PASS     ``SeqOff`` is reached within 40 clocks of enable low with
                                                           no fault and a stop step of at least 0xF000
-``fault:kill``    fault   abc pdr    unbounded   FAIL     Every latch or hiccup trip has the kill mask all ones in
+``fault:kill``    fault   abc pdr    unbounded   PASS     Every latch or hiccup trip has the kill mask all ones in
                                                           the next clock, and every phase-off trip its phase
 ``fault:events``  fault   abc pdr    unbounded   PASS     Every event belongs to exactly one logged trip and carries
                                                           the response that the trip applied
@@ -345,32 +345,19 @@ the run prints four activity counts per seed so that you can see what it reached
 rearms, clocks of power good, ends of soft stop, entries into regulation; fault manager: events,
 waits, latches, restarts; phase manager: joins, drops, bank requests, clocks of diode emulation).
 The sequencer run lets a hiccup trip again in the clock after one restart in three, and it checks
-every preload word against the measurement rule of the sequencer document (duty from the 16
-newest codes and the Vin reciprocal, error from the 12 newest codes and the reference).
+every preload word against the measurement rule of the sequencer document (u from the 16
+newest codes at the nominal input, error from the 12 newest codes and the reference).
 
 ==========  ================================================  ==================================
 Wrapper     Activity, seed 1                                  Result
 ==========  ================================================  ==================================
-seq         107, 37048, 80, 98                                PASS
-fault       15706, 1358, 715, 1182                            ``FaultFormalKillFollows_A`` fails
-phase       35, 252, 616, 38978                               ``DwellRespected_A`` fails on seeds
-                                                              2 and 3
+seq         80, 21799, 55, 62                                 PASS
+fault       16266, 1728, 640, 1519                            PASS
+phase       43, 285, 667, 35331                               PASS
 ==========  ================================================  ==================================
 
-The ``fault:kill`` proof fails, and its concurrent form fails in simulation. Both counterexamples
-have a re-arm by a falling enable (or a clear) in a clock in which a hiccup-response source is
-still present and the latch is set or a hiccup wait runs. The source trips again, and the
-response table applies "hiccup, no action". The same edge clears the latch or ends the wait, so
-the kill mask falls to the phase-off phases in the next clock, and the source stays held with no
-response while its condition lasts. This disagrees with the rule that a clear never releases a
-fault that is still present. The case is listed in ``dv/known_issues.txt``, and the specification
-decides which side is fixed.
-
-The phase manager's own ``DwellRespected_A`` fails in simulation. Its boundary count restarts a
-clock after a transient add, while the dwell count restarts in the clock after the add itself.
-When a boundary falls in that clock, the design counts it as the phase manager document
-specifies, and the assertion does not. The proof ``phase:dwell``, which counts from the ports,
-passes.
+The figures are those of ``make formal`` in a run of ``.ci/run``, where every proof passed and no
+wrapper run failed an assertion.
 
 Building and running
 --------------------
