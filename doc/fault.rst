@@ -67,23 +67,23 @@ Fault sources
 The unit has 28 fault sources, one per fault code and, for the per-phase faults, one per phase.
 The source number s orders them for the log (see `Trips and events`_).
 
-========  ================  =====  ========================================================
-s         Code              Phase  Condition C(t), a function of registers in clock t
-========  ================  =====  ========================================================
-0 - 5     ``FaultOcp``      s      Limited-period run of phase s at least ``max(ocp_run, 1)``
-6         ``FaultOvpFast``  0      Deglitched overvoltage flag
-7         ``FaultOv``       0      Overvoltage run at least ``max(ov_run, 1)``
-8         ``FaultUv``       0      Undervoltage run at least ``max(uv_run, 1)``
-9         ``FaultVinUv``    0      Input undervoltage state
-10        ``FaultOt``       0      Over-temperature state
-11        ``FaultOtWarn``   0      Temperature warning state
-12 - 17   ``FaultSat``      s-12   Saturation run of the phase at least ``SatRun``
-18        ``FaultAdcVout``  0      Vout ADC stuck (armed) or missing run
-19 - 24   ``FaultAdcIph``   s-19   Current ADC stuck or missing run
-25        ``FaultAdcAux``   0      Auxiliary ADC stuck or missing run
-26        ``FaultCrc``      0      ``crc_error_i`` registered
-27        ``FaultTaintRun`` 0      ``adc_fault_i.taint_run`` registered
-========  ================  =====  ========================================================
+========  =================  =====  ========================================================
+s         Code               Phase  Condition C(t), a function of registers in clock t
+========  =================  =====  ========================================================
+0 - 5     ``FaultOcp``       s      Limited-period run of phase s at least ``max(ocp_run, 1)``
+6         ``FaultOvpFast``   0      Deglitched overvoltage flag
+7         ``FaultOv``        0      Overvoltage run at least ``max(ov_run, 1)``
+8         ``FaultUv``        0      Undervoltage run at least ``max(uv_run, 1)``
+9         ``FaultVinUv``     0      Input undervoltage state
+10        ``FaultOt``        0      Over-temperature state
+11        ``FaultOtWarn``    0      Temperature warning state
+12 - 17   ``FaultSat``       s-12   Saturation run of the phase at least ``SatRun``
+18        ``FaultAdcVout``   0      Vout ADC stuck (armed) or missing run
+19 - 24   ``FaultAdcIph``    s-19   Current ADC stuck or missing run
+25        ``FaultAdcAux``    0      Auxiliary ADC stuck or missing run
+26        ``FaultCrc``       0      ``crc_error_i`` registered
+27        ``FaultTaintRun``  0      ``adc_fault_i.taint_run`` registered
+========  =================  =====  ========================================================
 
 The unit parameters below set the fixed counts. Proofs shrink them, and the values given are
 those of ``qd_top``.

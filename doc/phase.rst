@@ -59,20 +59,20 @@ request of ``qd_transient``, and ``limit_i`` is the synchronized ``ocp_cmp_i``, 
 Configuration
 -------------
 
-==========================  ============  =========================================================
-Field                       Register      Meaning
-==========================  ============  =========================================================
-``enable``                  PH_CTRL.EN    Phase management on
-``de_enable``               PH_CTRL.DE_EN Diode emulation allowed
-``dwell_periods``           PH_CTRL.DWELL Master periods to wait after a change before the count
-                                          may change again
-``add_thr_1`` .. ``_5``     PH_ADD12,     Add threshold at 1 to 5 active phases
+==========================  =============  =========================================================
+Field                       Register       Meaning
+==========================  =============  =========================================================
+``enable``                  PH_CTRL.EN     Phase management on
+``de_enable``               PH_CTRL.DE_EN  Diode emulation allowed
+``dwell_periods``           PH_CTRL.DWELL  Master periods to wait after a change before the count
+                                           may change again
+``add_thr_1`` .. ``_5``     PH_ADD12,      Add threshold at 1 to 5 active phases
                             PH_ADD34,
                             PH_ADD5
-``shed_hyst``               PH_ADD5       Shed hysteresis below the add threshold
-``priority_order``          PH_PRIORITY   Shedding order, six 3-bit phase numbers
-``de_thr``, ``de_hyst``     PH_DE         Diode-emulation threshold and hysteresis
-==========================  ============  =========================================================
+``shed_hyst``               PH_ADD5        Shed hysteresis below the add threshold
+``priority_order``          PH_PRIORITY    Shedding order, six 3-bit phase numbers
+``de_thr``, ``de_hyst``     PH_DE          Diode-emulation threshold and hysteresis
+==========================  =============  =========================================================
 
 Every current value is in half codes of the current ADC (31.25 mA per LSB), the unit of the total
 current below, so a threshold of 320 stands for 10 A.

@@ -54,37 +54,37 @@ follows the rules of the interface specification (Load ports): a read requested 
 returns in clock t + 2, and the bench checks the burst length and the address range. Their
 models (``model_matrix.c``, ``model_offset.c``) follow the unit documents clock by clock.
 
-================  ======================================================================
-Case              What it checks
-================  ======================================================================
-matrix arithmetic Error rule of the matrix document against hand-computed values
-first_load        No trim moves before the first bank load, then the load and its timing
-random_stream     Period schedule of samples with 15% tainted, random gains and shifts
-random_times      Samples and update points at random clocks, several in one clock
-active_sets       Every one of the 63 active sets with its design bank
-corners           Gains 0 to 65535, shifts 0 to 15, trim limits 0 to 32767, full-scale
-                  coefficients and errors, clamp at the limit
-pause_enable      Pause and enable toggled in mid-stream and inside rows
-mask_change       Active set changed in mid-stream, loads requested late, early or twice
-reload            Store rewritten under a running bank, commit reloads, reload and request
-                  in one clock, reload during a load
-late_rows         Peaks 0 to 60 clocks before their own update points, all six in one clock
-reset (matrix)    Reset in mid-operation and a load request in the first clock after it
-offset arithmetic Run extension of the offset document against hand-computed values
-loads             Even offsets before any load, loads from an enable rise and from
-                  ``load_i``, write-back, a request replacing a pending one, requests while
-                  disabled
-descent_four      Descent on four phases at 25% duty from skewed bank offsets, 300 periods
-descent_five,     The same on five phases, on three phases at 40% duty, and in leading and
-three, leading,   dual-edge modulation with a wider sample-window guard
+=================  ======================================================================
+Case               What it checks
+=================  ======================================================================
+matrix arithmetic  Error rule of the matrix document against hand-computed values
+first_load         No trim moves before the first bank load, then the load and its timing
+random_stream      Period schedule of samples with 15% tainted, random gains and shifts
+random_times       Samples and update points at random clocks, several in one clock
+active_sets        Every one of the 63 active sets with its design bank
+corners            Gains 0 to 65535, shifts 0 to 15, trim limits 0 to 32767, full-scale
+                   coefficients and errors, clamp at the limit
+pause_enable       Pause and enable toggled in mid-stream and inside rows
+mask_change        Active set changed in mid-stream, loads requested late, early or twice
+reload             Store rewritten under a running bank, commit reloads, reload and request
+                   in one clock, reload during a load
+late_rows          Peaks 0 to 60 clocks before their own update points, all six in one clock
+reset (matrix)     Reset in mid-operation and a load request in the first clock after it
+offset arithmetic  Run extension of the offset document against hand-computed values
+loads              Even offsets before any load, loads from an enable rise and from
+                   ``load_i``, write-back, a request replacing a pending one, requests while
+                   disabled
+descent_four       Descent on four phases at 25% duty from skewed bank offsets, 300 periods
+descent_five,      The same on five phases, on three phases at 40% duty, and in leading and
+three, leading,    dual-edge modulation with a wider sample-window guard
 dual
-taint_dither      8% tainted sums, dithered period, settle and measure counts changed
-halving           A flat estimate: delta halves at every sweep down to the floor, a lower
-                  ``delta_init`` and a zero step during the descent
-rejection         Candidates outside the bound and inside sample windows
-pause_mask        Pause, disable and mask changes with write-back in mid-descent
-reset (offset)    Reset in mid-descent and a load request in the first clock after it
-================  ======================================================================
+taint_dither       8% tainted sums, dithered period, settle and measure counts changed
+halving            A flat estimate: delta halves at every sweep down to the floor, a lower
+                   ``delta_init`` and a zero step during the descent
+rejection          Candidates outside the bound and inside sample windows
+pause_mask         Pause, disable and mask changes with write-back in mid-descent
+reset (offset)     Reset in mid-descent and a load request in the first clock after it
+=================  ======================================================================
 
 No case of the offset bench reaches the give-up rule (16 unclean windows before the last clean
 one of a measurement), so that rule is not covered by the bench yet.
@@ -778,7 +778,7 @@ fault_spike_target     10% full-scale spikes for 2 ms with the fault manager   S
                        at reset configuration: Vout within 0.5%, no event,     missed updates
                        0 missed updates, then a real overvoltage trips
                        within 2 us under the spikes
-fault_strobe_          Continuous inverter strobes while a real overvoltage    Corner case            top-fault-spike
+fault_strobe\_         Continuous inverter strobes while a real overvoltage    Corner case            top-fault-spike
 overvoltage            rises: the fast comparator trips within 2 us, no
                        tainted sample counts
 fault_ov_sampled_ramp  Fast comparator threshold at 4095, sampled threshold    Spike target           top-fault-spike
@@ -1027,59 +1027,61 @@ Protection and sequencing cases, run once on seed 1 against the merged fault man
 sequencer, every suite in parallel on a heavily shared machine, so the wall times are several
 times those of an idle machine:
 
-Case                       Figure                                                    Result  Wall time
-=========================  ========================================================  ======  =========
-fault table (56 rows)      every source with every response: event, log, LOG_TIME,   49 pass 15 to 30 s
-                           interrupts, STATUS and ``fault_o`` as specified; the      7 fail  per row
+=========================  =========================================================  =======  =========
+Case                       Figure                                                     Result   Wall time
+=========================  =========================================================  =======  =========
+fault table (56 rows)      every source with every response: event, log, LOG_TIME,    49 pass  15 to 30 s
+                           interrupts, STATUS and ``fault_o`` as specified; the       7 fail   per row
                            four saturation rows fail (coefficients 0 in ``qd_top``),
                            three on testbench faults fixed after the run
-safe-state time            overcurrent pin 86 to 92 fine steps, faulting             pass
+safe-state time            overcurrent pin 86 to 92 fine steps, faulting              pass
                            overvoltage and undervoltage sample 80 (limit 128)
-fault_pin_to_gate          fast overvoltage pin at fine steps 0 to 15: 80 down to    pass
+fault_pin_to_gate          fast overvoltage pin at fine steps 0 to 15: 80 down to     pass
                            65 fine steps; deglitch 4: 128 (limit 176, extension 48)
-fault_crc_commit           12 back-to-back commits with CRC checking: no event; a    pass    9 s
+fault_crc_commit           12 back-to-back commits with CRC checking: no event; a     pass     9 s
                            flipped active bit: CRC fault, latch, safe state
-fault_log_overflow         17 events: 16 entries with their timestamps, overflow 1   pass
-fault_spike_target         10.3% of 9,600 samples spiked, Vout 11.985 to 12.012 V    pass    1,352 s
+fault_log_overflow         17 events: 16 entries with their timestamps, overflow 1    pass
+fault_spike_target         10.3% of 9,600 samples spiked, Vout 11.985 to 12.012 V     pass     1,352 s
                            (0.12%), no event, 0 missed updates; real overvoltage
                            (15 V through 0.5 mOhm) to safe state in 0.014 us
-fault_strobe_overvoltage   continuous strobes: fast overvoltage latch, safe state    pass
+fault_strobe_overvoltage   continuous strobes: fast overvoltage latch, safe state     pass
                            0.017 us after the onset, no sample-path trip
-fault_adc_steady           2 ms noiseless, Vout 11.987 to 12.012 V, no event, 0      pass    1,353 s
+fault_adc_steady           2 ms noiseless, Vout 11.987 to 12.012 V, no event, 0       pass     1,353 s
                            missed; stuck mid-code 2999 gives the Vout ADC latch
-fault_vin_dip              latched within 250 us of the dip start, output collapsed  fail    1,195 s
-fault_faulted_phase        phase-off of phase 4 as specified, then a false Vout ADC  fail    1,208 s
+fault_vin_dip              latched within 250 us of the dip start, output collapsed   fail     1,195 s
+fault_faulted_phase        phase-off of phase 4 as specified, then a false Vout ADC   fail     1,208 s
                            stuck latch 1,493 clocks later
-fault_saturation           coefficients from the plant 8,618 to 10,478 (1.7 to 2.1   fail
+fault_saturation           coefficients from the plant 8,618 to 10,478 (1.7 to 2.1    fail
                            uH); no trip without saturation; no trip with it
-seq_cold_start             soft start 800 periods as specified, FSM 0 deviations in  fail    1,357 s
+seq_cold_start             soft start 800 periods as specified, FSM 0 deviations in   fail     1,357 s
                            1,789 reference checks; two fault trips at 5 A
-seq_prebias_below          lowest Vout 5.995 V from 6 V, lowest phase current        fail    378 s
+seq_prebias_below          lowest Vout 5.995 V from 6 V, lowest phase current         fail     378 s
                            -0.09 A; one fault trip in soft start at 1 A
-seq_prebias_above          Vout rose from 13.0 V to 13.21 V and latched              fail    524 s
-seq_stop_restart           four fault trips in the start from 3 V at 5 A             fail    401 s
-seq_track_margin           latched in the start from 12 V at 10 A                    fail
-hiccup_clamp_restart       first pulses 4,905 to 5,126 fine steps, one phase at a    fail    894 s
+seq_prebias_above          Vout rose from 13.0 V to 13.21 V and latched               fail     524 s
+seq_stop_restart           four fault trips in the start from 3 V at 5 A              fail     401 s
+seq_track_margin           latched in the start from 12 V at 10 A                     fail
+hiccup_clamp_restart       first pulses 4,905 to 5,126 fine steps, one phase at a     fail     894 s
                            time, each at its own period start (stale clamp 13,440);
                            soft start did not end at 16.5 V and 5 A
-hiccup_retry_latch         latched in the start at 10 A before the injection         fail    382 s
-regs, latency, missed,     unchanged by the new testbench files                      pass
+hiccup_retry_latch         latched in the start at 10 A before the injection          fail     382 s
+regs, latency, missed,     unchanged by the new testbench files                       pass
 reset
-=========================  ========================================================  ======  =========
-The expectation FSM reported no deviation in any sequencer case that finished: every transition
-was legal and every reference step matched its prediction. The sequencer cases that failed did so
-on the plant or on fault trips at light load (1 to 10 A): the soft start in diode emulation lifts
-the output above the reference, which the preload of prebias over Vin does not allow for, and the
-trips that follow stop the sequence. Three testbench faults seen in this run were fixed after it
-and not run again: the expected ``STATUS.ALLOWED`` of a phase-off row (``fault_ocp_phaseoff``,
-the design showed 0x3E as specified), the start level read one clock early in
-``seq_prebias_above``, the period-start comparison of ``hiccup_clamp_restart``, which now
-takes the distance modulo the period, a current ADC drop injection that outlasted the hiccup wait
-(``fault_adciph_hiccup``), and the safe-state timer, which took both gates low in a dead time for
-the safe state (``fault_adciph_phaseoff``). The timer now waits for 24 quiet clocks and takes the
-last falling edge before them, so the phase-off rows of this run measured the truncation rather
-than the kill, and only the all-phase figures above are kept. The sequencer cases were changed after the run to check
-the output once power good has risen, because the output lags a fast reference ramp, and
+=========================  =========================================================  =======  =========
+
+The expectation FSM reported no deviation in any sequencer case that finished: every transition was
+legal and every reference step matched its prediction. The sequencer cases that failed did so on
+the plant or on fault trips at light load (1 to 10 A): the soft start in diode emulation lifts the
+output above the reference, which the preload of prebias over Vin does not allow for, and the trips
+that follow stop the sequence. Three testbench faults seen in this run were fixed after it and not
+run again: the expected ``STATUS.ALLOWED`` of a phase-off row (``fault_ocp_phaseoff``, the design
+showed 0x3E as specified), the start level read one clock early in ``seq_prebias_above``, the
+period-start comparison of ``hiccup_clamp_restart``, which now takes the distance modulo the
+period, a current ADC drop injection that outlasted the hiccup wait (``fault_adciph_hiccup``), and
+the safe-state timer, which took both gates low in a dead time for the safe state
+(``fault_adciph_phaseoff``). The timer now waits for 24 quiet clocks and takes the last falling
+edge before them, so the phase-off rows of this run measured the truncation rather than the kill,
+and only the all-phase figures above are kept. The sequencer cases were changed after the run to
+check the output once power good has risen, because the output lags a fast reference ramp, and
 ``seq_cold_start`` now soft-stops at four times the reset step. ``run-top_loop``, ``run-top_spike``
 and ``run-macro_regs`` were not run against the merged design.
 
@@ -1123,11 +1125,12 @@ on its own with ``+CASE``, so its figures above come from that run.
 
 Every coupled top-level case sets ``SMP_LEAD.IPH_LEAD`` to 12, because with the reset lead of 8
 every valley sample falls in the blanking of the low-side turn-off (see the offset document), so
-neither the matrix nor the phase manager nor the optimizer sees a clean current. The figures
-below marked with the reset lead were taken before that change. The coupled-phase suites below were run one at a time with their make targets or the binary and
-``+CASE``, on seeds 1 and 2 for the unit benches, on a machine shared with other builds. The
-top-level wall times were taken at a load average near 50 on eight cores and are several times
-what the same cases take on an idle machine.
+neither the matrix nor the phase manager nor the optimizer sees a clean current. The figures below
+marked with the reset lead were taken before that change. The coupled-phase suites below were run
+one at a time with their make targets or the binary and ``+CASE``, on seeds 1 and 2 for the unit
+benches, on a machine shared with other builds. The top-level wall times were taken at a load
+average near 50 on eight cores and are several times what the same cases take on an idle machine.
+
 =======================  ==========================================================  ======  =========
 Case                     Figure                                                      Result  Wall time
 =======================  ==========================================================  ======  =========
@@ -1189,23 +1192,23 @@ cases stay in the suite as known issues.
 
 The loop cases below were run on the integrated design, on seed 1, one case at a time with the
 binary and ``+CASE`` (the float points with the commands of ``run-top_float_*``), on a machine
-shared with other builds. ``loop_steady`` and ``loop_load_step`` were not run again, and ``run-top_loop`` was not run as a
-whole.
+shared with other builds. ``loop_steady`` and ``loop_load_step`` were not run again, and
+``run-top_loop`` was not run as a whole.
 
-=======================  ==========================================================  ======  =========
-Case                     Figure                                                      Result  Wall time
-=======================  ==========================================================  ======  =========
-float_nominal            48 V, 45 A: 720 latched duties over 120 master periods,     pass    4.4 min
+=======================  ===========================================================  ======  =========
+Case                     Figure                                                       Result  Wall time
+=======================  ===========================================================  ======  =========
+float_nominal            48 V, 45 A: 720 latched duties over 120 master periods,      pass    4.4 min
                          largest 0.557 LSB from the floating-point compensator
                          (limit 2), the prebias preload replayed
-float_vin_low            36 V, 45 A: 720 latched duties, largest 0.425 LSB           pass    4.4 min
-float_vin_high           60 V, 45 A: 720 latched duties, largest 0.340 LSB           pass    4.4 min
-float_light              48 V, 10 A: ``fault_o`` rises in the start and the          fail    4.4 min
+float_vin_low            36 V, 45 A: 720 latched duties, largest 0.425 LSB            pass    4.4 min
+float_vin_high           60 V, 45 A: 720 latched duties, largest 0.340 LSB            pass    4.4 min
+float_light              48 V, 10 A: ``fault_o`` rises in the start and the           fail    4.4 min
                          converter stays off, no duty latched in the window
-float_full               48 V, 60 A: the same, Vout -0.71 V                          fail    4.4 min
-loop_settled             mean clean code 2,999.583 (reference 3,000), mean on-time   pass    4.1 min
+float_full               48 V, 60 A: the same, Vout -0.71 V                           fail    4.4 min
+loop_settled             mean clean code 2,999.583 (reference 3,000), mean on-time    pass    4.1 min
                          16,424.90 LSB against 16,426.35 (-1.45, band 2.73)
-dead_below_minimum       plant 16 and 16 fine steps; Vout samples tainted at grid    pass    1.2 min
+dead_below_minimum       plant 16 and 16 fine steps; Vout samples tainted at grid     pass    1.2 min
                          position 94: 240 of 480 with dead times 96 and 64, 87 of
                          480 after the change; at position 95: 246 of 480; every
                          taint decision equal to the testbench's own
@@ -1215,12 +1218,12 @@ loop_reference_step      1.2 ms after the step to 12.1 V: mean code 3,024.619   
 loop_constant_on_time    400 pulses per phase, one or two on-times, 150 moves, each   pass    1.9 min
                          after a change of the clean codes (270 of 4,800 samples);
                          a move would be excused at 981 of 2,373 judged pulses
-loopcheck                step 193 mV, within 1% after 13.9 us; settled duty 4.23     fail    7 s
+loopcheck                step 193 mV, within 1% after 13.9 us; settled duty 4.23      fail    7 s
                          LSB (limit 4); mean code +0.417 codes (limit 0.5), mean
                          on-time +2.57 LSB from the model (limit 2.73)
-loopsteady               duty code 16,431 against 16,426.35 (4.65, limit 2); mean    fail    1 s
+loopsteady               duty code 16,431 against 16,426.35 (4.65, limit 2); mean     fail    1 s
                          code +0.417 codes, mean on-time +2.02 LSB (limit 2.73)
-=======================  ==========================================================  ======  =========
+=======================  ===========================================================  ======  =========
 
 The cases below were run once each with ``+CASE`` on seed 1 from the top-level binary, four at a
 time on a heavily shared machine. The first five ran after the plant fix of the voltage induced in
