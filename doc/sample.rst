@@ -163,9 +163,7 @@ While the gates switch, the grid therefore moves only when its current position 
 clear one exists, and then by the least amount, so it does not hunt between positions. It can move
 later or earlier. While no edge is offered, as before the first start, the grid rests at
 ``grid_pos``. Position 1 lies in the turn-on window of a phase at offset 0, and a grid resting
-there would have tainted points for the two periods that the record needs to move it. Where the
-turn-off windows cover the other points too, that run of tainted samples is long enough to raise
-the taint-run warning at every start.
+there would have every point tainted for the two periods that the record needs to move it.
 The record before the first master period is all clear, and the position before the first master
 period is 1. The choice follows its inputs 6 clocks later. A master start in the first 6 clocks after reset
 (the first clock with ``rst_ni`` high is clock 0) therefore takes position 1.

@@ -133,7 +133,7 @@ module qd_sample_gridpick
       auto_2q  <= auto_q;
 
       // Park an idle grid at the configured position. Position 1 is inside the turn-on window of
-      // a phase at offset 0, so a grid left there has tainted points when the gates start.
+      // a phase at offset 0, so a grid left there would taint every point when the gates start.
       if (fixed_q < low_q) begin
         idle_q <= low_q;
       end else if (fixed_q > high_q) begin
