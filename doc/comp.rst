@@ -661,83 +661,45 @@ Bank design
 delay from a sample to the trailing edge that it moves (the duty is Vout / Vin), so the script
 checks the margins at 36 V, 48 V and 60 V with the loop gain of 48 V. It keeps the designs with
 at least 55 degrees and 10 dB at the design point and 30 degrees and 6 dB at every other phase
-count. The regulate bank is judged at two to six phases and needs only 15 degrees and 6 dB at one
-phase, because a zero fast enough to settle a reference step lies above the one-phase crossover.
-It must also meet the load step of the targets on the sampled model with 300 mV and 20 us, which
-leaves room for the ripple and the switched plant. The search runs over two zeros, two poles and
-the crossover at the design mask (40, 44 or 48 kHz for bank 0, 10, 12 or 14 kHz for bank 1), and
-every candidate is judged with its quantized coefficients.
+count, and it takes the one whose slowest closed-loop pole is fastest. Only poles that carry more
+than 1% of a reference step into Vout count, because the differential modes of the array (about
+0.7 ms) hardly reach Vout under a common duty. The regulate bank is judged at two to six phases
+and needs only 15 degrees at one phase, because a zero fast enough to settle a reference step lies
+above the one-phase crossover.
 
-The default objective (``--objective settle``) takes the bank that settles fastest. The slow tail
-after a reference move, a handover or a preload comes from the closed-loop pole that the
-integrator leaves below the compensator zeros. Its speed is set by the integral gain, sum(b),
-against the gain of the plant at DC, which does not depend on the phase count, so this pole hardly
-moves from two to six phases. The integral gain grows with the zeros and with the crossover, and
-the phase margins at one and two phases and the gain margin at six phases bound both. For every
-design the script takes the slowest pole over the settle masks (two to six phases for bank 0,
-phase 0 alone and phases 0 and 3 for bank 1). Among the designs whose slowest pole lies within 5%
-of the fastest one, it takes the largest integral gain. Only poles that carry more than 1% of a reference step into Vout count, because the
-differential modes of the array (about 0.7 ms) hardly reach Vout under a common duty. That rule
-also hides a pole that a zero nearly cancels, and the 5% window keeps the search from such a bank.
-The fastest light bank of the search (zeros 1.5 and 3 kHz) has a slowest pole of 148 us but
-sum(b) = 1, so its last fraction of an error is removed over milliseconds. ``--objective
-integral`` takes the largest integral gain that meets the margins instead.
+The figures below are at 48 V in u, with the worst margin from 36 V to 60 V in brackets. The
+settling time is that of a 30-code reference step on the sampled linear loop, to within one code.
 
-Vout lags a ramp of the reference by the ramp rate over the integral gain, and the lag then decays
-with the slowest pole. The script reports Vout minus the reference 300 us after the reference
-starts a ramp of 250 codes at 1.5 codes per us, which is the move of the tracking case of the
-sequencer tests, checked there against a band of 10 codes (40 mV).
+=====  ===========================================  ===========================================
+Phase  Bank 0 in use (zeros 3 and 4 kHz):           Bank 0 of the script (zeros 5 and 5 kHz):
+count  margins, slowest pole, settling              margins, slowest pole, settling
+=====  ===========================================  ===========================================
+1      33.0 (32.8) deg, 35.2 dB, 184 us, 561 us     15.8 (15.5) deg, 35.2 dB, 321 us, 593 us
+2      53.4 (52.7) deg, 27.4 dB, 170 us, 481 us     40.0 (39.3) deg, 27.4 dB, 97 us, 237 us
+3      63.0 (61.9) deg, 21.9 dB, 170 us, 480 us     53.2 (52.1) deg, 21.9 dB, 95 us, 257 us
+4      66.5 (64.9) deg, 18.2 dB, 169 us, 480 us     59.1 (57.5) deg, 18.1 dB, 95 us, 256 us
+5      67.1 (64.8) deg, 14.7 dB, 169 us, 480 us     61.6 (59.3) deg, 14.7 dB, 94 us, 256 us
+6      65.4 (62.5) deg, 12.2 dB, 169 us, 479 us     61.2 (58.2) deg, 12.1 dB, 94 us, 256 us
+=====  ===========================================  ===========================================
 
-The generated files (``dv/scripts/gen/comp_coeffs.*``) hold these banks.
+=====  ===========================================  ===========================================
+Phase  Bank 1 in use (zeros 1.5 and 4 kHz)          Bank 1 of the script (zeros 1.5 and 3 kHz)
+=====  ===========================================  ===========================================
+1      44.3 (44.1) deg, 32.4 dB, 232 us, 600 us     43.3 (43.1) deg, 30.1 dB, 148 us, 416 us
+2      59.9 (59.2) deg, 24.5 dB, 231 us, 600 us     57.9 (57.2) deg, 22.3 dB, 145 us, 437 us
+3      65.0 (63.8) deg, 19.0 dB, 230 us, 600 us     58.5 (57.2) deg, 16.8 dB, 144 us, 436 us
+4      64.8 (63.0) deg, 15.3 dB, 230 us, 600 us     53.9 (52.0) deg, 13.0 dB, 143 us, 436 us
+5      61.3 (58.6) deg, 11.8 dB, 230 us, 600 us     45.4 (42.8) deg, 9.6 dB, 143 us, 436 us
+6      55.8 (52.3) deg, 9.3 dB, 230 us, 600 us      36.4 (33.1) deg, 7.0 dB, 143 us, 435 us
+=====  ===========================================  ===========================================
 
-==========  ===========================================  ===========================================
-Bank        0, regulate                                  1, light load
-==========  ===========================================  ===========================================
-Design      six phases, 48 V, crossover 48 kHz           phases 0 and 3, 48 V, crossover 10 kHz
-Zeros       4.5 kHz, 6.5 kHz                             2.5 kHz, 3 kHz
-Poles       0, 600 kHz, 1.6 MHz                          0, 250 kHz, 600 kHz
-b0 .. b3    609277, -600537, -609247, 600567             168115, -166906, -168112, 166909
-a1 .. a3    -1481644, 422526, 10542                      -2259501, 1539576, -328651
-sum(b)      60                                           6
-==========  ===========================================  ===========================================
+Bank 1 in use does not reach one code within the 600 us that the script simulates. The 10 A to
+50 A step of the targets on the sampled loop gives 176 mV and 11.2 us at 48 V with bank 0 of the
+script (183 mV and 11.2 us at 36 V, 172 mV and 11.5 us at 60 V), against 178 mV and 12.9 us with
+bank 0 in use.
 
-The figures below are at 48 V in u for phases 0 up to k - 1, with the worst margin from 36 V to
-60 V in brackets. The step column is the time that a 30-code reference step takes to stay within
-one code, and the ramp column is Vout minus the reference on the tracking ramp above, both on the
-sampled linear loop, which the script simulates for 600 us.
-
-======  =========  ===============  ===============  ============  ========  ==========
-Bank 0  Crossover  Phase margin     Gain margin      Slowest pole  Step      Ramp
-======  =========  ===============  ===============  ============  ========  ==========
-1       7.0 kHz    16.0 (15.7) deg  33.2 (32.3) dB   256.5 us      > 600 us  17.1 codes
-2       12.0 kHz   39.7 (39.0) deg  25.4 (24.4) dB   81.1 us       209 us    7.9 codes
-3       18.7 kHz   52.6 (51.3) deg  19.9 (19.0) dB   79.7 us       204 us    8.5 codes
-4       26.2 kHz   57.9 (56.0) deg  16.2 (15.2) dB   79.2 us       203 us    8.4 codes
-5       36.7 kHz   59.4 (56.7) deg  12.7 (11.8) dB   78.9 us       202 us    8.3 codes
-6       48.0 kHz   57.6 (54.1) deg  10.2 (9.2) dB    78.7 us       202 us    8.3 codes
-======  =========  ===============  ===============  ============  ========  ==========
-
-======  =========  ===============  ===============  ============  ========  ==========
-Bank 1  Crossover  Phase margin     Gain margin      Slowest pole  Step      Ramp
-======  =========  ===============  ===============  ============  ========  ==========
-1       6.0 kHz    40.5 (40.3) deg  32.3 (31.4) dB   152.5 us      404 us    43.7 codes
-2       11.1 kHz   59.1 (58.4) deg  24.4 (23.5) dB   149.7 us      434 us    36.4 codes
-3       17.9 kHz   64.9 (63.6) deg  18.9 (18.1) dB   148.7 us      433 us    37.6 codes
-4       25.5 kHz   64.7 (62.9) deg  15.2 (14.3) dB   148.4 us      432 us    37.6 codes
-5       36.1 kHz   61.1 (58.4) deg  11.7 (10.9) dB   148.1 us      432 us    37.7 codes
-6       47.1 kHz   55.5 (52.0) deg  9.2 (8.3) dB     148.0 us      432 us    37.7 codes
-======  =========  ===============  ===============  ============  ========  ==========
-
-The banks that these replace had zeros at 3 and 4 kHz (bank 0, sum(b) = 20) and at 1.5 and 4 kHz
-(bank 1, sum(b) = 4), with slowest poles of 169 to 170 us and 230 to 232 us. With the old bank 0
-the tracking case of ``make run-top_seq`` measured Vout 39 codes off 300 us after the tracking
-step and 11 codes off 200 us after margining down by 60 codes. The 10 A to 50 A step of the
-targets on the sampled model gives 160.0 mV and 8.1 us at 48 V with bank 0, and 177.0 mV and
-8.8 us on the switched array of ``comp_response.py``.
-
-Bank 1 is meant for light load, where diode emulation runs. Neither bank moves the duty between
-continuous conduction and diode emulation on its own, because the integrator moves u by only
-sum(b) x 384 / 2^20 duty LSB per sample for each code of mean error beyond the band, 0.11 LSB
-per us per code with bank 0. The duty of diode emulation at light load lies far below that of
-continuous conduction (about 2,200 against 16,000 LSB at 1.5 A in ``diode_emulation_light`` of
-``make run-top_phase@2``), so the entry and the return need a preload of u.
+The generated files that the testbench reads (``dv/scripts/gen/comp_coeffs.*``) still hold the
+banks in use, which an earlier revision of the script designed for the largest integral gain
+with the sweep in duty terms. In u, ``--objective integral`` now gives zeros at 2 and 6 kHz for
+bank 0. Regenerate the files with the script's default once the closed-loop cases have run with
+its banks.

@@ -311,13 +311,54 @@ the sampled model stays within 3 mV of the switched array (``SwitchedLoop``, ave
 period) at one, four and six phases and at 36 V, 48 V and 60 V.
 
 The prototype is an integrator with two zeros and two poles, mapped with the bilinear transform,
-which adds the third zero at z = -1. The search, its objective, both banks and their margins and
-slowest poles at every phase count are given in the compensator document, Bank design.
-``comp_coeffs.json`` holds the whole sweep.
+which adds the third zero at z = -1. A grid search judges every candidate by its quantized
+coefficients. It keeps the designs with at least 55 degrees of phase margin and 10 dB of gain
+margin at the design point and at least 30 degrees and 6 dB at every phase count at 36 V, 48 V and
+60 V. For bank 0 the step from 10 A to 50 A on the sampled model must also stay within 300 mV and
+settle within 1% in 20 us. Among those designs it takes the one with the largest integral gain.
+
+========================  ==================================  ==================================
+Bank                      0, regulate                         1, light load
+========================  ==================================  ==================================
+Design point              six phases, 48 V                    phases 0 and 3, 48 V
+Zeros                     3 kHz, 4 kHz, Nyquist               1.5 kHz, 4 kHz, Nyquist
+Poles                     0, 600 kHz, 1.6 MHz                 0, 250 kHz, 600 kHz
+Crossover                 39.9 kHz                            9.9 kHz
+Phase margin              65.4 degrees                        57.5 degrees
+Gain margin               12.2 dB                             25.9 dB
+b0, b1, b2, b3            490237, -485755, -490227, 485765    166120, -164927, -166118, 164929
+a1, a2, a3                -1481644, 422526, 10542             -2259501, 1539576, -328651
+Integral gain, sum(b)     20                                  4
+Duty step per code        21.3 LSB                            11.1 LSB
+========================  ==================================  ==================================
+
+The duty step per code is the largest duty change after S steps by one code, which is an
+error step of 32.
+
+The margins with the quantized coefficients at each phase count (phases 0 up to k-1) at 48 V are
+listed below.
+
+======  ===============================  ===============================
+Phases  Bank 0: crossover, PM, GM        Bank 1: crossover, PM, GM
+======  ===============================  ===============================
+1       5.9 kHz, 33.0 deg, 35.2 dB       6.1 kHz, 44.3 deg, 32.4 dB
+2       10.3 kHz, 53.4 deg, 27.4 dB      11.1 kHz, 59.9 deg, 24.5 dB
+3       16.0 kHz, 63.0 deg, 21.9 dB      17.9 kHz, 65.0 deg, 19.0 dB
+4       22.3 kHz, 66.5 deg, 18.2 dB      25.4 kHz, 64.8 deg, 15.3 dB
+5       30.9 kHz, 67.1 deg, 14.7 dB      35.9 kHz, 61.3 deg, 11.8 dB
+6       39.9 kHz, 65.4 deg, 12.2 dB      46.7 kHz, 55.8 deg, 9.3 dB
+======  ===============================  ===============================
+
+The crossover rises with Vin. From 36 V to 60 V the lowest margins of bank 0 are 30.9 degrees (one
+phase at 36 V) and 11.5 dB (six phases at 60 V), and those of bank 1 are 42.4 degrees (one phase
+at 36 V) and 8.4 dB (six phases at 60 V). Every case is stable. ``comp_coeffs.json`` holds the
+whole sweep.
 
 The integral gain of a bank is the sum of its b coefficients. A mean error of one Vout code is an
-error of 384, which moves the output of bank 0 by 60 x 384 / 2^20 = 0.022 duty LSB per sample,
-so the output history must keep fraction bits for the integrator to act on small errors.
+error of 384, which moves the output of bank 0 by 20 x 384 / 2^20 = 0.0073 duty LSB per sample,
+so the output history must keep fraction bits for the integrator to act on small errors. From an
+empty history at 45 A, with the plant prebiased at 12 V, bank 0 brings Vout within 1 mV of 12 V
+after 2.0 ms.
 
 Steady-state duty
 -----------------

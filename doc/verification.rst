@@ -529,11 +529,10 @@ the reference, and the mean on-time (at the pins, or of the loop on the plant) w
 of Vout of the floating-point operating point.
 
 ``loop_reference_step`` used to judge each duty in use 400 us after a 100 mV step. The sampled loop
-with the bank 0 of that time (zeros at 3 and 4 kHz) had closed-loop poles with time constants of
-0.51 to 0.76 ms at 48 V and 45 A, and near the band the integrator sees only the error beyond
-half a code, so the output was still 4 mV below 12.1 V 500 us after the step (12.0961 V), the
-window error lay outside the band, and the duty words spread over 137 LSB with the changing codes.
-The case now waits 1.2 ms after each step.
+with bank 0 has closed-loop poles with time constants of 0.51 to 0.76 ms at 48 V and 45 A, and
+near the band the integrator sees only the error beyond half a code, so the output was still
+4 mV below 12.1 V 500 us after the step (12.0961 V), the window error lay outside the band, and the
+duty words spread over 137 LSB with the changing codes. The case now waits 1.2 ms after each step.
 
 Input feed-forward
 ------------------
@@ -644,58 +643,15 @@ float_nominal          Passes. 720 latched duties within 0.559 LSB of the floati
                        (48 V), whose replay runs the same Vin filter, and ``loop_float`` passes
 =====================  ===========================================================================
 
-The banks of the settle objective (see the compensator document, Bank design) replaced those
-with zeros at 3 and 4 kHz in the generated files, and these targets were run with them, one or
-two at a time on seed 1. The table compares each case with the banks before, as the known-issues
-list and the tables of this document give them.
-
-==========================  =====================================================  ======
-Target                      Figures                                                Result
-==========================  =====================================================  ======
-``run-comp_s1``, ``s2``     19 of 19 cases on each seed. The bench programs its    pass
-                            own banks
-``run-loopcheck``           176.5 mV and 8.8 us for the 10 A to 50 A step (193.1   pass
-                            mV and 13.9 us before). The settled duty check passes
-                            at 3.23 LSB (limit 4), because the loop now rests at
-                            16,342 instead of 16,343, which truncates to a nearer
-                            fine step
-``run-loopsteady``          largest duty from the model 4.65 LSB, as before        fail
-``run-top_trn_step@1..4``   see the table of ``top_trn_step`` below                pass
-``run-top_loop@1``          ``loop_steady``: largest duty 16.65 LSB from the       fail
-                            plant's operating point (14.35 LSB before)
-``run-top_loop@2``          ``loop_settled``: mean on-time 1.43 LSB from the       pass
-                            floating-point point (band 2.73)
-``run-top_loop@3``          ``loop_reference_step``: mean on-time 1.47 LSB and     pass
-                            2.02 LSB from the floating-point point (band 2.73)
-``run-top_loop@4``          ``loop_load_step``: every duty word at 50 A is         fail
-                            16,434, 3.83 LSB from the plant's operating point
-                            (limit 2), with the mean on-time 1.62 LSB from it.
-                            The case passed with the banks before and is not in
-                            the known-issues list
-``run-top_loop@5``          ``loop_constant_on_time``                              pass
-``run-top_xient@4``         ``xient_handback``: releases 165.9 mV and 20.8 us,     pass
-                            135.0 mV and 13.4 us outside 1% (261.0 mV and 38.3
-                            us, 252.3 mV and 43.3 us before)
-``run-top_xient@9``         ``xient_commit``: bank 1 taken after the handback,     pass
-                            112.8 mV for the step with the commit
-``run-top_float_*``         light 0.499 LSB, nominal 0.464 LSB, vin_low 0.534      pass
-                            LSB, vin_high 0.520 LSB. ``float_full`` was not run
-``seq_track_margin``        margining and the tracking step settle inside their    fail
-                            bands (11.8920 V against 11.924 V before), then an
-                            overcurrent hiccup of phase 1 on the ramp back up
-``fault_adc_steady``        an overcurrent hiccup comes 29.83 us after the         fail
-                            reference step, before the Vout stuck rule
-``diode_emulation_light``   Vout 11.5487 to 12.1323 V in diode emulation and down  fail
-                            to 10.9837 V on the return, no fault event (an
-                            undervoltage hiccup before)
-==========================  =====================================================  ======
-
-``seq_track_margin`` ran with ``make run-top_seq PLUSARGS=+CASE=seq_track_margin``,
-``fault_adc_steady`` with ``make run-top_fault_long@1`` and ``diode_emulation_light`` with
-``make run-top_phase@2``. Except ``loop_load_step``, the failing cases failed with the banks
-before as well, and their entries in the known-issues list give the figures. The other shards of ``top_xient``, the other
-cases of ``top_seq``, ``top_fault_long``, ``top_phase`` and every other top-level test have not
-run with these banks.
+The banks of the design script (see the compensator document, Bank design) were run only in two
+closed-loop cases, on the RTL before the feed-forward, with the bank lines of the expectation file
+replaced. ``trn_step_10_50`` passed: 101.4 mV and never outside 1% for the step, 236.6 mV and
+28.8 us for the release (141.4 mV and 23.3 us with the banks in use). ``seq_track_margin`` still
+failed, but margining now ends inside its band (12.111 V and 11.900 V 200 us after each commit,
+against 11.924 V after margining down with the banks in use), while tracking at 11.0 V gives
+11.052 V, tracking above the target 11.943 V and the release 11.940 V, against 40 mV bands.
+``top_loop``, ``top_seq``, the other ``top_trn_step`` cases and ``top_float_*`` were not run with
+these banks, so the suite keeps the banks in use.
 
 Test plan
 ---------
@@ -939,22 +895,20 @@ settle for 400 us and then step to 50 A and back to 10 A at 100 A/us. ``trn_step
 moves the source from 48 V to 40 V at 5 A and sets the Vout conversion latency to 40 clocks. These
 cases hold both the step and the release to 360 mV and 30 us.
 
-The deviation is in mV and the settling time is the time to stay within 1% of 12 V, in us, where
-0.0 means that Vout never left the band. The ``trn_step`` rows come from ``make run-top_trn_step@1``
-to ``@4`` with the banks of the compensator document (Bank design), and the bracketed figures of the
-release from ``make test`` with the banks before them (zeros at 3 and 4 kHz). The ``xient`` rows
-come from that ``make test`` alone and have not run with the present banks.
+Every case of both tests was run once on seed 1 in ``make test`` of ``bash .ci/run``, in the
+shards of the Makefile. The deviation is in mV and the settling time is the time to stay within
+1% of 12 V, in us, where 0.0 means that Vout never left the band.
 
-=====================  ======  ====================  ===================================  ======
-Case                   Input   10 A to 50 A          50 A to 10 A                         Result
-=====================  ======  ====================  ===================================  ======
-trn_step_10_50         48 V    101.5 mV, 0.0 us      254.4 mV, 28.7 us (141.4, 23.3)      pass
-trn_step_36v           36 V    112.4 mV, 0.0 us      211.9 mV, 20.9 us (212.3, 21.8)      pass
-trn_step_60v           60 V    116.4 mV, 0.0 us      160.2 mV, 20.8 us (187.4, 25.8)      pass
-trn_step_40v_slow_adc  40 V    116.2 mV, 0.0 us      194.6 mV, 23.4 us (128.6, 2.8)       pass
-xient_vin_low          36 V    114.5 mV, 0.0 us      213.5 mV, 21.8 us                    pass
-xient_vin_high         60 V    130.5 mV, 2.1 us      169.4 mV, 35.8 us                    pass
-=====================  ======  ====================  ===================================  ======
+=====================  ======  ====================  ====================  ======
+Case                   Input   10 A to 50 A          50 A to 10 A          Result
+=====================  ======  ====================  ====================  ======
+trn_step_10_50         48 V    101.1 mV, 0.0 us      141.4 mV, 23.3 us     pass
+trn_step_36v           36 V    115.3 mV, 0.0 us      212.3 mV, 21.8 us     pass
+trn_step_60v           60 V    116.0 mV, 0.0 us      187.4 mV, 25.8 us     pass
+trn_step_40v_slow_adc  40 V    114.0 mV, 0.0 us      128.6 mV, 2.8 us      pass
+xient_vin_low          36 V    114.5 mV, 0.0 us      213.5 mV, 21.8 us     pass
+xient_vin_high         60 V    130.5 mV, 2.1 us      169.4 mV, 35.8 us     pass
+=====================  ======  ====================  ====================  ======
 
 Every step met the target of 360 mV and 30 us. The xient cases report the release without
 holding it to 30 us, and the release of ``xient_vin_high`` stays outside 1% for 35.8 us. Of the

@@ -256,19 +256,6 @@ def reference_step(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None, codes=30, band_co
             'final': float(vout[-1])}
 
 
-def reference_ramp(b, a, mask=0x3F, vin=pm.VIN_NOM, duty=None, codes=-250, rate=1.5,
-                   read_us=300.0, timing=TIMING):
-    """Vout minus the reference, in codes, read_us after the reference starts a ramp of codes at
-    rate codes per us, on the sampled linear loop."""
-    m, n, out, _ = closed_loop(b, a, mask, vin, duty, timing, reference=True)
-    x = np.zeros(m.shape[0])
-    reference = 0.0
-    for k in range(int(read_us * 1e-6 / TS)):
-        reference = np.sign(codes) * min(abs(codes), rate * k * TS * 1e6) * pm.VOUT_LSB
-        x = m @ x + n * reference
-    return float((out @ x - reference) / pm.VOUT_LSB)
-
-
 def linear_step(b, a, i0=10.0, i1=50.0, slew=100.0, vin=pm.VIN_NOM, vref=pm.VOUT_NOM, mask=0x3F,
                 after_us=60.0, duty=None):
     """Load step on the sampled linear loop: deviation and time to stay within 1%, without ripple."""

@@ -4,19 +4,19 @@
 `define QD_COMP_COEFFS_SVH
 
 // Bank 0, regulate
-localparam logic signed [23:0] CompBank0B0 = 24'sd609277;
-localparam logic signed [23:0] CompBank0B1 = -24'sd600537;
-localparam logic signed [23:0] CompBank0B2 = -24'sd609247;
-localparam logic signed [23:0] CompBank0B3 = 24'sd600567;
+localparam logic signed [23:0] CompBank0B0 = 24'sd490237;
+localparam logic signed [23:0] CompBank0B1 = -24'sd485755;
+localparam logic signed [23:0] CompBank0B2 = -24'sd490227;
+localparam logic signed [23:0] CompBank0B3 = 24'sd485765;
 localparam logic signed [23:0] CompBank0A1 = -24'sd1481644;
 localparam logic signed [23:0] CompBank0A2 = 24'sd422526;
 localparam logic signed [23:0] CompBank0A3 = 24'sd10542;
 
 // Bank 1, light
-localparam logic signed [23:0] CompBank1B0 = 24'sd168115;
-localparam logic signed [23:0] CompBank1B1 = -24'sd166906;
-localparam logic signed [23:0] CompBank1B2 = -24'sd168112;
-localparam logic signed [23:0] CompBank1B3 = 24'sd166909;
+localparam logic signed [23:0] CompBank1B0 = 24'sd166120;
+localparam logic signed [23:0] CompBank1B1 = -24'sd164927;
+localparam logic signed [23:0] CompBank1B2 = -24'sd166118;
+localparam logic signed [23:0] CompBank1B3 = 24'sd164929;
 localparam logic signed [23:0] CompBank1A1 = -24'sd2259501;
 localparam logic signed [23:0] CompBank1A2 = 24'sd1539576;
 localparam logic signed [23:0] CompBank1A3 = -24'sd328651;

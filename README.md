@@ -114,8 +114,8 @@ requirements.
 | No missed update in fault-free tests | 0 in every fault-free top-level case | `make test` (top_*) |
 | 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | Vout 11.986 to 12.011 V (largest deviation 0.12%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
 | Real 15% overvoltage during spikes trips within 2 us | fast comparator: safe state 0.014 us after a 15 V source is connected, also with an inverter strobe at the same time (`fault_spike_target`). Raw-sample rule alone, with the fast comparator out of reach and Vout rising through 13.8 V behind a 1 V/us source: safe state 0.409 us after the crossing, 0.562 us with inverter edges at the crossing, and no trip with Vout held at 13.60 to 13.73 V for 50 us (`fault_ov_sampled_*`) | `make run-top_fault_spike` |
-| Steady-state duty within 2 LSB of the floating-point model | with the input feed-forward, every duty word latched over 120 master periods within 0.499 LSB (48 V, 10 A), 0.464 LSB (48 V, 45 A), 0.534 LSB (36 V, 45 A) and 0.520 LSB (60 V, 45 A) of the floating-point compensator and feed-forward fed with the same samples, Vin samples and preloads. Not measured at 60 A, where the integrated design tripped in the start with the banks before (known issue, not run with the present banks) | `make run-top_float_light`, `run-top_float_nominal`, `run-top_float_vin_low`, `run-top_float_vin_high` |
-| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.5 mV at 48 V, 112.4 mV at 36 V, 116.4 mV at 60 V and 116.2 mV at 40 V with the slowest Vout conversion, Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 254.4 mV and 28.7 us at 48 V, 211.9 mV and 20.9 us at 36 V, 160.2 mV and 20.8 us at 60 V, 194.6 mV and 23.4 us at 40 V. The xient cases do not hold the release to 30 us. `xient_handback` released within 1% after 20.8 and 13.4 us (`make run-top_xient@4`). The other xient cases ran only with the banks before the present ones (102.1 mV at 48 V from two active phases in `xient_two_phases`, and a release outside 1% for 38.3 us at 60 V in `xient_vin_high`, `make test`) | `make run-top_trn_step@1` to `@4`, `make run-top_xient@4` |
+| Steady-state duty within 2 LSB of the floating-point model | with the input feed-forward, every duty word latched over 120 master periods within 0.568 LSB (48 V, 10 A), 0.559 LSB (48 V, 45 A), 0.551 LSB (36 V, 45 A) and 0.739 LSB (60 V, 45 A) of the floating-point compensator and feed-forward fed with the same samples, Vin samples and preloads, and within 0.360 LSB at 48 V and 60 A, which the case reaches by a load ramp from 45 A | `make test` (top_float_*) |
+| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 114.5 mV at 36 V, 116.1 mV at 60 V and 119.1 mV at 40 V with the slowest Vout conversion (after a source step from 48 V, with the extrapolating Vin filter), and 102.1 mV at 48 V from two active phases (`xient_two_phases`), Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 211.0 mV and 21.6 us at 36 V, 187.1 mV and 23.4 us at 60 V, 134.0 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 38.3 us at 60 V (`xient_vin_high`) | `make test` (top_trn_step, top_xient) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | 2.559 A, 1.073 times the minimum (1.055 times with dither). Four phases at 40 V 1.072 times (1.087 times with dither), three phases 1.000 times. Five phases 1.774 times and 1.367 times with dither (missed) | `make run-top_ripple` |
 | Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.4% (4,476 of 4,547), branches 97.5% (7,739 of 7,934), 23 of 23 cover points hit | `make coverage` after `make test` |
@@ -155,20 +155,23 @@ Open cases, all kept in `dv/known_issues.txt`:
   9.7 us for 40 V to 60 V) and during load steps (`vin_source_load_step`, 134.1 mV and 2.0 us for
   the release with the source to 60 V) pass, and so does the Vin converter stuck at a rail
   (`vin_rail_high`).
-- Sequencing: with the banks of `dv/scripts/comp_design.py` (`doc/comp.rst`, Bank design)
-  margining and the tracking step of `seq_track_margin` settle inside their 40 mV bands
-  (11.892 V 200 us after margining down to 11.88 V, 11.033 V 300 us after tracking at 11.0 V,
-  against 11.924 V and 11.157 V with the banks before), but phase 1 then trips its cycle-by-cycle
-  overcurrent run as the tracking input ramps back up, and after the hiccup restart Vout stands
-  at 12.116 V with tracking above the target. The soft stop of `seq_cold_start` runs in
-  continuous conduction and reaches off with no fault, but leaves Vout at 4.41 V, because at its
-  saturated error the regulate bank before moved the duty by at most 15.2 V/ms, behind a 24 V/ms
-  reference (`doc/seq.rst`, Soft stop). The clamp check of `hiccup_clamp_restart` read a duty
-  word of 45,874 at 16.5 V in, one below the clamp, before the upper limit of u was raised
-  (`doc/comp.rst`, Input feed-forward). A start into a 60 A constant-current load from a 12 V
-  output, which the load discharges before the first pulse, runs the phases into the 18 A
-  cycle-by-cycle limit until the fault latches (`seq_start_full_load`). The floating-point
-  comparison at 60 A therefore starts at 45 A and ramps the load.
+- Sequencing: in `seq_track_margin` the output settles slowly after every reference move
+  (11.924 V 200 us after margining down to 11.88 V), because the regulate bank's zeros at 3 and
+  4 kHz leave it a small integral gain. The bank that `dv/scripts/comp_design.py` now designs in u
+  (zeros at 5 and 5 kHz, slowest closed-loop pole about 95 us against 170 us, `doc/comp.rst`,
+  Bank design) is not in the generated files yet, so the committed `dv/scripts/gen/comp_coeffs.*`
+  were produced by the version of the script before the feed-forward. With the new bank the four
+  `top_trn_step` cases passed (release at 48 V 236.6 mV and 28.8 us), and margining passed while
+  tracking still missed its band; the rest of the suite has not run with it.
+  The soft stop of `seq_cold_start` runs in continuous conduction and reaches off with no fault,
+  but leaves Vout at 4.41 V, because at its saturated error the regulate bank moves the duty by
+  at most 15.2 V/ms, behind a 24 V/ms reference (`doc/seq.rst`, Soft stop). The clamp check of
+  `hiccup_clamp_restart` reads a duty word of 45,874 at 16.5 V in, the word that the compensator
+  document gives for u at its limit there, against a check for 45,875. A start into a 60 A
+  constant-current load from a 12 V output, which the load discharges before the first pulse,
+  runs the phases into the 18 A cycle-by-cycle limit until the fault latches
+  (`seq_start_full_load`). The floating-point comparison at 60 A therefore starts at 45 A and
+  ramps the load.
 - Load transients: `qd_transient` re-arms only inside its exit window, so of five steps 10 us
   apart the third is left to the compensator, and overcurrent hiccups follow (`xient_repeat`).
   The release handback before it leaves the current 27 A under the load and pins the duty for
@@ -176,27 +179,24 @@ Open cases, all kept in `dv/known_issues.txt`:
   release slower with the unit (23.3 us) than without it (17.3 us, `trn_step_10_50` with
   `+TRN_OFF`), as the transient document explains under Release recovery.
   The expectation FSM now agrees with the restart ramp starts of that case.
-- Protection: with a Vout code frozen under a reference step of 100 codes, the present banks
-  raise the duty fast enough that an overcurrent hiccup comes 29.83 us after the step, before
-  the Vout stuck rule acts, so the expected ADC fault latch is not seen (`fault_adc_steady`,
-  `make run-top_fault_long@1`). With the banks before, the stuck rule latched only 151.41 us after
-  the step, against 100 us. A smaller span of the stuck rule has not been tried. In
+- Protection: a Vout code frozen under a reference step of 100 codes is found 151.41 us after
+  the step, against 100 us (`fault_adc_steady`). The reference slews at every clean sample, so
+  the compensator moves u only by its response to the error and its small integral gain, which
+  passes the span of 1,024 late. With the faster bank 0 of the compensator redesign the loop
+  instead drives the blind output into a cycle-by-cycle overcurrent hiccup 29.83 us after the
+  step, before the span is passed, so the span would have to be smaller as well. In
   `fault_vin_dip` the duty word reaches its clamp 17.7 us into the fall to 16.5 V, but Vout falls
   to 9.835 V and is not back within 1% within 100 us.
 - Diode emulation at light load engages with no negative current beyond the comparator delay,
-  but it starts at the continuous-conduction duty near 16,000 LSB, which the integrator of the
-  compensator cannot carry to the 2,200 LSB of diode emulation in time. With the present banks
-  Vout swings from 12.64 V down to 11.55 V in diode emulation and falls to 10.98 V on the return
-  to 10 A, with no fault event. The banks before left 12.21 to 12.99 V and an undervoltage hiccup
-  on the return (`diode_emulation_light`, `make run-top_phase@2`).
-- The loop checks that compare each duty with the plant's exact operating point (`loop_steady`
-  and the largest-duty check of `loopsteady`) sit up to 16.65 LSB
+  but it starts at the continuous-conduction duty, which the compensator lowers by only about
+  14 LSB per us, so Vout rises to 13.12 V and then falls only at the load current. On the return
+  to 10 A an undervoltage hiccup drops Vout to 0.66 V (`diode_emulation_light`).
+- The loop checks that compare each duty with the plant's exact operating point (`loop_steady`,
+  the largest-duty check of `loopsteady` and the settled duty of `loopcheck`) sit up to 14.35 LSB
   away, because the dead band lets the loop rest anywhere within half a code. They compare with a
   point the design is not meant to reach. `loop_settled`, `loop_reference_step` and the settled
   checks of `loopcheck` and `loopsteady` judge the band instead and pass, and the 2 LSB target is
-  measured against the floating-point compensator. With the present banks `loop_load_step` fails
-  the same comparison at 50 A (every duty word 3.83 LSB from the operating point, limit 2), which
-  it passed with the banks before. It is not in the known-issues list (`make run-top_loop@4`).
+  measured against the floating-point compensator.
 
 Not done:
 
