@@ -84,6 +84,14 @@ halving            A flat estimate: delta halves at every sweep down to the floo
 rejection          Candidates outside the bound and inside sample windows
 pause_mask         Pause, disable and mask changes with write-back in mid-descent
 reset (offset)     Reset in mid-descent and a load request in the first clock after it
+run_after_taint    Two phases with a fixed stream in which every other window ends with a
+                   tainted sum, which is an after-sample only at the bank offset. No run
+                   may start from it, so every clean window measures 30 codes at every
+                   offset and no candidate is better
+run_before_pair    The same with two before-samples 40 clocks apart. The second one has
+                   its edge 8 clocks after its sample at the bank offset and at its
+                   sample elsewhere. No run may join them, so every window measures 300
+                   codes
 =================  ======================================================================
 
 No case of the offset bench reaches the give-up rule (16 unclean windows before the last clean
@@ -118,7 +126,8 @@ testbench (``+CYCLE_LIMIT=n``) fails the running case, so it counts too. None of
 a kill: a build error, a wall-clock time-out (``MUTANT_TIMEOUT``, 900 s), a run step that fails
 before its test writes a log, a selection that ran no case, or a failing run whose log names no
 failure. Rows 16 and 30 survive and are waived with the reasons given in their rows. Row 17
-survived the register test until the ``regs_telemetry`` case was added.
+survived the register test until the ``regs_telemetry`` case was added, and row 21 survived the
+offset bench until the ``run_after_taint`` case was added.
 
 Every Verilator build compiles each generated C++ file on its own (``--output-groups 0``) through
 ccache, whose cache is ``build/ccache``. Each make takes its own tree as the ccache base
@@ -1138,13 +1147,13 @@ matrix_s1, matrix_s2     11 cases each, every output clock-exact against the mod
                          with the window means and the saturated step, 8.3
                          million checks, 114 late rows in late_rows, 63 banks
                          loaded in active_sets, largest trim 32,767 in corners
-offset_s1, offset_s2     12 cases each, every output clock-exact against the model,  pass    64 s each
-                         about 32 million checks, the descent over 300 periods
-                         on four and five phases, halving to the floor, every
-                         candidate of the rejection case rejected. offset_s1
-                         again after the blanking-window rule and the give-up
-                         rule changed: 12 passed, 572 of 704 candidates
-                         rejected, no measurement gave up
+offset_s1, offset_s2     14 cases each, every output clock-exact against the model,  pass    35 s each
+                         34.3 and 34.1 million checks, the descent over 300
+                         periods on four and five phases, halving to the floor,
+                         every candidate of the rejection case rejected, 555 of
+                         746 and 641 of 833 rejected in all, no measurement
+                         gave up, every measurement of the two run-rule cases
+                         at 60 and 600 codes
 matrix_loop balance      imbalance within 0.125 A in 54 of 57 active sets; the       fail    48 s
                          other three end at 0.126 to 0.148 A with trims held at
                          the limit

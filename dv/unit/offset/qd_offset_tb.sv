@@ -223,21 +223,62 @@ module qd_offset_tb;
     end
   endfunction
 
-  function automatic void add_sum(longint start, int clock, bit after, int edge_fine, int starts[6],
-                                  int on_fine, int span);
+  function automatic void push_sum(longint start, int clock, int value, bit after, bit tainted,
+                                   int edge_fine);
     sum_event_t item;
     longint request;
     request = start + longint'(clock);
     item.arrive = request + longint'(sample_latency);
     if (item.arrive <= last_arrival) item.arrive = last_arrival + 1;
     last_arrival = item.arrive;
-    item.value = total_current(16 * clock, starts, on_fine, span) +
-        (flat_stream ? 0 : random_range(-1, 1));
+    item.value = value;
     item.after = after;
-    item.tainted = random_range(0, 99) < taint_percent;
+    item.tainted = tainted;
     item.at = int'((16 * request) & 64'hFFFFF);
     item.edge_time = int'((16 * start + longint'(edge_fine)) & 64'hFFFFF);
     events.push_back(item);
+  endfunction
+
+  function automatic void add_sum(longint start, int clock, bit after, int edge_fine, int starts[6],
+                                  int on_fine, int span);
+    int value;
+    bit tainted;
+    value = total_current(16 * clock, starts, on_fine, span) +
+        (flat_stream ? 0 : random_range(-1, 1));
+    tainted = random_range(0, 99) < taint_percent;
+    push_sum(start, clock, value, after, tainted, edge_fine);
+  endfunction
+
+  // Fixed sums of the run-rule cases. The stream differs between the bank offset of phase 1
+  // and every other offset only in sums that the estimate must not join into a run, so every
+  // clean window has the same estimate wherever the descent steps.
+  int run_pattern = 0;
+  int pattern_offset = 0;
+  int pattern_periods = 0;
+  int planned_periods = 0;
+
+  function automatic void plan_run_pattern(longint start);
+    bit at_bank;
+    at_bank = offset_in_use(1) == pattern_offset;
+    if (at_bank) pattern_periods++;
+    planned_periods++;
+
+    // flat body, one run of slope 0 from clock 400 to 600
+    push_sum(start, 100, 1000, 1'b0, 1'b0, 16 * 108);
+    push_sum(start, 400, 1030, 1'b1, 1'b0, 16 * 380);
+    push_sum(start, 600, 1030, 1'b0, 1'b0, 16 * 608);
+
+    // two before-samples in a row; away from the bank offset the second one has its edge at
+    // its own sample, so a run into it would add nothing
+    if (run_pattern == 2) begin
+      push_sum(start, 640, 1300, 1'b0, 1'b0, 16 * (at_bank ? 648 : 640));
+      push_sum(start, 1100, 1000, 1'b1, 1'b0, 16 * 1090);
+      return;
+    end
+
+    // tainted last sum in every other period, after its edge only at the bank offset
+    if (planned_periods % 2 == 1) push_sum(start, 1100, 1500, at_bank, 1'b1, 16 * 1090);
+    else push_sum(start, 1100, 1000, 1'b1, 1'b0, 16 * 1090);
   endfunction
 
   function automatic cluster_sum_t cluster_word(sum_event_t item);
@@ -271,7 +312,8 @@ module qd_offset_tb;
         timebase.master_index <= timebase.master_index + 1;
         for (int k = 0; k < 6; k++)
         timing[k].on_time <= on_time_t'((duty_fraction * 16 * period) >>> 16);
-        if (stream_on) plan_period(cycle);
+        if (stream_on && run_pattern != 0) plan_run_pattern(cycle);
+        else if (stream_on) plan_period(cycle);
       end
       master_count <= (master_count + 1 >= period) ? 0 : master_count + 1;
       cluster <= '0;
@@ -377,6 +419,7 @@ module qd_offset_tb;
     stream_on = 1'b1;
     flat_stream = 1'b0;
     amplitude = 60;
+    run_pattern = 0;
   endtask
 
   task automatic apply_reset(int clocks);
@@ -676,6 +719,46 @@ module qd_offset_tb;
     end_test();
   endtask
 
+  // Runs that the estimate must not form: from a tainted after-sample closing one window into
+  // the next (pattern 1), and between two before-samples (pattern 2)
+  task automatic test_run_rule(string name, int pattern, int window_estimate);
+    int offsets[6] = '{0, 32768, 0, 0, 0, 0};
+    int slopes[6] = '{0, 0, 0, 0, 0, 0};
+    longint measured = 0;
+    longint last;
+    begin_test(name);
+    active = 6'h03;
+    run_pattern = pattern;
+    pattern_offset = offsets[1];
+    pattern_periods = 0;
+    planned_periods = 0;
+    store_random_banks();
+    store_bank(3, offsets, slopes);
+    cfg.enable = 1'b1;
+
+    // check every measurement of the descent
+    repeat (80 * period) begin
+      @(negedge clk_i);
+      if (qd_dpi_ofs_out(0, OutMeasurements) != measured) begin
+        measured = qd_dpi_ofs_out(0, OutMeasurements);
+        last = qd_dpi_ofs_out(0, OutLast);
+        check(last == 2 * window_estimate, $sformatf(
+              "measurement %0d is %0d, expected %0d", measured, last, 2 * window_estimate));
+      end
+    end
+
+    check(pattern_periods > 0, "no period planned at the bank offset");
+    check(measured >= 3, $sformatf("%0d measurements", measured));
+    check(qd_dpi_ofs_out(0, OutBetter) == 0, "a candidate measured better");
+    check(qd_dpi_ofs_out(0, OutHalvings) > 0, "no sweep ended");
+    end_test($sformatf(
+             ", %0d measurements, %0d of %0d periods at the bank offset",
+             measured,
+             pattern_periods,
+             planned_periods
+             ));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -710,6 +793,8 @@ module qd_offset_tb;
     if (only == "all" || only == "rejection") test_rejection();
     if (only == "all" || only == "pause_mask") test_pause_mask();
     if (only == "all" || only == "reset") test_reset();
+    if (only == "all" || only == "run_after_taint") test_run_rule("run_after_taint", 1, 30);
+    if (only == "all" || only == "run_before_pair") test_run_rule("run_before_pair", 2, 300);
 
     if (tests_passed + tests_failed == 0) begin
       $display("no test named %s", only);
