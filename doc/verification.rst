@@ -249,6 +249,10 @@ The other parts were ordered from the wall times in the result tables below, sca
 the measured cases. The last whole runs of ``.ci/run`` on a clean clone took 3,436 s (builds 1,054
 s, then ``make test`` 1,890 s beside the mutants 2,351 s, coverage 7 s) and 56 minutes (builds 1,432
 s, ``make test`` 2,239 s beside the mutants 1,354 s, coverage 7 s), both before these changes.
+With them, a whole run of ``.ci/run`` on a clean clone with an empty home folder, on eight cores
+with no other load, took 2,320 s: package setup 15 s, builds 441 s, then ``make test`` 1,873 s
+beside the mutants 491 s, and coverage 6 s. That is inside the 45-minute limit and over the
+30-minute aim. ``make test`` is the long pole, and within it the longest top-level parts.
 
 The figures below come from single builds and runs on the same machine while a whole CI run and
 other builds shared it (27 runnable processes on eight cores), so only the CPU times compare. The

@@ -115,10 +115,10 @@ requirements.
 | 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | Vout 11.986 to 12.011 V (largest deviation 0.12%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
 | Real 15% overvoltage during spikes trips within 2 us | fast comparator: safe state 0.014 us after a 15 V source is connected, also with an inverter strobe at the same time (`fault_spike_target`). Raw-sample rule alone, with the fast comparator out of reach and Vout rising through 13.8 V behind a 1 V/us source: safe state 0.409 us after the crossing, 0.562 us with inverter edges at the crossing, and no trip with Vout held at 13.60 to 13.73 V for 50 us (`fault_ov_sampled_*`) | `make run-top_fault_spike` |
 | Steady-state duty within 2 LSB of the floating-point model | with the input feed-forward, every duty word latched over 120 master periods within 0.568 LSB (48 V, 10 A), 0.559 LSB (48 V, 45 A), 0.551 LSB (36 V, 45 A) and 0.739 LSB (60 V, 45 A) of the floating-point compensator and feed-forward fed with the same samples, Vin samples and preloads, and within 0.360 LSB at 48 V and 60 A, which the case reaches by a load ramp from 45 A | `make test` (top_float_*) |
-| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 114.5 mV at 36 V, 116.1 mV at 60 V and 119.1 mV at 40 V with the slowest Vout conversion (after a source step from 48 V, with the extrapolating Vin filter), and 102.1 mV at 48 V from two active phases (`xient_two_phases`), Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 211.0 mV and 21.6 us at 36 V, 187.1 mV and 23.4 us at 60 V, 134.0 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 38.3 us at 60 V (`xient_vin_high`) | `make test` (top_trn_step, top_xient) |
+| 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 114.5 mV at 36 V, 116.1 mV at 60 V and 119.1 mV at 40 V with the slowest Vout conversion (after a source step from 48 V, with the extrapolating Vin filter), and 102.1 mV at 48 V from two active phases (`xient_two_phases`), Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 211.0 mV and 21.6 us at 36 V, 187.1 mV and 23.4 us at 60 V, 134.0 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 38.3 us at 60 V (`xient_vin_high`), the reasons being given in the transient document under Release recovery | `make test` (top_trn_step, top_xient) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
-| Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | 2.559 A, 1.073 times the minimum (1.055 times with dither). Four phases at 40 V 1.072 times (1.087 times with dither), three phases 1.000 times. Five phases 1.774 times and 1.367 times with dither (missed) | `make run-top_ripple` |
-| Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.4% (4,476 of 4,547), branches 97.5% (7,739 of 7,934), 23 of 23 cover points hit | `make coverage` after `make test` |
+| Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 2.676 A, 1.123 times the minimum (1.055 times with dither, met). Four phases at 40 V 1.040 times, 1.107 times with dither (missed), three phases 1.003 times. Five phases 1.179 times and 1.800 times with dither (missed). On the tree of the descent and DPWM changes alone the same cases gave 1.073, 1.055, 1.072, 1.087, 1.774 and 1.367 times | `make run-top_ripple` (last `.ci/run`) |
+| Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.1% (4,721 of 4,810), branches 97.0% (8,390 of 8,646), 28 of 28 cover points hit | `make coverage` after `make test` |
 | 480 MHz at the slow ASAP7 corner | 227,085 cells with the units kept, 34,973.1 um2 with the three bank macros; setup slack +428.5 ps at the slow corner and +1,110.9 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -19.7 ps and -61.5 ps, not meaningful before the clock tree). `qd_offset` (428.5 ps) and `qd_matrix` (439.1 ps) were pipelined after this run and have not been synthesized since. Per-unit table in `doc/synthesis.rst` | `make synth` |
 | Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | `qd_phase` only, before its decision was registered: 3,535 cells, 0 routing violations, setup +74.8 ps (slow) and +651.2 ps (fast), hold +16.8 ps and +3.1 ps. The other units were not laid out | `make pnr PNR_UNIT=phase` |
 
@@ -126,15 +126,22 @@ requirements.
 
 Missed targets:
 
-- The ripple target is met after a shed to four phases (1.073 times the brute-force minimum at
-  period 300, 1.055 times with dither) and at 40 V, but missed after a shed to five phases (1.774
-  times, 1.367 times with dither). The Python model of the descent needs 41 of the 60 trials at
-  the five-phase duty of 0.2454 without noise, and in closed loop too few steps are accepted. At
-  25% duty the shed-to-four optimum lies next to the sample-window rule, so the target is reached
-  there only with `OFS_BOUND.GUARD` at 0, and the descent steps each phase alone and then with
-  every active phase above it. Both departures from the architecture's one-phase descent are
-  written up in the offset optimizer document, "Trial budget", and have not had the review that
-  the requirements ask for a change of the architecture.
+- The ripple target is missed in the last CI run of the merged tree after a shed to four phases
+  (1.123 times the brute-force minimum at period 300, 1.077 times at period 400) and at 40 V with
+  dither (1.107 times), and met with dither (1.055 times), at 40 V (1.040 times) and after a shed to
+  three (1.003 times). On the tree of the descent and DPWM changes alone the four-phase cases met
+  it (1.073, 1.055, 1.072 and 1.087 times), so at 25% duty the descent ends close to the limit and
+  the plant noise and the start of the descent decide the case. After a shed to five phases it is
+  missed (1.179 times, 1.800 times with dither). The Python model of the descent needs 41 of the 60
+  trials at the five-phase duty of 0.2454 without noise, and in closed loop too few steps are
+  accepted. At 25% duty the shed-to-four optimum lies next to the sample-window rule, so the
+  target is reached there only with `OFS_BOUND.GUARD` at 0, and the descent steps each phase alone
+  and then with every active phase above it. Both departures from the architecture's one-phase
+  descent are written up in the offset optimizer document, "Trial budget", and have not had the
+  review that the requirements ask for a change of the architecture.
+- A run of `.ci/run` on a clean clone takes 2,320 s on eight cores (stage times at the end of
+  its log and in the verification document), inside the 45-minute limit but over the 30-minute
+  aim.
 - An offset or period change is volt-second neutral over two periods, not one: the period that
   starts at the changed boundary carries the duty times the actual length of the changed period
   plus the nominal one, because a period's on-time is fixed at its update point, before the plan
@@ -157,21 +164,26 @@ Open cases, all kept in `dv/known_issues.txt`:
   (`vin_rail_high`).
 - Sequencing: in `seq_track_margin` the output settles slowly after every reference move
   (11.924 V 200 us after margining down to 11.88 V), because the regulate bank's zeros at 3 and
-  4 kHz leave it a small integral gain. The bank that `dv/scripts/comp_design.py` now designs in u
-  (zeros at 5 and 5 kHz, slowest closed-loop pole about 95 us against 170 us, `doc/comp.rst`,
-  Bank design) is not in the generated files yet, so the committed `dv/scripts/gen/comp_coeffs.*`
-  were produced by the version of the script before the feed-forward. With the new bank the four
-  `top_trn_step` cases passed (release at 48 V 236.6 mV and 28.8 us), and margining passed while
-  tracking still missed its band; the rest of the suite has not run with it.
-  The soft stop of `seq_cold_start` runs in continuous conduction and reaches off with no fault,
-  but leaves Vout at 4.41 V, because at its saturated error the regulate bank moves the duty by
-  at most 15.2 V/ms, behind a 24 V/ms reference (`doc/seq.rst`, Soft stop). The clamp check of
-  `hiccup_clamp_restart` reads a duty word of 45,874 at 16.5 V in, the word that the compensator
-  document gives for u at its limit there, against a check for 45,875. A start into a 60 A
-  constant-current load from a 12 V output, which the load discharges before the first pulse,
-  runs the phases into the 18 A cycle-by-cycle limit until the fault latches
-  (`seq_start_full_load`). The floating-point comparison at 60 A therefore starts at 45 A and
-  ramps the load.
+  4 kHz leave it a small integral gain. A version of `dv/scripts/comp_design.py` that also
+  searches the crossover gave banks with zeros at 4.5 and 6.5 kHz and a slowest closed-loop pole
+  of 79 to 81 us at two to six phases, against 169 to 170 us, and they were run on part of the
+  suite. Neither that version nor its banks is committed. They brought margining and the tracking step inside their bands and shortened the
+  releases of `xient_handback` from 38.3 and 43.3 us to 20.8 and 13.4 us, but `loop_load_step`
+  and `fault_ov_sampled_below`, which pass with the banks in use, failed with them, and
+  `seq_track_margin` then tripped overcurrent as tracking ramped back up. They are not in the
+  generated files, which still come from the script before the feed-forward. The soft stop of
+  `seq_cold_start` runs in continuous conduction and reaches off with no fault, but leaves Vout
+  at 4.41 V, because at its saturated error the regulate bank moves the duty by at most
+  15.2 V/ms, behind a 24 V/ms reference (`doc/seq.rst`, Soft stop). `seq_stop_restart` logs one
+  Vout taint-run warning as the channels start, because the idle Vout grid rests at position 1,
+  inside the turn-on window of the phase at offset 0. Parking it at the configured position fixed
+  that case, but kept soft start from ending in the undervoltage rows of `top_fault`, so it was
+  taken back. The clamp check of `hiccup_clamp_restart` reads one duty word, 45,847 at 16.5 V in,
+  because the filter output dips below its raised upper limit by b0 times each fall of the
+  error. A start into a 60 A constant-current load from a 12 V output, which the load discharges
+  before the first pulse, runs the phases into the 18 A cycle-by-cycle limit until the fault
+  latches (`seq_start_full_load`). The floating-point comparison at 60 A therefore starts at
+  45 A and ramps the load.
 - Load transients: `qd_transient` re-arms only inside its exit window, so of five steps 10 us
   apart the third is left to the compensator, and overcurrent hiccups follow (`xient_repeat`).
   The release handback before it leaves the current 27 A under the load and pins the duty for
@@ -182,9 +194,11 @@ Open cases, all kept in `dv/known_issues.txt`:
 - Protection: a Vout code frozen under a reference step of 100 codes is found 151.41 us after
   the step, against 100 us (`fault_adc_steady`). The reference slews at every clean sample, so
   the compensator moves u only by its response to the error and its small integral gain, which
-  passes the span of 1,024 late. With the faster bank 0 of the compensator redesign the loop
-  instead drives the blind output into a cycle-by-cycle overcurrent hiccup 29.83 us after the
-  step, before the span is passed, so the span would have to be smaller as well. In
+  passes the span of 1,024 late. With the faster banks above the loop instead drove the blind
+  output into a cycle-by-cycle overcurrent hiccup 29.83 us after the step, and the span rule
+  latched falsely at the turning point of the undershoot after the phase-off of
+  `fault_faulted_phase`, where the code holds for a few samples while u travels more than 1,024.
+  The span rule therefore needs a sample count as well before a faster bank can be used. In
   `fault_vin_dip` the duty word reaches its clamp 17.7 us into the fall to 16.5 V, but Vout falls
   to 9.835 V and is not back within 1% within 100 us.
 - Diode emulation at light load engages with no negative current beyond the comparator delay,
@@ -206,7 +220,8 @@ Not done:
   have failing cases of their own. Rows 22 (`qd_offset_check`) and 28 (`qd_transient_duty`) left
   the table with their lines, and rows 34 and 35 were drawn in their place; row 35 has not been
   run. In a run outside CI, row 25 (the saturation limit compare of `qd_fault`) survived
-  `top_fault`, because `fault_saturation` does not reach a rise equal to the limit. Rows 26, 27,
+  `top_fault`, before the set-up of `fault_saturation` was changed so that the winding saturates;
+  it has not been run since. Rows 26, 27,
   29 and the rows of `qd_seq` have not been run since their lines moved.
 - The layout of every unit but `qd_phase` has not been run (`make pnr`). `qd_dpwm` is past the
   40,000-cell limit and is laid out by its submodules; `qd_offset` is now laid out whole. The
