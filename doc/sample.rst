@@ -392,8 +392,10 @@ that a regulated 12 V output holds.
 A code stuck outside the band is detected once the loop has moved the duty by more than
 ``vout_stuck_span`` in its attempt to correct the error, which takes the time the compensator
 needs for that duty change. With the reset span and compensator coefficients of the top-level
-testbench, a code frozen at 12 V under a reference step to 12.4 V trips 20.6 us after the step,
-and the testbench allows 100 us. A code that freezes
+testbench, a code frozen at 12 V under a reference step to 12.4 V trips 151.41 us after the step,
+and the testbench allows 100 us (``fault_adc_steady``, a known issue). At the turning point of an
+undershoot the code of a healthy output can also hold for a few samples while u travels fast, so
+a faster compensator bank needs a sample count in this rule as well. A code that freezes
 inside the band is not detected while the reference stays put, because the loop then sees no
 error and the duty does not move. It is detected as soon as the reference (a margin step or
 tracking) moves the band off the frozen code by more than the margin.
