@@ -166,17 +166,19 @@ int64_t qd_comp_vin_gain(int64_t vin_used) {
   return floor_shift(vin_used * QD_COMP_GAIN_CONSTANT, 16);
 }
 
-int64_t qd_comp_u_limit(int64_t duty_limit, int64_t gain) {
-  int64_t limit = floor_shift(duty_limit * gain, 16);
+static int64_t u_limit_of(int64_t product) {
+  int64_t limit = floor_shift(product, 16);
 
   return limit > 65535 ? 65535 : limit;
 }
 
+int64_t qd_comp_u_limit(int64_t duty_limit, int64_t gain) {
+  return u_limit_of(duty_limit * gain);
+}
+
 /* upper limit: the next code above the product and one more */
 int64_t qd_comp_u_limit_max(int64_t duty_limit, int64_t gain) {
-  int64_t limit = floor_shift(duty_limit * gain + (2LL << 16) - 1, 16);
-
-  return limit > 65535 ? 65535 : limit;
+  return u_limit_of(duty_limit * gain + (2LL << 16) - 1);
 }
 
 int64_t qd_comp_scale(int64_t value, int64_t ratio) {
