@@ -304,10 +304,6 @@ run-top_models: $(call built,standin)
 	$(BUILD)/tb/standin/tb_standin +TEST=models $(TOP_ARGS) > $(LOGS)/top_models.log 2>&1; \
 	  $(TALLY) $(LOGS)/top_models.log
 
-run-top_loop run-top_dead: $(BUILD)/tb/loop_expect.txt
-run-top_fault run-top_fault_spike run-top_fault_long run-top_seq run-top_hiccup: \
-  $(BUILD)/tb/loop_expect.txt
-
 # Settled closed loop at an operating point, replayed through the floating-point compensator
 run-top_float_%: $(call built,top) $(BUILD)/tb/loop_expect.txt
 	@mkdir -p $(LOGS)
@@ -316,8 +312,6 @@ run-top_float_%: $(call built,top) $(BUILD)/tb/loop_expect.txt
 	  $(PYTHON) dv/scripts/comp_response.py --compare $(LOGS)/top_float_$*.rec \
 	  --sv-log $(LOGS)/top_float_$*.sv.log > $(LOGS)/top_float_$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/top_float_$*.log
-run-top_balance run-top_phase run-top_xient run-top_trn_step: $(BUILD)/tb/loop_expect.txt
-run-top_audit run-top_vin: $(BUILD)/tb/loop_expect.txt
 
 # Shed cases of the offset optimizer, then the brute-force sweep at each measured duty. Every
 # shard holds at least one shed case, so each leaves ripple figures of its own.
@@ -337,7 +331,8 @@ $(addprefix run-,$(RIPPLE_PARTS)): run-top_ripple@%: $(call built,top) $(BUILD)/
 	  $(PYTHON) dv/tb/tb_ripple_check.py $(BUILD)/tb/ripple_results@$*.txt $(LOGS)/top_ripple@$*.log \
 	  >> $(LOGS)/top_ripple@$*.log 2>&1; $(TALLY) $(LOGS)/top_ripple@$*.log
 
-run-top_%: $(call built,top)
+# Every top-level run reads the loop expectations through TOP_ARGS
+run-top_%: $(call built,top) $(BUILD)/tb/loop_expect.txt
 	@mkdir -p $(LOGS)
 	$(BUILD)/tb/top/tb_top +TEST=$* $(TOP_ARGS) > $(LOGS)/top_$*.log 2>&1; $(TALLY) $(LOGS)/top_$*.log
 
