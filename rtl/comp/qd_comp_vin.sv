@@ -94,7 +94,7 @@ module qd_comp_vin
     end
   end
 
-  // Take half the smaller of the last two steps when both point the same way
+  // Take the smaller of the last two steps when both point the same way
   logic signed [AuxCodeW:0] newer_step;
   logic signed [AuxCodeW:0] older_step;
   logic signed [AuxCodeW:0] trend;
