@@ -57,7 +57,8 @@ phase_TOP := qd_phase
 phase_F := rtl/phase/qd_phase.f
 
 .PHONY: lint lint-verilator lint-slang elab test coverage builds ripple-check mutants synth pnr clean \
-  $(addprefix build-,model plant comp sample dpwm top standin macro matrix offset) $(addprefix run-,$(TESTS))
+  $(addprefix build-,model plant comp sample dpwm top standin macro matrix offset) $(addprefix run-,$(TESTS)) \
+  mutant-equiv
 
 lint: lint-verilator lint-slang
 
@@ -437,6 +438,14 @@ formal:
 	done; \
 	echo "$$passed passed, $$failed failed" | tee -a $(LOGS)/formal.log
 	@$(TALLY) $(LOGS)/formal.log
+
+# Proof that a mutant row leaves every output of its module unchanged from reset on
+ROW ?=
+EQUIV_TIMEOUT ?= 900
+
+mutant-equiv:
+	@test -n "$(ROW)" || { echo "FAIL mutant-equiv: give the table row as ROW=N"; exit 1; }
+	$(PYTHON) scripts/mutant_equiv.py $(ROW) --build $(BUILD)/equiv --timeout $(EQUIV_TIMEOUT)
 
 clean:
 	rm -rf $(BUILD)
