@@ -57,8 +57,8 @@ phase_TOP := qd_phase
 phase_F := rtl/phase/qd_phase.f
 
 .PHONY: lint lint-verilator lint-slang elab test coverage builds ripple-check mutants synth pnr clean \
-  $(addprefix build-,model plant comp sample dpwm top standin macro matrix offset) $(addprefix run-,$(TESTS)) \
-  mutant-equiv
+  $(addprefix build-,model plant comp sample dpwm top standin macro matrix offset fault) \
+  $(addprefix run-,$(TESTS)) mutant-equiv
 
 lint: lint-verilator lint-slang
 
@@ -84,7 +84,7 @@ elab:
 TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dpwm top_models top_regs \
   top_latency top_missed top_spike top_reset top_loop top_trn_step top_dead macro_regs \
   top_fault top_fault_spike top_fault_long top_seq top_hiccup \
-  matrix_s1 matrix_s2 matrix_loop offset_s1 offset_s2 top_ripple top_balance top_phase top_xient top_audit \
+  matrix_s1 matrix_s2 matrix_loop offset_s1 offset_s2 fault_sat top_ripple top_balance top_phase top_xient top_audit \
   top_vin \
   $(addprefix top_float_,light nominal full vin_low vin_high)
 KNOWN := dv/known_issues.txt
@@ -106,7 +106,7 @@ PLUSARGS ?=
 # Every build that the tests run. The macro build changes the testbench's class header, which
 # every generated file includes, so it finds little in the cache and runs beside the others.
 SIM_BUILDS := build-top build-macro build-standin build-model build-plant build-comp build-sample \
-  build-dpwm build-matrix build-offset $(BUILD)/tb/loop_expect.txt
+  build-dpwm build-matrix build-offset build-fault $(BUILD)/tb/loop_expect.txt
 
 builds:
 	$(MAKE) --no-print-directory -j4 $(SIM_BUILDS)
@@ -247,6 +247,18 @@ run-offset_s%: $(call built,offset)
 	$(BUILD)/offset_tb/qd_offset_tb +seed=$* +verilator+seed+$* $(RAND) $(PLUSARGS) > $(LOGS)/offset_s$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/offset_s$*.log
 
+# Saturation check unit bench
+build-fault:
+	@mkdir -p $(BUILD)
+	$(VBIN) --top-module qd_fault_sat_tb -Mdir $(BUILD)/fault_tb -o qd_fault_sat_tb \
+	  -f rtl/fault/qd_fault.f dv/unit/fault/qd_fault_sat_tb.sv dv/model/model_fault_sat.c \
+	  > $(BUILD)/fault_tb.build.log 2>&1 || { tail -30 $(BUILD)/fault_tb.build.log; exit 1; }
+
+run-fault_sat: $(call built,fault)
+	@mkdir -p $(LOGS)
+	$(BUILD)/fault_tb/qd_fault_sat_tb +seed=1 +verilator+seed+1 $(RAND) $(PLUSARGS) > $(LOGS)/fault_sat.log 2>&1; \
+	  $(TALLY) $(LOGS)/fault_sat.log
+
 # DPWM unit bench
 # The coverage counters keep Verilator from splitting the always block of qd_dpwm_queue, which it
 # then reports as circular logic (UNOPTFLAT). Lint without counters and Yosys find no loop.
@@ -352,6 +364,8 @@ build-sample_s%: build-sample
 build-matrix_s%: build-matrix
 	@:
 build-offset_s%: build-offset
+	@:
+build-fault_sat: build-fault
 	@:
 build-top_models: build-standin
 	@:
