@@ -316,7 +316,8 @@ phase k
 * ``D = max(4 vin - vout, 0)``, with the registers of clock t,
 
 and marks the phase pending. One pending phase, the lowest-numbered, enters the check in every
-clock, so a phase that is captured in clock t enters in clock e, at most 6 clocks later. The check
+clock, so a phase that is captured in clock t enters in clock e, at most 6 clocks later. A phase
+is pending from clock t + 1, so e is t + 1 when no lower-numbered phase is pending. The check
 computes, with ``sat_factor`` seen in clock e + 6,
 
 ::
@@ -343,6 +344,14 @@ and the phase is turned off (``make run-top_fault_long``, case ``fault_saturatio
 that the peak is sampled ``SMP_LEAD.IPH_LEAD`` clocks before the turn-off, so the sampled rise of
 a healthy winding sits a few percent below the expected rise. Choose the factor from the rise that
 you measure in operation.
+
+``make run-fault_sat`` checks this rule on ``qd_fault_sat`` alone. Its bench drives ``vin_i`` and
+``vout_i`` as the registered Vin and Vout codes above and compares ``sat_cond_o`` (C of the six
+sources) in every clock with a model written from this section (``dv/model/model_fault_sat.c``).
+The cases include a rise exactly at the limit, which must not trip, and one code above it, limits
+that are not a multiple of 256, the clamp of E, a limit of 0 from each of its causes, tainted and
+missing samples, six captures in one clock, random samples over the legal ranges, and reset with
+checks in flight. The cases are listed in the verification document (Suites).
 
 ADC faults and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

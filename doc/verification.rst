@@ -37,6 +37,8 @@ dpwm            ``qd_dpwm`` unit bench, edge cells, invariants and the model, 26
 matrix_s1, s2   ``qd_matrix`` unit bench, every output clock-exact against the model
 matrix_loop     Balancing loop with the committed design banks on the averaged array
 offset_s1, s2   ``qd_offset`` unit bench, every output clock-exact against the model
+fault_sat       ``qd_fault_sat`` unit bench, the saturation condition clock-exact against the
+                model
 top_*           Top-level testbench below
 top_float_*     Closed loop at 10 A, 45 A and 60 A at 48 V, and at 45 A at 36 V and 60 V,
                 replayed with the compensator preloads and the Vin samples through the
@@ -53,6 +55,13 @@ The benches of ``qd_matrix`` and ``qd_offset`` serve the load port from a store 
 follows the rules of the interface specification (Load ports): a read requested in clock t
 returns in clock t + 2, and the bench checks the burst length and the address range. Their
 models (``model_matrix.c``, ``model_offset.c``) follow the unit documents clock by clock.
+
+The bench of ``qd_fault_sat`` (``make run-fault_sat``) checks the saturation rule of the fault
+manager document (Inductor saturation) with ``model_fault_sat.c``, which follows that section
+clock by clock. A ``>=`` in place of the ``>`` of the rule survives ``top_fault``, whose cases
+never bring the rise exactly to the limit, so the bench places it there. Every case also asserts the
+expected condition after each sample, apart from the model, and a concurrent assertion keeps the
+samples of each phase at least 16 clocks apart.
 
 =================  ======================================================================
 Case               What it checks
@@ -92,6 +101,20 @@ run_before_pair    The same with two before-samples 40 clocks apart. The second 
                    its edge 8 clocks after its sample at the bank offset and at its
                    sample elsewhere. No run may join them, so every window measures 300
                    codes
+exact_limit        Rise 360 against E 5760 at factor 16 (limit 92160, 256 times 360) never
+                   trips, rise 361 trips on its second sample, on every phase
+boundary           60 random operating points, each with the largest rise below the limit
+                   and the smallest one above it
+run_count          Alternating hits never trip, the run stops at 3, and a miss or a
+                   falling current ends it
+taint              Tainted valley, tainted peak and a 200-clock gap neither count nor
+                   clear the run
+limit_zero         A slope, factor, on-time or Vin headroom of 0 clears the run at any rise
+rise_clamp         E clamped at 65535 with a factor of 1: rise 255 never trips, 256 does
+all_phases         Six captures in one clock enter the check one after another
+random             4,000 samples over the legal ranges, half near the limit, each taint
+                   flag on 10%, operating point and factor moved with checks in flight
+reset (fault_sat)  Reset with checks in flight and a sample in the first clock after it
 =================  ======================================================================
 
 No case of the offset bench reaches the give-up rule (16 unclean windows before the last clean
@@ -137,6 +160,43 @@ objects there. A fault on one RTL line then changes only a few of the 100 genera
 the top-level testbench, and a mutant build verilates the tree, compiles those few files and
 links. A fault that changes the class header of the testbench, as the macro build's RAM models do,
 recompiles every file. Without ccache on the path, every build still runs, only slower.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A row that is argued equivalent is proved with ``make mutant-equiv ROW=N``. The script
+``scripts/mutant_equiv.py`` reads the row and applies its fault to a copy of the file, as
+``make mutants`` does, and fails when the line does not match the ``old`` column. Yosys reads both
+versions of the row's module with ``read_slang`` and ``QD_NO_ASSERT``, as synthesis does, so
+assertions and cover points are left out and are never compared. ``miter -equiv`` gives both
+copies the same inputs, and a wrapper asserts in every step that each output of the design equals
+the same output of the mutant. Reset is asserted in the first step and is free after it.
+
+SymbiYosys runs two engines side by side on the miter: ``smtbmc bitwuzla``, a base case and
+k-induction to depth 40, and ``abc scorr; pdr``, register correspondence followed by PDR. The
+target exits 0 only on a full proof. A counterexample, an undecided proof (``EQUIV_TIMEOUT``,
+900 s) or a tool error fails it. For a counterexample the script prints the trace file, the reset
+input over the steps and the first step at which an output differs, with both values.
+
+Both copies start every register from zero, and undefined constants become zero in both. No start
+value reaches an output, because reset is asserted in the first step, and the equal start values
+let ABC match the registers of the two copies. A register without a reset fails the target,
+because each copy would start it from a free value of its own. The proof uses the default
+parameters of the module, which are those that ``qd_top`` sets for the rows below.
+
+===  =================  ===================================================  =======
+Row  Module             Result of ``make mutant-equiv``                      Time
+===  =================  ===================================================  =======
+8    ``qd_comp_run``    Counterexample from the smtbmc base case: ``sum_o``  90 s
+                        differs in step 16 (design 0x400002, mutant
+                        0x8000000000)
+16   ``qd_telem``       Proved by ``abc scorr; pdr``                         173 s
+30   ``qd_comp_run``    Proved by ``abc scorr; pdr``                         21 s
+===  =================  ===================================================  =======
+
+Row 8 is not equivalent and shows that the target fails. In rows 16 and 30 register
+correspondence reduced every compared output to a constant, so PDR closed at frame 0. The smtbmc
+engine had not closed its induction when ABC ended either run.
 
 Continuous integration
 ----------------------
