@@ -59,9 +59,9 @@ models (``model_matrix.c``, ``model_offset.c``) follow the unit documents clock 
 The bench of ``qd_fault_sat`` (``make run-fault_sat``) checks the saturation rule of the fault
 manager document (Inductor saturation) with ``model_fault_sat.c``, which follows that section
 clock by clock. A ``>=`` in place of the ``>`` of the rule survives ``top_fault``, whose cases
-never bring the rise exactly to the limit, so the bench places it there. Every case also asserts the
-expected condition after each sample, apart from the model, and a concurrent assertion keeps the
-samples of each phase at least 16 clocks apart.
+never bring the rise exactly to the limit, so the bench places it there. Every directed case
+also checks the expected condition after each sample, apart from the model, and a concurrent
+assertion keeps the samples of each phase at least 16 clocks apart.
 
 =================  ======================================================================
 Case               What it checks

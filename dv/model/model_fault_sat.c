@@ -67,9 +67,20 @@ long long qd_dpi_sat_limit(int slope, int vin, int vout, int on_time, int factor
   return qd_dpi_sat_expected(slope, vin, vout, on_time) * factor;
 }
 
+/* Reset the state, keeping the counts of checks and hits */
 void qd_dpi_sat_reset(int run_length) {
+  long long hits = sat_model.hits;
+  long long checks = sat_model.checks;
+
   memset(&sat_model, 0, sizeof(sat_model));
   sat_model.run_length = run_length;
+  sat_model.hits = hits;
+  sat_model.checks = checks;
+}
+
+void qd_dpi_sat_clear_counts(void) {
+  sat_model.hits = 0;
+  sat_model.checks = 0;
 }
 
 /* Condition of every phase in the present clock, bit k for phase k */

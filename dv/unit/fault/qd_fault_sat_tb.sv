@@ -21,6 +21,7 @@ module qd_fault_sat_tb;
   );
   import "DPI-C" function int qd_dpi_sat_cond();
   import "DPI-C" function longint qd_dpi_sat_count(input int which);
+  import "DPI-C" function void qd_dpi_sat_clear_counts();
   import "DPI-C" function longint qd_dpi_sat_limit(
     input int slope,
     input int vin,
@@ -206,6 +207,7 @@ module qd_fault_sat_tb;
     $display("test %s", name);
     default_inputs();
     apply_reset(3);
+    qd_dpi_sat_clear_counts();
   endtask
 
   task automatic end_test(string figures = "");
