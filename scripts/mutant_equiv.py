@@ -278,7 +278,10 @@ def main():
                             os.path.join(work, "miter.ys")], capture_output=True, text=True)
     if build.returncode != 0:
         output = (build.stdout + build.stderr).strip().splitlines()
-        say(f"FAIL row {args.row}: yosys stopped: {' | '.join(output[-3:])}")
+        with open(os.path.join(work, "miter.log"), errors="replace") as handle:
+            causes = [line.strip() for line in handle if re.search(r": error:", line)]
+        say(f"FAIL row {args.row}: yosys stopped: {' | '.join((causes or output)[:3])} "
+            f"(see {work}/miter.log)")
         return 1
     with open(os.path.join(work, "unreset.txt")) as handle:
         unreset = [line.strip() for line in handle if line.strip()]
