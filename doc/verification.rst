@@ -196,7 +196,8 @@ Row  Module             Result of ``make mutant-equiv``                      Tim
 
 Row 8 is not equivalent and shows that the target fails. In rows 16 and 30 register
 correspondence reduced every compared output to a constant, so PDR closed at frame 0. The smtbmc
-engine had not closed its induction when ABC ended either run.
+engine had not closed its induction when ABC ended either run. PDR without register
+correspondence (``--engine "abc pdr"``) left row 16 undecided after 600 s.
 
 Continuous integration
 ----------------------
