@@ -35,15 +35,15 @@ module qd_fault_sat_tb;
   localparam int Settle = 20;
   localparam int IphMax = 1023;
 
-  logic                                  clk_i;
-  logic                                  rst_ni;
-  cfg_fault_t                            cfg;
-  phase_timing_t         [NumPhases-1:0] timing;
-  phase_current_t        [NumPhases-1:0] current;
-  slope_t                [NumPhases-1:0] slope;
-  aux_code_t                             vin;
-  vout_code_t                            vout;
-  phase_mask_t                           sat_cond;
+  logic                           clk_i;
+  logic                           rst_ni;
+  cfg_fault_t                     cfg;
+  phase_timing_t  [NumPhases-1:0] timing;
+  phase_current_t [NumPhases-1:0] current;
+  slope_t         [NumPhases-1:0] slope;
+  aux_code_t                      vin;
+  vout_code_t                     vout;
+  phase_mask_t                    sat_cond;
 
   qd_fault_sat #(
       .SatRun(SatRun)
@@ -101,10 +101,9 @@ module qd_fault_sat_tb;
       check(sat_cond == phase_mask_t'(qd_dpi_sat_cond()), $sformatf(
             "condition %b, model %b", sat_cond, phase_mask_t'(qd_dpi_sat_cond())));
       for (int k = 0; k < NumPhases; k++) begin
-        qd_dpi_sat_phase(k, int'(current[k].valid), int'(current[k].valley),
-                         int'(current[k].peak), int'(current[k].valley_tainted),
-                         int'(current[k].peak_tainted), int'(timing[k].on_time),
-                         int'(slope[k]));
+        qd_dpi_sat_phase(k, int'(current[k].valid), int'(current[k].valley), int'(current[k].peak),
+                         int'(current[k].valley_tainted), int'(current[k].peak_tainted),
+                         int'(timing[k].on_time), int'(slope[k]));
       end
       qd_dpi_sat_clock(int'(vin), int'(vout), int'(cfg.sat_factor));
     end
@@ -146,7 +145,7 @@ module qd_fault_sat_tb;
       slope[k] = '0;
       last_sample[k] = -longint'(Spacing);
     end
-    vin = '0;
+    vin  = '0;
     vout = '0;
   endtask
 
@@ -164,15 +163,16 @@ module qd_fault_sat_tb;
   endtask
 
   // Present one current sample with rise m on every phase of the mask, in one clock
-  task automatic sample(phase_mask_t mask, int m, bit valley_tainted = 1'b0,
-                        bit peak_tainted = 1'b0);
+  task automatic apply_sample(phase_mask_t mask, int m, bit valley_tainted = 1'b0,
+                              bit peak_tainted = 1'b0);
     int valley;
     longint ready;
 
-    // wait for the sample spacing of every phase in the mask
+    // Wait for the sample spacing of every phase in the mask
     ready = 0;
     for (int k = 0; k < NumPhases; k++) begin
-      if (mask[k] && last_sample[k] + longint'(Spacing) > ready) ready = last_sample[k] + longint'(Spacing);
+      if (mask[k] && last_sample[k] + longint'(Spacing) > ready)
+        ready = last_sample[k] + longint'(Spacing);
     end
     while (cycle < ready) @(negedge clk_i);
 
@@ -193,7 +193,7 @@ module qd_fault_sat_tb;
   // Sample, wait until the check is done and compare one phase with what the rule gives
   task automatic sample_expect(int k, int m, bit expected, string what, bit valley_tainted = 1'b0,
                                bit peak_tainted = 1'b0);
-    sample(phase_mask_t'(1 << k), m, valley_tainted, peak_tainted);
+    apply_sample(phase_mask_t'(1 << k), m, valley_tainted, peak_tainted);
     wait_clocks(Settle);
     check(sat_cond[k] == expected, $sformatf(
           "phase %0d %s: condition %b, expected %b", k, what, sat_cond[k], expected));
@@ -214,8 +214,8 @@ module qd_fault_sat_tb;
     wait_clocks(40);
     if (errors == 0 && checks > 0) begin
       tests_passed++;
-      $display("  PASS %s: %0d checks, %0d limit checks, %0d hits, %0d trips%s", test_name,
-               checks, qd_dpi_sat_count(1), qd_dpi_sat_count(0), rises, figures);
+      $display("  PASS %s: %0d checks, %0d limit checks, %0d hits, %0d trips%s", test_name, checks,
+               qd_dpi_sat_count(1), qd_dpi_sat_count(0), rises, figures);
     end else begin
       tests_failed++;
       $display("  FAIL %s: %0d checks, %0d mismatches, %0d limit checks, %0d hits%s", test_name,
@@ -246,10 +246,12 @@ module qd_fault_sat_tb;
 
   // A rise exactly at the limit never trips, and one code above it trips on the second sample
   task automatic test_exact_limit();
+    longint nominal_limit;
     begin_test("exact_limit");
     nominal_point();
-    check(qd_dpi_sat_limit(NominalSlope, NominalVin, NominalVout, NominalOn, NominalFactor) ==
-          256 * NominalRise, "nominal limit is not 256 times the rise");
+    nominal_limit =
+        qd_dpi_sat_limit(NominalSlope, NominalVin, NominalVout, NominalOn, NominalFactor);
+    check(nominal_limit == 256 * NominalRise, "nominal limit is not 256 times the rise");
     for (int k = 0; k < NumPhases; k++) begin
       for (int count = 0; count < 4; count++) begin
         sample_expect(k, NominalRise, 1'b0, $sformatf("rise at the limit, sample %0d", count + 1));
@@ -378,12 +380,12 @@ module qd_fault_sat_tb;
     begin_test("all_phases");
     nominal_point();
     for (int count = 0; count < 3; count++) begin
-      sample(6'h3F, NominalRise + 1);
+      apply_sample(6'h3F, NominalRise + 1);
       wait_clocks(Settle);
       check(sat_cond == ((count >= 1) ? 6'h3F : 6'h00), $sformatf(
             "six hits, round %0d: condition %b", count + 1, sat_cond));
     end
-    sample(6'h15, NominalRise);
+    apply_sample(6'h15, NominalRise);
     wait_clocks(Settle);
     check(sat_cond == 6'h2A, $sformatf("misses on phases 0, 2 and 4: condition %b", sat_cond));
     end_test();
@@ -397,31 +399,36 @@ module qd_fault_sat_tb;
       phase_mask_t mask;
       int m;
       int k;
+      int slope_value;
+      int on_time;
       longint limit;
 
       // Move the operating point, sometimes while checks are in flight
       if (random_range(0, 3) == 0) begin
         k = random_range(0, NumPhases - 1);
-        set_phase(k, (random_range(0, 9) == 0) ? 0 : random_range(1, 65535),
-                  (random_range(0, 19) == 0) ? 0 : random_range(1, 32767));
+        slope_value = (random_range(0, 9) == 0) ? 0 : random_range(1, 65535);
+        on_time = (random_range(0, 19) == 0) ? 0 : random_range(1, 32767);
+        set_phase(k, slope_value, on_time);
       end
       if (random_range(0, 7) == 0) vin = aux_code_t'($urandom);
       if (random_range(0, 7) == 0) vout = vout_code_t'($urandom);
       if (random_range(0, 7) == 0) cfg.sat_factor = 8'($urandom);
 
       // Pick the phases and a rise, half of them close to the limit
-      mask = phase_mask_t'((random_range(0, 3) == 0) ? random_range(1, 63) : 1 << random_range(0, 5));
+      if (random_range(0, 3) == 0) mask = phase_mask_t'(random_range(1, 63));
+      else mask = phase_mask_t'(1 << random_range(0, 5));
       k = 0;
       while (!mask[k]) k++;
       limit = qd_dpi_sat_limit(int'(slope[k]), int'(vin), int'(vout), int'(timing[k].on_time),
                                int'(cfg.sat_factor));
-      if (random_range(0, 1) == 0 && limit / 256 < (longint'(IphMax) - 2)) m = int'(limit / 256) + random_range(-2, 2);
+      if (random_range(0, 1) == 0 && limit / 256 < (longint'(IphMax) - 2))
+        m = int'(limit / 256) + random_range(-2, 2);
       else m = random_range(-IphMax, IphMax);
       if (m > IphMax) m = IphMax;
       if (m < -IphMax) m = -IphMax;
 
       if (random_range(0, 9) == 0) wait_clocks(random_range(1, 100));
-      sample(mask, m, random_range(0, 9) == 0, random_range(0, 9) == 0);
+      apply_sample(mask, m, random_range(0, 9) == 0, random_range(0, 9) == 0);
       samples += $countones(mask);
       wait_clocks(random_range(0, 8));
     end
@@ -435,7 +442,7 @@ module qd_fault_sat_tb;
     for (int round = 0; round < 8; round++) begin
       sample_expect(5, NominalRise + 3, 1'b0, "hit before reset");
       sample_expect(5, NominalRise + 3, 1'b1, "second hit before reset");
-      sample(phase_mask_t'(6'h21), NominalRise + 3);
+      apply_sample(phase_mask_t'(6'h21), NominalRise + 3);
       wait_clocks(random_range(0, 9));
       @(negedge clk_i);
       rst_ni = 1'b0;
@@ -443,7 +450,7 @@ module qd_fault_sat_tb;
       check(sat_cond == '0, "condition in reset");
       rst_ni = 1'b1;
       for (int k = 0; k < NumPhases; k++) last_sample[k] = cycle - longint'(Spacing);
-      sample(phase_mask_t'(6'h20), NominalRise + 3);
+      apply_sample(phase_mask_t'(6'h20), NominalRise + 3);
       wait_clocks(Settle);
       check(sat_cond == '0, $sformatf("one hit after reset: condition %b", sat_cond));
       sample_expect(5, NominalRise + 3, 1'b1, "second hit after reset");
