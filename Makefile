@@ -358,19 +358,22 @@ build-top_%: build-top
 	@:
 
 # Mutants: each row of the table is applied to a copy of the tree and run
-# against its test, which must fail
-# A unit's rows run once its own tests pass. The rows of fault, seq, phase and transient are
-# drawn and wait for their units' failing cases to be fixed.
-MUTANT_UNITS ?= dpwm regs comp sample telem matrix offset
+# against its test, which must fail. A row whose test is equiv runs make mutant-equiv instead.
+MUTANT_UNITS ?= dpwm regs comp sample telem matrix offset fault seq phase transient
 MUTANT_JOBS ?= 4
 MUTANT_TIMEOUT ?= 900
+# Comma-separated row ids to run alone
+MUTANT_ONLY ?=
 
-# The log stays outside $(LOGS), which make test clears, so both can run at once
+# The log stays outside $(LOGS), which make test clears, so both can run at once. The last line
+# gives the counts of the run.
 mutants:
 	@mkdir -p $(BUILD)/mutants
 	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
-	  --timeout $(MUTANT_TIMEOUT) $(MUTANT_UNITS) 2>&1 | tee $(BUILD)/mutants/mutants.log; \
-	  $(TALLY) $(BUILD)/mutants/mutants.log
+	  --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_ONLY),--only $(MUTANT_ONLY)) $(MUTANT_UNITS) 2>&1 | tee $(BUILD)/mutants/mutants.log; \
+	  $(TALLY) $(BUILD)/mutants/mutants.log; status=$$?; \
+	  grep '^mutant counts:' $(BUILD)/mutants/mutants.log || { echo "mutant counts: missing"; status=1; }; \
+	  exit $$status
 
 ripple-check:
 	$(PYTHON) dv/scripts/ripple_check.py

@@ -13,6 +13,7 @@ import time
 TABLE = "dv/mutants/mutants.tsv"
 KNOWN = "dv/known_issues.txt"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "args", "waiver"]
+MAX_WAIVED = 2
 
 # Fault operators, tried in this order on the drawn line
 OPERATORS = [
@@ -141,14 +142,32 @@ def copy_tree(files, work):
 
 
 def make_env(work, build_root):
-    """Give each copy its own build folder and the main tree's compiler cache."""
+    """Give each copy its own build folder and the main tree's compiler cache. The folder is
+    also passed on each make's command line, where it overrides a BUILD given to the parent."""
     env = dict(os.environ, BUILD=os.path.abspath(os.path.join(work, "build")))
     env.setdefault("CCACHE_DIR", os.path.join(os.path.dirname(build_root), "ccache"))
     env["CCACHE_DIR"] = os.path.abspath(env["CCACHE_DIR"])
     # Drop the parent's base so that the copy's make takes its own tree as the base. The cache
     # then sees the same relative paths as in the main tree, and an unchanged file hits.
     env.pop("CCACHE_BASEDIR", None)
+    # Count this copy's compiles apart from the other copies that share the cache
+    env["CCACHE_STATSLOG"] = os.path.abspath(os.path.join(work, "build", "ccache.stats"))
     return env
+
+
+def cache_summary(stats_log):
+    """Read a copy's ccache statistics log: how many compiles it took from the cache."""
+    if not os.path.exists(stats_log):
+        return "no compile"
+    compiles = hits = 0
+    with open(stats_log, errors="replace") as handle:
+        for line in handle:
+            line = line.strip()
+            if line.startswith("#"):
+                compiles += 1
+            elif line in ("direct_cache_hit", "preprocessed_cache_hit"):
+                hits += 1
+    return f"{hits} of {compiles} compiles from the cache"
 
 
 def tail(text, count=3):
@@ -195,7 +214,8 @@ def run_test(row, work, env, args, plusargs):
     log = os.path.join(env["BUILD"], "logs", f"{row['test']}.log")
     if os.path.exists(log):
         os.remove(log)
-    command = ["make", "-C", work, f"run-{row['test']}", f"PLUSARGS={plusargs}"]
+    command = ["make", "-C", work, f"BUILD={env['BUILD']}", f"run-{row['test']}",
+               f"PLUSARGS={plusargs}"]
     try:
         result = subprocess.run(command, env=env, capture_output=True, text=True,
                                 timeout=args.timeout)
@@ -215,8 +235,25 @@ def run_test(row, work, env, args, plusargs):
     return True, f"killed by {row['test']} {plusargs} ({named})".replace("  ", " ")
 
 
+def run_equiv(row, args):
+    """Run the equivalence proof of a row; return (verdict, message)."""
+    begin = time.monotonic()
+    command = ["make", "--no-print-directory", "mutant-equiv", f"ROW={row['id']}"]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        return "survived", "equivalence proof timed out, not a proof"
+    seconds = f"proof {time.monotonic() - begin:.0f} s"
+    if result.returncode != 0:
+        return "survived", (f"equivalence not proved (exit {result.returncode}): "
+                            f"{tail(result.stdout + result.stderr)}, {seconds}")
+    return "proved", f"proved equivalent by make mutant-equiv ROW={row['id']}, {seconds}"
+
+
 def run_one(row, files, args):
-    """Apply one mutant to a copy of the tree and run its test; return (killed, message)."""
+    """Apply one mutant to a copy of the tree and run its test; return (verdict, message)."""
+    if row["test"] == "equiv":
+        return run_equiv(row, args)
     begin = time.monotonic()
     work = os.path.join(args.build, f"mutant_{row['id']}")
     copy_tree(files, work)
@@ -225,39 +262,43 @@ def run_one(row, files, args):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False, f"line gone at {row['file']}:{row['line']}"
+        return "survived", f"line gone at {row['file']}:{row['line']}"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     env = make_env(work, args.build)
-    build = subprocess.run(["make", "-C", work, f"build-{row['test']}"], env=env,
-                           capture_output=True, text=True)
+    build = subprocess.run(["make", "-C", work, f"BUILD={env['BUILD']}", f"build-{row['test']}"],
+                           env=env, capture_output=True, text=True)
     built = time.monotonic()
+    cache = cache_summary(env["CCACHE_STATSLOG"])
     if build.returncode != 0:
-        return False, f"does not build: {tail(build.stdout + build.stderr)}"
+        return "survived", f"does not build: {tail(build.stdout + build.stderr)}"
 
-    # Run the row's own case first, and the whole test only if that case does not kill
+    # Run the row's own case first, and the whole test only if that case does not kill. A
+    # waived row runs its own case alone.
     killed, message = run_test(row, work, env, args, row["args"])
-    if killed is not True and row["args"]:
+    if killed is not True and row["args"] and not row["waiver"]:
         first = message
         killed, message = run_test(row, work, env, args, "")
         message = f"{first}; whole test: {message}"
         if killed:
             message += " (its args column names the wrong case)"
-    seconds = f"build {built - begin:.0f} s, run {time.monotonic() - built:.0f} s"
+    seconds = f"build {built - begin:.0f} s ({cache}), run {time.monotonic() - built:.0f} s"
     if killed:
         shutil.rmtree(work, ignore_errors=True)
-    return bool(killed), f"{message}, {seconds}"
+    return ("killed" if killed else "survived"), f"{message}, {seconds}"
 
 
 def run(args):
-    rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
+    table = read_table()
+    rows = [row for row in table if not args.units or row["unit"] in args.units]
     if not rows:
         print("no mutant rows to run")
         return 1
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
+    left_out = [row["id"] for row in table if row not in rows]
     files = subprocess.run(["git", "ls-files"], capture_output=True, text=True,
                            check=True).stdout.split()
     args.build = os.path.abspath(args.build)
@@ -267,25 +308,36 @@ def run(args):
     # header of its own, which every generated file includes, so that copy compiles cold.
     rows.sort(key=lambda row: (not row["test"].startswith("top_"),
                                not CONNECTION.match(row["old"]), int(row["id"])))
-    waived = {row["id"] for row in rows if row.get("waiver")}
-    print(f"running {len(rows)} mutant rows, {args.jobs} at a time", flush=True)
-    killed = survived = 0
+    print(f"running {len(rows)} of the {len(table)} mutant rows, {args.jobs} at a time", flush=True)
+    if left_out and not args.only:
+        print(f"rows not run: {', '.join(left_out)}", flush=True)
+    counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, row, files, args): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            was_killed, message = future.result()
+            verdict_name, message = future.result()
             label = f"mutant_{row['id']} ({row['file']}:{row['line']})"
-            if was_killed:
+            if verdict_name in ("killed", "proved"):
                 print(f"PASS {label}: {message}", flush=True)
-                killed += 1
-            elif row["id"] in waived:
+            elif row["waiver"]:
+                verdict_name = "waived"
                 print(f"waived {label}: {message}: {row['waiver']}", flush=True)
             else:
                 print(f"FAIL {label}: {message}", flush=True)
-                survived += 1
-    print(f"{killed} passed, {survived} failed")
-    return 1 if survived else 0
+            counts[verdict_name] += 1
+
+    # The table may hold at most two waived rows
+    failed = counts["survived"]
+    waivers = [row["id"] for row in table if row["waiver"]]
+    if len(waivers) > MAX_WAIVED:
+        print(f"FAIL waivers: rows {', '.join(waivers)} are waived, at most {MAX_WAIVED} may be",
+              flush=True)
+        failed += 1
+    print(f"{counts['killed'] + counts['proved']} passed, {failed} failed")
+    print(f"mutant counts: {counts['killed']} killed, {counts['proved']} proved equivalent, "
+          f"{counts['waived']} waived, {counts['survived']} survived, {len(rows)} total")
+    return 1 if failed else 0
 
 
 def main():
