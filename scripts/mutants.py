@@ -6,6 +6,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -209,6 +210,20 @@ def verdict(log):
     return failing, ""
 
 
+def run_command(command, env=None, timeout=None):
+    """Run a command in a process group of its own, and end the whole group on a time-out, so
+    that no simulation outlives its make."""
+    process = subprocess.Popen(command, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return None, ""
+    return process.returncode, output
+
+
 def run_test(row, work, env, args, plusargs):
     """Run the row's test in a copy; return (killed, message), killed None when it did not run."""
     log = os.path.join(env["BUILD"], "logs", f"{row['test']}.log")
@@ -216,18 +231,16 @@ def run_test(row, work, env, args, plusargs):
         os.remove(log)
     command = ["make", "-C", work, f"BUILD={env['BUILD']}", f"run-{row['test']}",
                f"PLUSARGS={plusargs}"]
-    try:
-        result = subprocess.run(command, env=env, capture_output=True, text=True,
-                                timeout=args.timeout)
-    except subprocess.TimeoutExpired:
+    returncode, output = run_command(command, env, args.timeout)
+    if returncode is None:
         return None, "wall-clock time-out, not a kill"
     # A run step that fails before its test writes a log is no kill
     if not os.path.exists(log):
-        return None, f"test did not run: {tail(result.stdout + result.stderr)}"
+        return None, f"test did not run: {tail(output)}"
     failing, reason = verdict(log)
     if failing is None:
         return None, reason
-    if result.returncode == 0:
+    if returncode == 0:
         return False, f"survived {row['test']} {plusargs}".rstrip()
     if not failing:
         return None, "run failed with no failing case in its log, not a kill"
@@ -239,14 +252,12 @@ def run_equiv(row, args):
     """Run the equivalence proof of a row; return (verdict, message)."""
     begin = time.monotonic()
     command = ["make", "--no-print-directory", "mutant-equiv", f"ROW={row['id']}"]
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
-    except subprocess.TimeoutExpired:
+    returncode, output = run_command(command, timeout=args.timeout)
+    if returncode is None:
         return "survived", "equivalence proof timed out, not a proof"
     seconds = f"proof {time.monotonic() - begin:.0f} s"
-    if result.returncode != 0:
-        return "survived", (f"equivalence not proved (exit {result.returncode}): "
-                            f"{tail(result.stdout + result.stderr)}, {seconds}")
+    if returncode != 0:
+        return "survived", f"equivalence not proved (exit {returncode}): {tail(output)}, {seconds}"
     return "proved", f"proved equivalent by make mutant-equiv ROW={row['id']}, {seconds}"
 
 
@@ -268,12 +279,12 @@ def run_one(row, files, args):
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     env = make_env(work, args.build)
-    build = subprocess.run(["make", "-C", work, f"BUILD={env['BUILD']}", f"build-{row['test']}"],
-                           env=env, capture_output=True, text=True)
+    returncode, output = run_command(["make", "-C", work, f"BUILD={env['BUILD']}",
+                                      f"build-{row['test']}"], env)
     built = time.monotonic()
     cache = cache_summary(env["CCACHE_STATSLOG"])
-    if build.returncode != 0:
-        return "survived", f"does not build: {tail(build.stdout + build.stderr)}"
+    if returncode != 0:
+        return "survived", f"does not build: {tail(output)}"
 
     # Run the row's own case first, and the whole test only if that case does not kill. A
     # waived row runs its own case alone.
