@@ -109,34 +109,163 @@ Mutants
 the lines of the built units by ``scripts/mutants.py``, each with the fault operator from a fixed
 list, the test run that must catch it and, in the ``args`` column, the plusargs of the case that
 kills it (``+CASE=name``, with ``+ROW=name`` for a row of the fault table). The table is committed
-before it is run. Row 10 was drawn on a line where its fault does not build, so it left the table.
-The table holds 30 rows: ``qd_dpwm`` 4, ``qd_sample`` 4, ``qd_comp`` 3, ``qd_regs`` 3,
-``qd_telem`` 2, ``qd_matrix`` 2, ``qd_offset`` 3, ``qd_fault`` 3, ``qd_phase`` 2,
-``qd_transient`` 2 and ``qd_seq`` 2. ``MUTANT_UNITS`` in the Makefile names the units whose rows
-``make mutants`` runs.
+before it is run. A row whose ``test`` column reads ``equiv`` is not simulated: it counts only when
+``make mutant-equiv ROW=n`` proves with a tool that the mutant equals the design.
+
+The table holds 35 rows: ``qd_dpwm`` 4, ``qd_sample`` 4, ``qd_comp`` 5, ``qd_regs`` 3,
+``qd_telem`` 2, ``qd_matrix`` 2, ``qd_offset`` 4, ``qd_fault`` 4, ``qd_phase`` 2,
+``qd_transient`` 3 and ``qd_seq`` 2. ``MUTANT_UNITS`` names every unit, so ``make mutants`` runs
+the whole table. ``make mutants MUTANT_ONLY=10,24`` runs the rows you list.
+
+Rows that came back
+~~~~~~~~~~~~~~~~~~~
+
+Five rows had left the table, and four rows were drawn in their place: row 11 for row 10, row 33
+for row 24, and rows 34 and 35 for rows 22 and 28. Each of the five is back under its own id with
+its original fault, on the line that now does the job of its old line, and the rows drawn in their
+place stay.
+
+===  ===================================  ==================================  ===============
+Row  Why it left                          Line now                            Fault
+===  ===================================  ==================================  ===============
+10   It did not build: on                 ``qd_pkg.sv`` 619, the bound of     ``(width - 1)``
+     ``qd_comp_window.sv`` line 109 the   ``sat_signed``, which gives the     to
+     widened constant raised Verilator's  negative saturation of the          ``(width + 1)``
+     WIDTHTRUNC warning, which is fatal   compensator error
+11   Its line went when the rewrite fit   ``qd_comp_run.sv`` 286, the fit     ``==`` to
+     check was rewritten                  check now                           ``!=``
+22   Its line (``after16_q``) went        ``qd_offset_check.sv`` 187,         ``+`` to ``-``
+                                          ``low_rise_q``, ``own_after_i``
+                                          plus the guard
+24   Its line went                        ``qd_fault_resp.sv`` 70, the retry  ``<`` to ``<=``
+                                          limit compare
+28   Its line went                        ``qd_transient_duty.sv`` 95,        ``==`` to
+                                          ``duty_count_q``                    ``!=``
+===  ===================================  ==================================  ===============
+
+The compensator error has been saturated by the package function ``sat_signed`` since the window
+was rewritten, so row 10 now puts its fault, ``(ErrorW - 1)`` to ``(ErrorW + 1)`` on the old
+line, on the bound of that function. It builds there without a warning,
+and no mutant copy is built with warnings made non-fatal. The function also saturates the rewrite
+output and the accumulator sum of ``qd_comp``, so the fault reaches them too. Row 11 now has the
+same line and the same fault as row 30, so the two rows are one mutant. The sum of row 22 is formed
+twice, on line 187 for the turn-on window and on line 188 for the turn-off window, where the old
+``after16_q`` fed both, and only line 187 is faulted. The counter of row 28 counted the duty
+words, which ``duty_count_q`` does now. The block mean of u beside it was added later with a
+counter of its own.
+
+No fault was rewritten and no other row was redrawn. Row 8 follows the renamed step constant of
+its line (``StepPoleAddFirst`` became ``StepAddA1``) with the same fault, and the other rows have
+followed their lines as these moved.
+
+Running the table
+~~~~~~~~~~~~~~~~~
 
 ``make mutants`` applies each row to a copy of its own, builds only the bench of the row's test
-and runs the case that the ``args`` column selects, or the whole test where the column is empty. If the selected case does
-not kill the row, the whole test runs as well, and the row's line says that its ``args`` column
-names the wrong case. The rows of top-level tests start first.
+and runs the case that the ``args`` column selects, or the whole test where the column is empty.
+If the selected case does not kill the row, the whole test runs as well, and the row's line says
+that its ``args`` column names the wrong case. A waived row runs its own case alone. The rows of
+top-level tests start first. A time-out ends every process of the run, the simulation included.
 
 A row is killed only by a test failure: a failing case that is not in ``dv/known_issues.txt``, or
 an assertion that stops a unit bench before its closing line. The cycle limit of the top-level
 testbench (``+CYCLE_LIMIT=n``) fails the running case, so it counts too. None of the following is
 a kill: a build error, a wall-clock time-out (``MUTANT_TIMEOUT``, 900 s), a run step that fails
 before its test writes a log, a selection that ran no case, or a failing run whose log names no
-failure. Rows 16 and 30 survive and are waived with the reasons given in their rows. Row 17
-survived the register test until the ``regs_telemetry`` case was added, and row 21 survived the
-offset bench until the ``run_after_taint`` case was added.
+failure. An ``equiv`` row that ``make mutant-equiv`` does not prove, because the target is
+missing, the tool fails or the proof times out, counts as survived. At most two rows of the
+table may be waived, and a third waiver fails the run.
+
+Each row's line names the failing cases and gives its build and run time and how many of its
+compiles came from the cache. The run closes with ``N passed, N failed`` (killed and proved rows,
+then survivors) and, on the last line, ``mutant counts: K killed, P proved equivalent, W waived,
+S survived, T total``.
 
 Every Verilator build compiles each generated C++ file on its own (``--output-groups 0``) through
 ccache, whose cache is ``build/ccache``. Each make takes its own tree as the ccache base
 (``CCACHE_BASEDIR``), so a mutant copy sees the same relative paths as the main tree and shares
 its cache. Run ``make builds`` before ``make mutants`` so that the copies find the main tree's
-objects there. A fault on one RTL line then changes only a few of the 100 generated C++ files of
-the top-level testbench, and a mutant build verilates the tree, compiles those few files and
-links. A fault that changes the class header of the testbench, as the macro build's RAM models do,
-recompiles every file. Without ccache on the path, every build still runs, only slower.
+objects there. A fault on one RTL line then changes only a few of the generated C++ files of the
+top-level testbench, and a mutant build verilates the tree, compiles those few files and links.
+A fault that changes a parameter of an instance (row 17) gives the testbench a class header of its
+own, which every file includes, so that copy compiles cold. Without ccache on the path, every
+build still runs, only slower.
+
+Results
+~~~~~~~
+
+The rows below were run once with ``make mutants MUTANT_ONLY=...`` in several runs, with
+``MUTANT_JOBS`` of 1 to 3 and ``VJOBS`` of 2 or 4, while other builds shared the eight cores
+(load average 13 to 31), so the wall times are several times those of an idle machine. Build is
+the time of the row's own bench build, with the compiles of it that came from the cache, and run
+is the time of its runs. The whole table was not run as one
+``make mutants``. A run of it with ``MUTANT_JOBS=3 VJOBS=4`` was stopped after 52 minutes with 7
+rows done, because at that load its top-level cases passed the 900 s time-out. The other runs
+used a ``MUTANT_TIMEOUT`` of 600 to 2,400 s.
+
+===  =========  =====================================  ========  ==================  =======
+Row  Unit       Test and case                          Verdict   Build, cache hits   Run
+===  =========  =====================================  ========  ==================  =======
+1    dpwm       ``dpwm``                               killed    355 s, 0 of 44      15 s
+2    dpwm       ``dpwm``                               killed    236 s, 22 of 44     16 s
+3    dpwm       ``dpwm``                               killed    22 s, 41 of 44      17 s
+4    dpwm       ``dpwm``                               killed    28 s, 41 of 44      56 s
+5    regs       ``top_regs`` ``regs_crc``              killed    256 s, 130 of 132   21 s
+6    regs       ``top_regs`` ``regs_crc``              killed    252 s, 129 of 132   22 s
+7    regs       ``top_regs`` ``regs_access``           killed    282 s, 130 of 132   11 s
+8    comp       ``comp_s1``                            killed    78 s, 11 of 22      16 s
+9    comp       ``comp_s1``                            killed    30 s, 13 of 22      1 s
+10   comp       ``comp_s1``                            killed    5 s, 21 of 22       7 s
+11   comp       ``comp_s1``                            survived  5 s, 22 of 22       7 s
+12   sample     ``sample_s1``                          killed    86 s, 6 of 23       82 s
+13   sample     ``sample_s1``                          killed    82 s, 7 of 23       76 s
+14   sample     ``sample_s1``                          killed    13 s, 21 of 23      99 s
+15   sample     ``sample_s1``                          killed    25 s, 20 of 23      104 s
+16   telem      ``top_regs`` ``regs_telemetry``        waived    303 s, 131 of 132   273 s
+17   telem      ``top_regs`` ``regs_telemetry``        killed    1,855 s, 12 of 132  138 s
+18   matrix     ``matrix_s1``                          killed    32 s, 18 of 21      18 s
+19   matrix     ``matrix_s1``                          killed    114 s, 0 of 21      13 s
+20   offset     ``offset_s1``                          killed    68 s, 6 of 21       73 s
+21   offset     ``offset_s1`` ``run_after_taint``      killed    37 s, 17 of 21      3 s
+22   offset     ``offset_s1``                          killed    10 s, 20 of 21      60 s
+23   fault      ``top_fault`` ``fault_ov_warn``        killed    98 s, 132 of 132    11 s
+24   fault      ``top_fault`` ``fault_adciph_hiccup``  killed    233 s, 132 of 132   39 s
+25   fault      ``fault_sat``                          survived  no bench
+26   phase      ``top_phase`` ``phase_load_ramp``      killed    66 s, 132 of 132    691 s
+27   phase      ``top_phase`` ``phase_load_ramp``      survived  87 s, 132 of 132    1,448 s
+28   transient  ``top_trn_step`` ``trn_step_10_50``    killed    948 s, 115 of 132   485 s
+29   transient  ``top_trn_step`` ``trn_step_10_50``    killed    85 s, 131 of 132    358 s
+30   comp       ``comp_s1``                            waived    18 s, 21 of 22      12 s
+31   seq        ``top_seq`` ``seq_prebias_below``      killed    94 s, 132 of 132    50 s
+32   seq        ``top_reset`` ``reset_closed_loop``    survived  113 s, 130 of 132   861 s
+33   fault      ``top_fault`` ``fault_ov_latch``       killed    73 s, 130 of 132    5 s
+34   offset     ``offset_s1``                          killed    16 s, 19 of 21      57 s
+35   transient  ``top_trn_step`` ``trn_step_10_50``    killed    63 s, 131 of 132    328 s
+===  =========  =====================================  ========  ==================  =======
+
+In all, 28 rows were killed, none was proved equivalent, 2 were waived and 5 survived, of 35.
+Every row built only the bench of its test, and every top-level copy but row 17 took at least 115
+of its 132 compiles from the cache. The runs of rows 27 and 32 include the whole test after their
+own case.
+
+The survivors and the waived rows:
+
+* Rows 16 and 30 are waived with the reasons in their rows, argued from the code and not proved
+  with a tool.
+* Row 11 survives ``comp_s1``. It is the same mutant as row 30 (a signal that feeds only a cover
+  point).
+* Row 25 names the unit bench ``fault_sat`` of the saturation check, which this run did not have,
+  so its copy did not build. It survived ``top_fault`` in an earlier run.
+* Row 27 survives ``phase_load_ramp``, and the whole ``top_phase`` was stopped at 1,448 s with no
+  failing case. Row 32 survives ``reset_closed_loop`` and the whole ``top_reset``. Both are listed
+  in ``dv/known_issues.txt`` with the check that would kill them.
+
+Two rows first ran a case that did not kill them, and their ``args`` column was changed to the
+case that does: row 23 survived ``fault_ov_latch`` (the whole ``top_fault`` then passed the
+time-out) and is killed by ``fault_ov_warn``, and row 31 survived ``reset_closed_loop`` and the
+whole ``top_reset`` and is killed by ``seq_prebias_below`` of ``top_seq``. Row 26 was also tried
+with ``phase_store_load``, which does not kill it, and keeps ``phase_load_ramp``. Row 24 is killed
+by ``fault_adciph_hiccup``, whose ADC fault stays present through every retry.
 
 Continuous integration
 ----------------------

@@ -76,7 +76,7 @@ the known-issues list below names them.
 |---|---|
 | `make test` | Every simulation build, then the unit and top-level tests, longest first, closing with `N passed, N failed` |
 | `make formal` | SymbiYosys proofs of the sequencer, fault manager and phase manager, and the same properties in Verilator |
-| `make mutants` | Runs the mutant rows of the units in `MUTANT_UNITS`, each against the case that kills it (after `make builds`, so that the copies find the cache warm) |
+| `make mutants` | Runs every row of the mutant table against the case that kills it, or its equivalence proof, and ends with the counts of killed, proved, waived and survived rows (after `make builds`, so that the copies find the cache warm) |
 | `make builds` | Every simulation build, the top level first |
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make elab` | Yosys elaboration of `qd_top`, failing on latches, loops and bad nets |
@@ -214,17 +214,15 @@ Open cases, all kept in `dv/known_issues.txt`:
 
 Not done:
 
-- The mutant table has 30 rows. `make mutants` runs the rows of `qd_dpwm`, `qd_regs`,
-  `qd_comp`, `qd_sample`, `qd_telem`, `qd_matrix` and `qd_offset`. The rows of `qd_fault`,
-  `qd_seq`, `qd_phase` and `qd_transient` are not in the CI run yet, because those units still
-  have failing cases of their own. Rows 22 (`qd_offset_check`) and 28 (`qd_transient_duty`) left
-  the table with their lines, and rows 34 and 35 were drawn in their place; row 35 has not been
-  run. In a run outside CI, row 25 (the saturation limit compare of `qd_fault`) survived
-  `top_fault`, before the set-up of `fault_saturation` was changed so that the winding saturates;
-  it has not been run since. Rows 26, 27,
-  29 and the rows of `qd_seq` have not been run since their lines moved.
+- The mutant table has 35 rows, and `make mutants` runs all of them. Rows 10, 11, 22, 24 and
+  28, which had left the table, are back on the lines that now do their jobs. Each row was run
+  once, in several runs on a shared machine (see `doc/verification.rst`, Mutants): 28 were
+  killed, 2 waived and 5 survived. The whole table has not been run as one `make mutants`, so its
+  wall time is not known. Row 11 is the same mutant as row 30. Row 25 names the unit bench
+  `fault_sat`, which is not here, so its copy did not build. Rows 27 (`qd_phase`) and 32
+  (`qd_seq`) survive their tests and are listed in `dv/known_issues.txt`.
 - The layout of every unit but `qd_phase` has not been run (`make pnr`). `qd_dpwm` is past the
   40,000-cell limit and is laid out by its submodules; `qd_offset` is now laid out whole. The
   netlist has not been simulated (one top-level test and the Icarus start from X).
-- Rows 16 and 30 of the mutant table are waived as equivalent by argument, not by an eqy proof
-  (row 30 changes a signal that feeds only a cover point).
+- Rows 16 and 30 of the mutant table are waived as equivalent by argument, not by a tool's
+  proof (row 30 changes a signal that feeds only a cover point).
