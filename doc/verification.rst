@@ -164,8 +164,9 @@ Running the table
 ``make mutants`` applies each row to a copy of its own, builds only the bench of the row's test
 and runs the case that the ``args`` column selects, or the whole test where the column is empty.
 If the selected case does not kill the row, the whole test runs as well, and the row's line says
-that its ``args`` column names the wrong case. A waived row runs its own case alone. The rows of
-top-level tests start first. A time-out ends every process of the run, the simulation included.
+that its ``args`` column names the wrong case. A waived row, and a row listed in
+``dv/known_issues.txt``, runs its own case alone. The rows of top-level tests start first. A
+time-out ends every process of the run, the simulation included.
 
 A row is killed only by a test failure: a failing case that is not in ``dv/known_issues.txt``, or
 an assertion that stops a unit bench before its closing line. The cycle limit of the top-level

@@ -287,9 +287,10 @@ def run_one(row, files, args):
         return "survived", f"does not build: {tail(output)}"
 
     # Run the row's own case first, and the whole test only if that case does not kill. A
-    # waived row runs its own case alone.
+    # waived row, or one listed as a known issue, runs its own case alone.
+    known = any(f"mutant_{row['id']}" == entry.split()[0] for entry in known_cases())
     killed, message = run_test(row, work, env, args, row["args"])
-    if killed is not True and row["args"] and not row["waiver"]:
+    if killed is not True and row["args"] and not row["waiver"] and not known:
         first = message
         killed, message = run_test(row, work, env, args, "")
         message = f"{first}; whole test: {message}"
