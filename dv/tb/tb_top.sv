@@ -427,7 +427,8 @@ module tb_top;
   endtask
 
   // Each case runs in a process of its own, started by name, which keeps every
-  // coroutine that Verilator builds small
+  // coroutine that Verilator builds small. The processes block on a change of the counts and
+  // never in wait(), because Verilator resumes a process in wait() at every time step.
   string case_request = "";
   int    cases_started = 0;
   int    cases_done = 0;
@@ -445,7 +446,7 @@ module tb_top;
     if (call % shard_count != shard_index - 1) return;
     case_request = name;
     cases_started++;
-    wait (cases_done == cases_started);
+    while (cases_done != cases_started) @(cases_done);
   endtask
 
   // Read the shard of this run
@@ -493,7 +494,7 @@ module tb_top;
     int seen; \
     seen = 0; \
     forever begin \
-      wait (cases_started != seen); \
+      while (cases_started == seen) @(cases_started); \
       seen = cases_started; \
       if (case_request == `"task_name`") begin \
         task_name(); \
