@@ -90,11 +90,12 @@ KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
 # Optimization levels of every Verilator build. They come from these alone, as a -O in the C flags
 # would override them. OPT_FAST also builds the plant, the models and the DPI code. At -O1 the
-# large test processes of the top level compile about four times faster than at -O2, and the
-# cases compared ran no slower. The DPWM, compensator and sampling benches run 12 to 22% longer
-# at -O1, which their builds about make up. The slow files hold code that runs once, among it the
-# coverage table of about 12,700 points in one function, which took over 360 s of CPU at -O1 and
-# 13 s at -O0.
+# large test processes of the top level compile about four times faster than at -O2. The files
+# of the top level's clocked processes run about 8% faster at -O2, but take nearly three times
+# the CPU to compile, so a CI run gains about nothing. The DPWM, compensator and sampling benches
+# run 12 to 22% longer at -O1, which their builds about make up. The slow files hold code that
+# runs once, among it the coverage table of about 12,700 points in one function, which took over
+# 360 s of CPU at -O1 and 13 s at -O0.
 VOPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 VBIN = $(VERILATOR) --binary -j $(VJOBS) $(VCACHE) $(VCOVER) --timing --assert --x-assign unique --x-initial unique -Idv/model \
   -MAKEFLAGS "$(VOPT)"

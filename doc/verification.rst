@@ -282,6 +282,62 @@ within seconds of their verilation, so the cache serves the copies. Their builds
 of wall time on that load, mostly verilation, and a top-level row costs about 70 s of CPU before
 its run. ``.ci/run`` was not run whole after these changes.
 
+Simulation speed of the top level
+---------------------------------
+
+Every case of the top-level testbench runs in a process of its own that waits for its start.
+Verilator 5.052 resumes a process that waits in ``wait()`` at every time step to test its
+condition again, and with about 85 case processes that polling took most of the run time. The
+case processes and the case runner therefore block on a change of the case counts instead, in a
+loop that tests the condition first (``while (cases_started == seen) @(cases_started)``).
+
+Every case keeps its random draws and its output. The logs of ``top_regs``, ``top_latency``,
+``top_missed``, ``top_dead``, ``top_fault@1`` to ``@4``, ``top_seq@2``, ``top_seq@3``,
+``top_hiccup@2``, ``top_vin@3``, ``top_phase@3``, ``top_trn_step@1``, ``top_float_nominal`` and
+``top_models`` match those of the last CI run line for line, except the wall times, the path of
+the record file and ``models_crc``, whose expected CRC changed after that run. ``trn_step_10_50`` still deviates 101.1 mV and
+``top_float_nominal`` still ends 0.559 LSB from the floating-point compensator.
+
+The APB driver keeps its two ``wait()`` calls. With the same pattern there, a case resumed after a
+register access in another order against the plant step of that clock, so a plant call right
+after the access (a load or Vin step) moved by one clock. The figures of ``top_vin@3`` then moved
+by 0.1 mV and the Vout values in the progress lines of ``top_phase@3`` by up to 12 mV, although
+both still passed. Keep this in mind before you change how a process that drives the plant wakes
+up.
+
+The figures below were measured with ``make run-top_phase@3``, ``make run-top_trn_step@1`` and
+``make run-top_float_nominal`` on the eight-core machine under a load average of 15 to 29, so the wall
+times compare only side by side. The "before" binary is the one of the last CI run.
+
+==========================================  ===============================  ===============================
+Run                                         Before                           After
+==========================================  ===============================  ===============================
+``top_phase@3`` (the longest shard)         387.2 s CPU in the CI run        206.8 s CPU
+``top_trn_step@1``                          194.3 s CPU in the CI run        112.1 s CPU
+``top_float_nominal``                       133.9 s CPU in the CI run        80.0 s CPU
+First 300,000 clocks of ``trn_step_10_50``  47.7 s CPU                       17.2 s CPU
+==========================================  ===============================  ===============================
+
+The build that also changed the APB driver ran ``top_trn_step@1`` in 104.2 s of CPU and 415 s of
+wall time, while the binary of the CI run took 254.1 s of CPU and 985 s beside it. It ran the
+300,000 clocks in 16.9 s of CPU, and the profile and the -O2 comparison below were taken on it. A
+perf profile of those clocks put 36% of the samples in the resumed case processes and the trigger
+scheduler before the change and 4% after it. After it, 68% of the samples fall in the clocked
+processes of the design and the testbench, 15% in the assertion checks (``assertCtlGet`` and the
+sampling of concurrent assertions), 2% in the plant and its DPI calls and 0.4% in the delay
+scheduler that drives the clock. The clock generator and the plant were therefore left as they are.
+Compiling the ten generated files that hold the clocked processes at -O2 instead of -O1 made
+``top_trn_step@1`` run in 116.7 s of CPU against 126.2 s side by side, with the same log, and cost
+442 s of CPU against 163 s for those files. The gain over a CI run about equals the longer build,
+and the files cannot be named ahead of verilation, so the levels of ``VOPT`` stay as they are. The
+top-level build generates about the same C++ as before (97 MB in 117 files against 118), and it
+took 28.7 minutes of wall time and 20.3 minutes of CPU with ``VJOBS=2`` under that load.
+
+A list schedule of the part times of the last CI run over six jobs, in the order that
+``make test`` starts them, ends within 1% of the total divided by six, and a longest-first order of
+every part does no better, so ``FIRST_PARTS`` and the shard counts stay as they are.
+``.ci/run`` was not run whole after this change.
+
 Coverage
 --------
 
