@@ -453,7 +453,7 @@ Word  Address  Name          Reset
 9     0x144    SMP_BLANK     0x10281804
 10    0x148    SMP_GRID      0x015F0032
 11    0x14C    SMP_FILTER    0x08030020
-12    0x150    SMP_STUCK     0x04001010
+12    0x150    SMP_STUCK     0x41001010
 13    0x154    SMP_STUCK_ON  0x100F0140
 14    0x180    CMP_CTRL      0x05DC0000
 15    0x184    CMP_VREF      0x000BB800
@@ -537,7 +537,8 @@ SMP_FILTER    19:16    ESCAPE        3           ``sample.escape_run``
 SMP_FILTER    27:24    TAINT_WARN    8           ``sample.taint_warn_run``
 SMP_STUCK     7:0      RAIL_RUN      16          ``sample.rail_run``
 SMP_STUCK     15:8     IPH_RUN       16          ``sample.iph_stuck_run``
-SMP_STUCK     27:16    VOUT_SPAN     1024        ``sample.vout_stuck_span``
+SMP_STUCK     27:16    VOUT_SPAN     256         ``sample.vout_stuck_span``
+SMP_STUCK     31:28    VOUT_RUN      4           ``sample.vout_stuck_run``
 SMP_STUCK_ON  11:0     IPH_ON        320         ``sample.iph_stuck_on``
 SMP_STUCK_ON  19:16    TEMP_EVERY    15          ``sample.temp_every``
 SMP_STUCK_ON  31:24    VOUT_MARGIN   16          ``sample.vout_margin``

@@ -83,6 +83,7 @@ void qd_sample_duty(qd_sample_t *state, int duty) {
     state->tracking_empty = 0;
     state->duty_low = duty;
     state->duty_high = duty;
+    state->duty_start = duty;
   }
   if (duty < state->duty_low) state->duty_low = duty;
   if (duty > state->duty_high) state->duty_high = duty;
@@ -165,10 +166,19 @@ static void track_stuck(qd_sample_t *state, const qd_sample_cfg_t *cfg, int code
     state->tracking_empty = !state->duty_seen;
     state->duty_low = state->duty_latest;
     state->duty_high = state->duty_latest;
+    state->duty_start = state->duty_latest;
+    state->hold_count = 0;
     state->span_flag = 0;
-  } else if (cfg->vout_stuck_span != 0 && !state->tracking_empty &&
-             state->duty_high - state->duty_low > cfg->vout_stuck_span) {
-    state->span_flag = 1;
+  } else {
+    int rise = state->duty_high - state->duty_start;
+    int fall = state->duty_start - state->duty_low;
+    int travelled = cfg->vout_stuck_span != 0 &&
+                    (rise > cfg->vout_stuck_span || fall > cfg->vout_stuck_span);
+
+    /* the hold count takes this sample in and saturates at 127 */
+    if (state->hold_count < 127) state->hold_count++;
+    if (!state->tracking_empty && travelled && state->hold_count >= 8 * cfg->vout_stuck_run)
+      state->span_flag = 1;
   }
 }
 
@@ -731,7 +741,7 @@ void qd_dpi_sample_reset(int instance) {
 }
 
 void qd_dpi_sample_config(int instance, int slew_limit, int escape_run, int taint_warn_run,
-                          int rail_run, int vout_stuck_span) {
+                          int rail_run, int vout_stuck_span, int vout_stuck_run) {
   qd_sample_cfg_t *cfg = &sample_cfg[sample_index(instance)];
 
   cfg->slew_limit = slew_limit;
@@ -739,6 +749,7 @@ void qd_dpi_sample_config(int instance, int slew_limit, int escape_run, int tain
   cfg->taint_warn_run = taint_warn_run;
   cfg->rail_run = rail_run;
   cfg->vout_stuck_span = vout_stuck_span;
+  cfg->vout_stuck_run = vout_stuck_run;
 }
 
 void qd_dpi_sample_duty(int instance, int duty) {

@@ -27,7 +27,8 @@ static qd_sample_cfg_t default_sample_cfg(void) {
   cfg.escape_run = 3;
   cfg.taint_warn_run = 8;
   cfg.rail_run = 16;
-  cfg.vout_stuck_span = 1024;
+  cfg.vout_stuck_span = 256;
+  cfg.vout_stuck_run = 4;
   return cfg;
 }
 
@@ -219,14 +220,36 @@ static void test_stuck(void) {
   }
   CHECK_EQ("steady code no stuck", result.vout_stuck, 0);
 
-  /* duty moves by more than the span while the code stays */
-  for (n = 0; n < 20; n++) {
+  /* duty moves past the span at the fourth sample, but the code must hold for 32 */
+  result = qd_sample_vout(&state, &cfg, 1, 2999, 0, 6);
+  for (n = 1; n <= 32; n++) {
     qd_sample_duty(&state, 20000 + 100 * n);
-    result = qd_sample_vout(&state, &cfg, 1, 3000, 0, 6);
+    result = qd_sample_vout(&state, &cfg, 1, 2999, 0, 6);
+    if (n == 31) CHECK_EQ("span passed, 31 held", result.vout_stuck, 0);
   }
-  CHECK_EQ("span trips", result.vout_stuck, 1);
+  CHECK_EQ("span passed, 32 held", result.vout_stuck, 1);
+  qd_sample_duty(&state, 20000);
   result = qd_sample_vout(&state, &cfg, 1, 3001, 0, 6);
   CHECK_EQ("code change clears", result.vout_stuck, 0);
+
+  /* a swing of twice the span that returns to its start is no travel one way */
+  for (n = 1; n <= 64; n++) {
+    qd_sample_duty(&state, 20000 + ((n % 8) < 4 ? 200 : -200));
+    result = qd_sample_vout(&state, &cfg, 1, 3001, 0, 6);
+  }
+  CHECK_EQ("swing both ways", result.vout_stuck, 0);
+  qd_sample_duty(&state, 19000);
+  result = qd_sample_vout(&state, &cfg, 1, 3001, 0, 6);
+  CHECK_EQ("fall past the span", result.vout_stuck, 1);
+
+  /* a hold count of 0 leaves the span alone */
+  cfg.vout_stuck_run = 0;
+  qd_sample_duty(&state, 20000);
+  result = qd_sample_vout(&state, &cfg, 1, 3002, 0, 6);
+  qd_sample_duty(&state, 20300);
+  result = qd_sample_vout(&state, &cfg, 1, 3002, 0, 6);
+  CHECK_EQ("run 0, first held code", result.vout_stuck, 1);
+  cfg.vout_stuck_run = 4;
 
   /* rail run of 16 untainted codes, with tainted samples in between */
   qd_sample_reset(&state);
@@ -253,9 +276,11 @@ static void test_stuck(void) {
   qd_sample_duty(&state, 60000);
   result = qd_sample_vout(&state, &cfg, 1, 3000, 0, 6);
   CHECK_EQ("span 0 disabled", result.vout_stuck, 0);
-  cfg.vout_stuck_span = 1024;
+  cfg.vout_stuck_span = 256;
+  cfg.vout_stuck_run = 0;
   result = qd_sample_vout(&state, &cfg, 1, 3000, 0, 6);
-  CHECK_EQ("span over 1024 trips", result.vout_stuck, 1);
+  CHECK_EQ("span over 256 trips", result.vout_stuck, 1);
+  cfg.vout_stuck_run = 4;
 
   /* taint_warn_run 0 warns on every tainted sample */
   cfg.taint_warn_run = 0;

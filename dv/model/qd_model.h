@@ -60,6 +60,7 @@ typedef struct {
   int taint_warn_run;
   int rail_run;
   int vout_stuck_span;
+  int vout_stuck_run;
 } qd_sample_cfg_t;
 
 typedef enum {
@@ -109,6 +110,8 @@ typedef struct {
   int duty_latest;
   int duty_low;
   int duty_high;
+  int duty_start;
+  int hold_count;
   int span_flag;
   int band_low;
   int band_high;
@@ -891,7 +894,7 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in);
 /* Sample */
 void qd_dpi_sample_reset(int instance);
 void qd_dpi_sample_config(int instance, int slew_limit, int escape_run, int taint_warn_run,
-                          int rail_run, int vout_stuck_span);
+                          int rail_run, int vout_stuck_span, int vout_stuck_run);
 void qd_dpi_sample_duty(int instance, int duty);
 void qd_dpi_sample_band(int instance, int vref, int margin);
 /* Returns code | substituted << 12 | missing << 13 | periodic << 14 | kind << 16 */

@@ -11,7 +11,8 @@ import "DPI-C" function void qd_dpi_sample_config(
   input int escape_run,
   input int taint_warn_run,
   input int rail_run,
-  input int vout_stuck_span
+  input int vout_stuck_span,
+  input int vout_stuck_run
 );
 import "DPI-C" function void qd_dpi_sample_duty(
   input int unit_index,

@@ -237,7 +237,7 @@ module tb_top_obs_sample
       end
       qd_dpi_sample_config(Instance, int'(cfg_sample_i.slew_limit), int'(cfg_sample_i.escape_run),
                            int'(cfg_sample_i.taint_warn_run), int'(cfg_sample_i.rail_run),
-                           int'(cfg_sample_i.vout_stuck_span));
+                           int'(cfg_sample_i.vout_stuck_span), int'(cfg_sample_i.vout_stuck_run));
       if (sample_check) compare();
 
       // Inverter strobe edges detected from the pin history

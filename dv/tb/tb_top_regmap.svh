@@ -23,7 +23,7 @@ config_word_t config_words[NumConfigWords] = '{
     '{"SMP_BLANK", 12'h144, 32'h1028_1804, 32'hFFFF_FFFF},
     '{"SMP_GRID", 12'h148, 32'h015F_0032, 32'h017F_7F7F},
     '{"SMP_FILTER", 12'h14C, 32'h0803_0020, 32'h0F0F_0FFF},
-    '{"SMP_STUCK", 12'h150, 32'h0400_1010, 32'h0FFF_FFFF},
+    '{"SMP_STUCK", 12'h150, 32'h4100_1010, 32'hFFFF_FFFF},
     '{"SMP_STUCK_ON", 12'h154, 32'h100F_0140, 32'hFF0F_0FFF},
     '{"CMP_CTRL", 12'h180, 32'h05DC_0000, 32'h0FFF_0001},
     '{"CMP_VREF", 12'h184, 32'h000B_B800, 32'h000F_FFFF},
@@ -186,6 +186,7 @@ function automatic qd_cfg_t words_to_cfg(logic [31:0] w[NumConfigWords]);
   cfg.sample.rail_run = w[12][7:0];
   cfg.sample.iph_stuck_run = w[12][15:8];
   cfg.sample.vout_stuck_span = w[12][27:16];
+  cfg.sample.vout_stuck_run = w[12][31:28];
   cfg.sample.iph_stuck_on = w[13][11:0];
   cfg.sample.temp_every = w[13][19:16];
   cfg.sample.vout_margin = w[13][31:24];

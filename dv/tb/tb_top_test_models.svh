@@ -1,7 +1,7 @@
 // Testbench model checks against the plant, with the open-loop stand-in
 
 // CRC of the reset set, as zlib computes it over the same bytes
-localparam logic [31:0] ResetSetCrc = 32'h147D_1637;
+localparam logic [31:0] ResetSetCrc = 32'h37A7_56AD;
 
 // Configuration words at their reset values
 function automatic void reset_words(output logic [31:0] words[NumConfigWords]);

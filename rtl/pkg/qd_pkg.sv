@@ -237,6 +237,7 @@ package qd_pkg;
     logic [7:0]           rail_run;
     logic [7:0]           iph_stuck_run;
     logic [11:0]          vout_stuck_span;
+    logic [3:0]           vout_stuck_run;
     min_time_t            iph_stuck_on;
     logic [3:0]           temp_every;
     logic [7:0]           vout_margin;

@@ -159,6 +159,7 @@ module qd_regs_cfg
   assign cfg_o.sample.rail_run         = active_q[CfgSmpStuck][7:0];
   assign cfg_o.sample.iph_stuck_run    = active_q[CfgSmpStuck][15:8];
   assign cfg_o.sample.vout_stuck_span  = active_q[CfgSmpStuck][27:16];
+  assign cfg_o.sample.vout_stuck_run   = active_q[CfgSmpStuck][31:28];
   assign cfg_o.sample.iph_stuck_on     = active_q[CfgSmpStuckOn][11:0];
   assign cfg_o.sample.temp_every       = active_q[CfgSmpStuckOn][19:16];
   assign cfg_o.sample.vout_margin      = active_q[CfgSmpStuckOn][31:24];

@@ -106,7 +106,7 @@ package qd_regs_pkg;
       '{addr: 12'h144, mask: 32'hFFFFFFFF, reset: 32'h10281804},
       '{addr: 12'h148, mask: 32'h017F7F7F, reset: 32'h015F0032},
       '{addr: 12'h14C, mask: 32'h0F0F0FFF, reset: 32'h08030020},
-      '{addr: 12'h150, mask: 32'h0FFFFFFF, reset: 32'h04001010},
+      '{addr: 12'h150, mask: 32'hFFFFFFFF, reset: 32'h41001010},
       '{addr: 12'h154, mask: 32'hFF0F0FFF, reset: 32'h100F0140},
       '{addr: 12'h180, mask: 32'h0FFF0001, reset: 32'h05DC0000},
       '{addr: 12'h184, mask: 32'h000FFFFF, reset: 32'h000BB800},

@@ -132,6 +132,7 @@ module qd_sample
       .escape_run_i    (cfg_sample_i.escape_run),
       .rail_run_i      (cfg_sample_i.rail_run),
       .stuck_span_i    (cfg_sample_i.vout_stuck_span),
+      .stuck_run_i     (cfg_sample_i.vout_stuck_run),
       .vref_i          (vref_i),
       .stuck_margin_i  (cfg_sample_i.vout_margin),
       .taint_warn_run_i(cfg_sample_i.taint_warn_run),

@@ -15,6 +15,7 @@ module qd_sample_vcheck
     input  duty_t             duty_i,
     input  logic       [ 7:0] rail_run_i,
     input  logic       [11:0] stuck_span_i,
+    input  logic       [ 3:0] stuck_run_i,
     input  ref_t              vref_i,
     input  logic       [ 7:0] stuck_margin_i,
     input  logic       [ 3:0] taint_warn_run_i,
@@ -28,6 +29,8 @@ module qd_sample_vcheck
   localparam int unsigned TaintW = 5;
   localparam logic [VoutCodeW-1:0] CodeMax = '1;
   localparam int unsigned BoundW = RefW + 1;
+  localparam int unsigned HoldW = 7;
+  localparam int unsigned HoldUnitShift = 3;
 
   logic                        clean;
   logic                        tainted;
@@ -41,6 +44,13 @@ module qd_sample_vcheck
   duty_t                       fold_max;
   duty_t                       restart_min;
   duty_t                       restart_max;
+  duty_t                       fold_start;
+  duty_t                       restart_start;
+  duty_t                       rise;
+  duty_t                       fall;
+  logic       [     HoldW-1:0] hold_needed;
+  logic                        hold_reached;
+  logic                        travelled;
 
   logic       [     RailW-1:0] rail_count_q;
   logic                        rail_flag_q;
@@ -51,6 +61,8 @@ module qd_sample_vcheck
   logic                        restart_valid;
   duty_t                       duty_min_q;
   duty_t                       duty_max_q;
+  duty_t                       duty_start_q;
+  logic       [     HoldW-1:0] hold_count_q;
   vout_code_t                  code_last_q;
   logic                        code_seen_q;
   logic                        span_flag_q;
@@ -84,49 +96,70 @@ module qd_sample_vcheck
     fold_valid  = track_q;
     fold_min    = duty_min_q;
     fold_max    = duty_max_q;
+    fold_start  = duty_start_q;
     restart_valid = duty_seen_q;
     restart_min = duty_last_q;
     restart_max = duty_last_q;
+    restart_start = duty_last_q;
     if (duty_valid_i) begin
       fold_valid    = 1'b1;
       fold_min      = (!track_q || (duty_i < duty_min_q)) ? duty_i : duty_min_q;
       fold_max      = (!track_q || (duty_i > duty_max_q)) ? duty_i : duty_max_q;
+      fold_start    = track_q ? duty_start_q : duty_i;
       restart_valid = 1'b1;
       restart_min   = (!duty_seen_q || (duty_i < duty_last_q)) ? duty_i : duty_last_q;
       restart_max   = (!duty_seen_q || (duty_i > duty_last_q)) ? duty_i : duty_last_q;
+      restart_start = duty_seen_q ? duty_last_q : duty_i;
     end
   end
+
+  // Measure the travel of u from its start in each direction
+  assign rise = duty_max_q - duty_start_q;
+  assign fall = duty_start_q - duty_min_q;
+  assign travelled = (stuck_span_i != '0) &&
+      ((rise > {4'b0000, stuck_span_i}) || (fall > {4'b0000, stuck_span_i}));
+
+  // Count the held code in units of eight clean samples
+  assign hold_needed = {stuck_run_i, {HoldUnitShift{1'b0}}};
+  assign hold_reached = ({1'b0, hold_count_q} + (HoldW + 1)'(1)) >= {1'b0, hold_needed};
 
   // Track the duty span since the code last changed or sat in the band
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      duty_seen_q <= 1'b0;
-      duty_last_q <= '0;
-      track_q     <= 1'b0;
-      duty_min_q  <= '0;
-      duty_max_q  <= '0;
-      code_last_q <= '0;
-      code_seen_q <= 1'b0;
-      span_flag_q <= 1'b0;
+      duty_seen_q  <= 1'b0;
+      duty_last_q  <= '0;
+      track_q      <= 1'b0;
+      duty_min_q   <= '0;
+      duty_max_q   <= '0;
+      duty_start_q <= '0;
+      hold_count_q <= '0;
+      code_last_q  <= '0;
+      code_seen_q  <= 1'b0;
+      span_flag_q  <= 1'b0;
     end else begin
       if (duty_valid_i) begin
         duty_seen_q <= 1'b1;
         duty_last_q <= duty_i;
       end
       if (clean && (changed || !away)) begin
-        track_q     <= restart_valid;
-        duty_min_q  <= restart_min;
-        duty_max_q  <= restart_max;
-        code_last_q <= code_i;
-        code_seen_q <= 1'b1;
-        span_flag_q <= 1'b0;
+        track_q      <= restart_valid;
+        duty_min_q   <= restart_min;
+        duty_max_q   <= restart_max;
+        duty_start_q <= restart_start;
+        hold_count_q <= '0;
+        code_last_q  <= code_i;
+        code_seen_q  <= 1'b1;
+        span_flag_q  <= 1'b0;
       end else begin
         track_q    <= fold_valid;
         duty_min_q <= fold_min;
         duty_max_q <= fold_max;
+        duty_start_q <= fold_start;
         if (clean) begin
-          span_flag_q <= track_q && (stuck_span_i != '0) &&
-              ((duty_max_q - duty_min_q) > {4'b0000, stuck_span_i});
+          if (hold_count_q != '1) begin
+            hold_count_q <= hold_count_q + HoldW'(1);
+          end
+          span_flag_q <= track_q && travelled && hold_reached;
         end
       end
     end
@@ -176,5 +209,7 @@ module qd_sample_vcheck
   assign taint_run_o = taint_delay_q[AlignDelay-1];
 
   `QD_ASSERT_KNOWN(StuckKnown_A, stuck_o)
+  `QD_ASSERT(SpanStartInside_A,
+             !track_q || ((duty_min_q <= duty_start_q) && (duty_start_q <= duty_max_q)))
 
 endmodule

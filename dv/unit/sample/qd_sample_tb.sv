@@ -669,7 +669,7 @@ module qd_sample_tb;
     qd_dpi_sample_reset(0);
     qd_dpi_sample_config(0, int'(cfg_sample.slew_limit), int'(cfg_sample.escape_run),
                          int'(cfg_sample.taint_warn_run), int'(cfg_sample.rail_run),
-                         int'(cfg_sample.vout_stuck_span));
+                         int'(cfg_sample.vout_stuck_span), int'(cfg_sample.vout_stuck_run));
     clock_now = 0;
     period_count = 0;
     dither_offset = 0;
@@ -1688,7 +1688,8 @@ module qd_sample_tb;
     cfg_sample.taint_warn_run <= 4'd8;
     cfg_sample.rail_run <= 8'd16;
     cfg_sample.iph_stuck_run <= 8'd16;
-    cfg_sample.vout_stuck_span <= 12'd1024;
+    cfg_sample.vout_stuck_span <= 12'd256;
+    cfg_sample.vout_stuck_run <= 4'd4;
     cfg_sample.iph_stuck_on <= 12'd320;
     cfg_sample.temp_every <= 4'd15;
     cfg_sample.vout_margin <= 8'd16;
@@ -1962,6 +1963,35 @@ module qd_sample_tb;
     end_test(
         seen_mid > 0 && seen_rail > seen_outside && seen_band == 0 && seen_outside > 0 &&
              stuck_seen == seen_mid + seen_rail);
+  endtask
+
+  // A code outside the band that steps every 24 samples while u climbs 60 a sample is a
+  // healthy output, one that steps every 48 samples is stuck by the hold count of 32
+  task automatic test_stuck_hold();
+    int seen_short;
+    int seen_long;
+    begin_test("stuck_hold");
+    default_settings();
+    ripple_amp = 0.0;
+    noise_amp = 0.0;
+    duty_step = 60;
+    level_start = 3100.25;
+    ramp_per_period = 0.5;
+    run_periods(40);
+    seen_short = stuck_seen;
+    $display("  code held 24 samples: stuck flag high in %0d clocks", seen_short);
+    ramp_per_period = 0.25;
+    run_periods(40);
+    seen_long = stuck_seen - seen_short;
+    $display("  code held 48 samples: stuck flag high in %0d clocks", seen_long);
+
+    // without a hold count the span alone decides
+    cfg_sample.vout_stuck_run <= '0;
+    ramp_per_period = 0.5;
+    run_periods(20);
+    $display("  code held 24 samples, no hold count: stuck flag high in %0d clocks",
+             stuck_seen - seen_short - seen_long);
+    end_test(seen_short == 0 && seen_long > 0 && stuck_seen > seen_short + seen_long);
   endtask
 
   // Missing and late conversions are substituted on time
@@ -2275,6 +2305,7 @@ module qd_sample_tb;
     if (only == "all" || only == "slew") test_slew();
     if (only == "all" || only == "steady") test_steady();
     if (only == "all" || only == "stuck") test_stuck();
+    if (only == "all" || only == "stuck_hold") test_stuck_hold();
     if (only == "all" || only == "missing") test_missing();
     if (only == "all" || only == "vin_sweep") test_vin_sweep();
     if (only == "all" || only == "reset") test_reset();
