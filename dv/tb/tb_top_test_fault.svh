@@ -1325,6 +1325,20 @@ task automatic fault_iph_stuck();
   case_end();
 endtask
 
+// Print the loop under a frozen Vout code every master period with +STUCK_TRACE
+bit stuck_trace_on = 1'b0;
+longint stuck_trace_next = 0;
+initial stuck_trace_on = $test$plusargs("STUCK_TRACE");
+
+function automatic void stuck_trace(longint from);
+  if (!stuck_trace_on || cycle < stuck_trace_next) return;
+  stuck_trace_next = cycle + 1200;
+  $display("  trace %8.2f us: vref %.2f codes, code %0d, Vout %.4f V, u %0d, duty word %0d, stuck %b, events %0d",
+           real'(cycle - from) / real'(ClocksPerUs), real'(u_dut.seq_ctrl.vref) / 256.0,
+           sample_last_code, vout_volts, comp_last_duty, comp_last_word, u_dut.adc_fault.vout_stuck,
+           fault_events.size());
+endfunction
+
 // A noiseless steady run of 2 ms shows no ADC fault, and a Vout code stuck at mid-scale
 // while the duty moves trips
 task automatic fault_adc_steady();
@@ -1357,7 +1371,10 @@ task automatic fault_adc_steady();
   commit_and_wait("reference step under a stuck code");
   stepped_at = regs_commit_at;
   limit = cycle + 1000 * ClocksPerUs;
-  while (events_of('{FaultAdcVout}) == 0 && cycle < limit) clocks(10);
+  while (events_of('{FaultAdcVout}) == 0 && cycle < limit) begin
+    clocks(10);
+    stuck_trace(stepped_at);
+  end
   u_vout_adc.stuck_en = 1'b0;
   $display("  Vout code stuck at %0d: %0d events, first %s", code, fault_events.size(),
            fault_events.size() > 0 ? fault_events[0].code.name() : "none");
