@@ -253,13 +253,17 @@ proofs and the review of the code.
      - high
      - The span counts only while the code lies more than ``SMP_STUCK_ON.VOUT_MARGIN`` codes
        from the reference in use, where a healthy loop must be correcting an error and so changes
-       the code. A rule that needs the duty at a clamp was tried and dropped, because an
+       the code. The code must also hold for ``SMP_STUCK.VOUT_RUN`` x 8 clean samples, and u
+       must move from its value at the last change by more than the span in one direction, so
+       the few held samples at the turning point of an undershoot and a swing of u both ways do
+       not count. A rule that needs the duty at a clamp was tried and dropped, because an
        overcurrent trips before the duty winds up when the converter is stuck. A code frozen
        inside the band is found only when the reference moves.
      - ``fault_faulted_phase`` and ``fault_vin_dip`` (no stuck trip while Vout is regulated,
-       both still fail for other causes in the known issues), ``fault_adc_steady`` (code frozen
-       under a reference step of 100 codes tripped in 20.6 us, and in 151.41 us against its limit of 100 us since the last landing, a known issue), sample unit bench ``stuck`` (edge
-       of the band and one code past it).
+       and ``fault_vin_dip`` still fails for another cause in the known issues),
+       ``fault_adc_steady`` (code frozen under a reference step of 100 codes, found 36.41 us after the step), sample
+       unit bench ``stuck`` (edge of the band and one code past it) and ``stuck_hold`` (a code
+       that steps every 24 samples while u climbs is not stuck, one that steps every 48 is).
    * - 24
      - At light load the soft start in diode emulation lifts a prebias above the target, and it
        ends at a duty far below Vout over Vin, so leaving diode emulation sinks current and trips

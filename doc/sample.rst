@@ -337,10 +337,12 @@ duty moves, for example through a Vin dip or after a phase-off, because moving t
 loop keeps the code at the reference. The Vout span rule therefore judges only codes that lie
 outside a band of ``vout_margin`` codes around the reference. There the loop has an error that it
 must be correcting, so a healthy output changes its code before the duty has moved far, and a code
-that stays put while the duty travels is a converter that no longer follows the output. Tainted and
+that stays put for many samples while the duty travels one way is a converter that no longer
+follows the output. Tainted and
 missing samples neither count toward nor reset any of the runs below. A value of 0 in
-``rail_run``, ``iph_stuck_run`` or ``vout_stuck_span`` disables its rule. A ``taint_warn_run`` of 0 raises the warning on every
-tainted sample. The duty tracking is empty until the first duty word after reset arrives (a restart before it
+``rail_run``, ``iph_stuck_run`` or ``vout_stuck_span`` disables its rule, and a
+``vout_stuck_run`` of 0 leaves the span rule without a hold count. A ``taint_warn_run`` of 0
+raises the warning on every tainted sample. The duty tracking is empty until the first duty word after reset arrives (a restart before it
 leaves the tracking empty, and the first word then starts it), and an empty tracking never sets the
 flag. The first untainted received Vout code counts as a change.
 
@@ -351,13 +353,17 @@ Rail run                   Per ADC (Vout, each current ADC, and each auxiliary c
                            count of consecutive untainted received codes at either rail (0 or
                            full scale). The flag is set while the count is at least
                            ``rail_run``. A code off the rail clears the count
-``vout_stuck`` (span)      The unit tracks the lowest and highest compensator output u received on
-                           ``duty_i`` since the Vout code last changed or was last inside the
-                           band. An untainted Vout code that differs from the last one, or that
-                           lies inside the band, restarts the tracking from the latest duty word
-                           and clears the flag. An equal code outside the band sets the flag
-                           when the highest minus the lowest duty is more than
-                           ``vout_stuck_span``
+``vout_stuck`` (span)      The unit tracks the compensator output u received on ``duty_i``
+                           since the Vout code last changed or was last inside the band: its
+                           value at the restart (the start), its lowest and highest values, and
+                           the hold count of untainted received codes equal to the last one.
+                           An untainted Vout code that differs from the last one, or that lies
+                           inside the band, restarts the tracking from the latest duty word,
+                           clears the hold count and clears the flag. An equal code outside the
+                           band increments the hold count (which saturates at 127) and sets the
+                           flag when the count is at least ``8 vout_stuck_run`` and either the
+                           highest u minus the start or the start minus the lowest u is more
+                           than ``vout_stuck_span``
 ``iph_stuck`` (flat)       Per phase, counted at each ``phase_current_o`` with both flags clear.
                            The period is flat when every untainted code that ADC k delivered
                            since the last counted peak of phase k, this peak included, equals
@@ -389,16 +395,23 @@ bits) and ``vout_margin`` are those of clock 0 of the sample. With a margin of 0
 reference itself is inside. The reset margin of 16 codes (64 mV) is a little wider than the 0.5%
 that a regulated 12 V output holds.
 
-A code stuck outside the band is detected once the loop has moved the duty by more than
-``vout_stuck_span`` in its attempt to correct the error, which takes the time the compensator
-needs for that duty change. With the reset span and compensator coefficients of the top-level
-testbench, a code frozen at 12 V under a reference step to 12.4 V trips 151.41 us after the step,
-and the testbench allows 100 us (``fault_adc_steady``, a known issue). At the turning point of an
-undershoot the code of a healthy output can also hold for a few samples while u travels fast, so
-a faster compensator bank needs a sample count in this rule as well. A code that freezes
-inside the band is not detected while the reference stays put, because the loop then sees no
-error and the duty does not move. It is detected as soon as the reference (a margin step or
-tracking) moves the band off the frozen code by more than the margin.
+A code stuck outside the band is detected once it has held for ``8 vout_stuck_run`` samples and
+the loop has moved u by more than ``vout_stuck_span`` in one direction in its attempt to correct
+the error. The span sets how far the loop may push the output blind, about
+``vout_stuck_span x 48 / 65536`` V at the nominal input (0.19 V with the reset span of 256). It is
+small because ``qd_seq`` slews a reference step at every clean sample, so u only follows the
+reference (about 11 LSB per us at 1.5 codes per us) and then moves by the integral term alone.
+The hold count keeps the rule away from the turning point of an undershoot, where the code of a
+healthy output can hold for a few samples while u travels fast. The reset count is 32 samples
+(6.7 us).
+
+With the reset values and the compensator coefficients of the top-level testbench, a code frozen
+at 12 V under a reference step to 12.4 V trips 36.41 us after the step, and the testbench allows
+100 us (``fault_adc_steady`` of ``make run-top_fault_long@1``). The band leaves the frozen code
+about 12 us after the step, with u near 16,715, and u passes the span at about 16,971. A code
+that freezes inside the band is not detected while the reference stays put, because the loop
+then sees no error and the duty does not move. It is detected as soon as the reference (a margin
+step or tracking) moves the band off the frozen code by more than the margin.
 
 ``vout_stuck`` is the rail flag or the span flag of the Vout ADC, ``iph_stuck[k]`` the rail flag
 or the flat flag of ADC k, and ``aux_stuck`` the rail flag of either auxiliary channel. The span

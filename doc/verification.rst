@@ -1195,10 +1195,9 @@ loopsteady               duty code 16,431 against 16,426.35 (4.65, limit 2); mea
 The cases below were run once each with ``+CASE`` on seed 1 from the top-level binary, four at a
 time on a heavily shared machine. The first five ran after the plant fix of the voltage induced in
 an open winding with shorted turns and with the test changes of this table, and ``fault_vin_dip``
-and the first ``fault_adc_steady`` ran before them, which neither case uses. ``float_full`` was
-replayed by ``comp_response.py --compare`` as ``make run-top_float_full`` does it. The first
-``fault_adc_steady`` run used the loop expectations generated from the compensator redesign (bank 0
-with b0 609277), which the suite does not use yet, and the second the committed ones.
+ran before them, which it does not use. ``float_full`` was replayed by ``comp_response.py
+--compare`` as ``make run-top_float_full`` does it. ``fault_adc_steady`` ran later, with the hold
+count of the Vout span rule, under ``make run-top_fault_long@1``.
 
 =======================  ==========================================================  ======  =========
 Case                     Figure                                                      Result  Wall time
@@ -1218,9 +1217,7 @@ seq_start_full_load      60 A from 12 V: overcurrent hiccups of phases 4, 2 and 
 fault_vin_dip            duty word at its clamp 27.7 us into the dip, FaultUv        fail    9.7 min
                          warning, overcurrent latch of phase 1, Vout not back
                          within 1% in 100 us; the dip to 10 V trips
-fault_adc_steady         2 ms noiseless with no event; the code frozen at 2998       fail    24.7 min
-                         under the reference step gives an overcurrent hiccup
-                         29.83 us after the step and no Vout ADC latch
-fault_adc_steady         with the committed coefficients, after the plant fix: the   fail    6.5 min
-                         Vout ADC latch 151.41 us after the step (limit 100 us)
+fault_adc_steady         2 ms noiseless with no event; the code frozen at 2998       pass    21.0 min
+                         under the reference step latches the Vout ADC fault 36.41
+                         us after the step (limit 100 us)
 =======================  ==========================================================  ======  =========

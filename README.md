@@ -191,16 +191,8 @@ Open cases, all kept in `dv/known_issues.txt`:
   release slower with the unit (23.3 us) than without it (17.3 us, `trn_step_10_50` with
   `+TRN_OFF`), as the transient document explains under Release recovery.
   The expectation FSM now agrees with the restart ramp starts of that case.
-- Protection: a Vout code frozen under a reference step of 100 codes is found 151.41 us after
-  the step, against 100 us (`fault_adc_steady`). The reference slews at every clean sample, so
-  the compensator moves u only by its response to the error and its small integral gain, which
-  passes the span of 1,024 late. With the faster banks above the loop instead drove the blind
-  output into a cycle-by-cycle overcurrent hiccup 29.83 us after the step, and the span rule
-  latched falsely at the turning point of the undershoot after the phase-off of
-  `fault_faulted_phase`, where the code holds for a few samples while u travels more than 1,024.
-  The span rule therefore needs a sample count as well before a faster bank can be used. In
-  `fault_vin_dip` the duty word reaches its clamp 17.7 us into the fall to 16.5 V, but Vout falls
-  to 9.835 V and is not back within 1% within 100 us.
+- Protection: in `fault_vin_dip` the duty word reaches its clamp 17.7 us into the fall to
+  16.5 V, but Vout falls to 9.835 V and is not back within 1% within 100 us.
 - Diode emulation at light load engages with no negative current beyond the comparator delay,
   but it starts at the continuous-conduction duty, which the compensator lowers by only about
   14 LSB per us, so Vout rises to 13.12 V and then falls only at the load current. On the return
