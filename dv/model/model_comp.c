@@ -83,6 +83,13 @@ int64_t qd_comp_history(int64_t acc, int64_t duty_min, int64_t duty_max) {
   return floor_shift(limited, FRACTION - HISTORY_FRACTION);
 }
 
+/* an older history value clamped to the limits of the newest one, upper limit first */
+int64_t qd_comp_history_clamp(int64_t output, int64_t duty_min, int64_t duty_max) {
+  if (output > duty_max * (1LL << HISTORY_FRACTION)) return duty_max * (1LL << HISTORY_FRACTION);
+  if (output < duty_min * (1LL << HISTORY_FRACTION)) return duty_min * (1LL << HISTORY_FRACTION);
+  return output;
+}
+
 /* a * U / 2^16 in 20 fraction bits, from the whole and the fraction part of U */
 static int64_t pole_term_split(int64_t a_whole, int64_t a_fraction, int64_t output) {
   int64_t whole = floor_shift(output, HISTORY_FRACTION);
@@ -438,6 +445,7 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
 
     comp->flight_u = qd_comp_clamp(comp->flight_y, u_min, u_max);
     comp->flight_history = qd_comp_history(comp->flight_acc, u_min, u_max);
+    comp->flight_u_min = u_min;
     comp->flight_u_max = u_max;
   }
 
@@ -505,8 +513,10 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
       comp->core.error[2] = comp->core.error[1];
       comp->core.error[1] = comp->core.error[0];
       comp->core.error[0] = comp->flight_error;
-      comp->core.output[2] = comp->core.output[1];
-      comp->core.output[1] = comp->core.output[0];
+      comp->core.output[2] = qd_comp_history_clamp(comp->core.output[1], comp->flight_u_min,
+                                                   comp->flight_u_max);
+      comp->core.output[1] = qd_comp_history_clamp(comp->core.output[0], comp->flight_u_min,
+                                                   comp->flight_u_max);
       comp->core.output[0] = comp->flight_history;
     }
     comp->in_flight = 0;

@@ -407,6 +407,7 @@ int64_t qd_comp_accumulate(const qd_comp_core_t *core, int64_t b0, int64_t error
 int64_t qd_comp_unclamped(const qd_comp_core_t *core, int64_t b0, int64_t error);
 int64_t qd_comp_clamp(int64_t y, int64_t duty_min, int64_t duty_max);
 int64_t qd_comp_history(int64_t acc, int64_t duty_min, int64_t duty_max);
+int64_t qd_comp_history_clamp(int64_t output, int64_t duty_min, int64_t duty_max);
 int64_t qd_comp_pole_term(int64_t a, int64_t output);
 int64_t qd_comp_precompute(const qd_comp_core_t *core, const int64_t coef[6]);
 void qd_comp_rewrite(qd_comp_core_t *core, const int64_t b[4], const int64_t coef[6],
@@ -535,6 +536,7 @@ typedef struct {
   int preload_applied;
 
   qd_comp_feed_t feed;
+  int64_t flight_u_min;
   int64_t flight_u_max;
   int scale_active;
   long long scale_clock;

@@ -554,9 +554,13 @@ class FloatCompensator:
             u = float(duty_min)
         return u, err
 
-    def shift(self, u, err):
+    def shift(self, u, err, u_min, u_max):
+        """Shift the histories. The older outputs are clamped to the limits of the new one, as
+        the output history holds only values within the present limits of u."""
+        older = [u_max if value > u_max else u_min if value < u_min else value
+                 for value in self.u_hist[:2]]
         self.e_hist = [err] + self.e_hist[:2]
-        self.u_hist = [u] + self.u_hist[:2]
+        self.u_hist = [u] + older
 
     def rewrite(self, duty, error):
         """Preload to duty at a window error: the next output at that error is the duty."""
@@ -684,8 +688,9 @@ def replay(events, bank, problems):
             pending = None
         limit_vin = vin_at(accept - 4)
         ratio_vin = vin_at(accept)
-        u, err = comp.output(code, vref, dmin * limit_vin / VIN_NOMINAL,
-                             min(65535.0, dmax * limit_vin / VIN_NOMINAL))
+        u_min = dmin * limit_vin / VIN_NOMINAL
+        u_max = min(65535.0, dmax * limit_vin / VIN_NOMINAL)
+        u, err = comp.output(code, vref, u_min, u_max)
         word = min(max(u * VIN_NOMINAL / ratio_vin, dmin), dmax)
         if pending:
             comp.rewrite(*pending[1])
@@ -693,7 +698,7 @@ def replay(events, bank, problems):
             last_preload = pending[0]
             pending = None
         elif not freeze:
-            comp.shift(u, err)
+            comp.shift(u, err, u_min, u_max)
         if other:
             flagged.append(clock)
         by_tag.setdefault(tag, []).append((clock + COMP_LATENCY_SCALED - COMP_LATENCY, word, pinned))

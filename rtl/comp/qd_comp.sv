@@ -59,6 +59,8 @@ module qd_comp
   logic                       run_preloaded;
   logic                       run_busy;
   logic signed [HistoryW-1:0] history;
+  duty_t                      history_min;
+  duty_t                      history_max;
 
   vin_ratio_t                 ratio;
   duty_t                      limit_min;
@@ -174,7 +176,9 @@ module qd_comp
       .control_valid_o(control_valid),
       .control_o      (control),
       .limited_o      (input_limited_o),
-      .history_o      (history)
+      .history_o      (history),
+      .history_min_o  (history_min),
+      .history_max_o  (history_max)
   );
 
   // Scale u to the present input
@@ -209,6 +213,8 @@ module qd_comp
       .commit_duty_i   (duty_o.duty),
       .commit_error_i  (error_q),
       .commit_history_i(history),
+      .commit_min_i    (history_min),
+      .commit_max_i    (history_max),
       .product_i       (product),
       .b0_o            (b0),
       .issue_o         (run_issue),

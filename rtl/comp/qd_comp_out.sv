@@ -23,7 +23,9 @@ module qd_comp_out
     output logic                       control_valid_o,
     output duty_t                      control_o,
     output logic                       limited_o,
-    output logic signed [HistoryW-1:0] history_o
+    output logic signed [HistoryW-1:0] history_o,
+    output duty_t                      history_min_o,
+    output duty_t                      history_max_o
 );
 
   // Split of the 40-bit sum at the rounding point
@@ -61,6 +63,8 @@ module qd_comp_out
   logic                           out_preload_q;
   logic                           at_max_q;
   logic                           limited_q;
+  duty_t                          used_min_q;
+  duty_t                          used_max_q;
 
   // Add the low halves
   assign low_sum = {1'b0, sum_i[SplitW-1:0]} + {1'b0, product_i[SplitW-1:0]};
@@ -126,6 +130,8 @@ module qd_comp_out
       out_preload_q      <= 1'b0;
       at_max_q           <= 1'b0;
       limited_q          <= 1'b0;
+      used_min_q         <= '0;
+      used_max_q         <= '0;
     end else begin
       low_valid_q   <= valid_i;
       level_valid_q <= low_valid_q;
@@ -145,8 +151,10 @@ module qd_comp_out
       end
       if (level_valid_q) begin
         duty_q    <= duty_d;
-        history_q <= history_d;
-        at_max_q  <= duty_d == limit_max_i;
+        history_q  <= history_d;
+        at_max_q   <= duty_d == limit_max_i;
+        used_min_q <= limit_min_i;
+        used_max_q <= limit_max_i;
       end
       if (duty_valid_q) begin
         out_q.duty <= duty_q;
@@ -164,19 +172,18 @@ module qd_comp_out
 
   // The history value is held from clock c + 6 until the next sample, so it is valid at the commit
   assign history_o       = HistoryW'(history_q);
+  assign history_min_o   = used_min_q;
+  assign history_max_o   = used_max_q;
 
   // Keep the upper limit of each output for the flag check
 `ifndef QD_NO_ASSERT
-  duty_t max_used_q;
   duty_t out_max_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      max_used_q <= '0;
-      out_max_q  <= '0;
-    end else begin
-      if (level_valid_q) max_used_q <= limit_max_i;
-      if (duty_valid_q) out_max_q <= max_used_q;
+      out_max_q <= '0;
+    end else if (duty_valid_q) begin
+      out_max_q <= used_max_q;
     end
   end
 `endif

@@ -21,6 +21,8 @@ module qd_comp_run
     input  duty_t                      commit_duty_i,
     input  error_t                     commit_error_i,
     input  logic signed [HistoryW-1:0] commit_history_i,
+    input  duty_t                      commit_min_i,
+    input  duty_t                      commit_max_i,
     input  logic signed [ProductW-1:0] product_i,
     output coef_t                      b0_o,
     output logic                       issue_o,
@@ -40,6 +42,7 @@ module qd_comp_run
   localparam logic [SumW-1:0] RoundHalf = SumW'(1) << (CoefFracW - 1);
 
   localparam int unsigned HistoryDepth = 3;
+  localparam int unsigned ShiftedDepth = HistoryDepth - 1;
 
   typedef logic signed [HistoryW-1:0] history_t;
   typedef logic signed [ErrorW-1:0] whole_t;
@@ -100,6 +103,9 @@ module qd_comp_run
   whole_t                   rewrite_output_sat;
   logic                     rewrite_output_fits;
   acc_t                     sum_sat;
+  history_t                 history_low;
+  history_t                 history_high;
+  history_t                 history_older       [ShiftedDepth];
 
   // Select the active bank
   assign bank_coef      = bank_q ? cfg_i.bank1 : cfg_i.bank0;
@@ -296,6 +302,38 @@ module qd_comp_run
   // Saturate the history sum to 40 bits
   assign sum_sat = acc_t'(sat_signed(sat_value_t'(acc_sum), AccW));
 
+  // Clamp the older output history to the limits of the new value. When Vin falls, the limit of
+  // u drops at once, and older values left above it would pull the next outputs below the new
+  // limit while the error still asks for more.
+  assign history_low = history_t'({commit_min_i, {HistoryFracW{1'b0}}});
+  assign history_high = history_t'({commit_max_i, {HistoryFracW{1'b0}}});
+
+  always_comb begin
+    for (int i = 0; i < ShiftedDepth; i++) begin
+      if (output_history_q[i] > history_high) begin
+        history_older[i] = history_high;
+      end else if (output_history_q[i] < history_low) begin
+        history_older[i] = history_low;
+      end else begin
+        history_older[i] = output_history_q[i];
+      end
+    end
+  end
+
+  // Check the whole output history against the limits of the last commit
+`ifndef QD_NO_ASSERT
+  logic history_inside;
+
+  always_comb begin
+    history_inside = 1'b1;
+    for (int i = 0; i < HistoryDepth; i++) begin
+      if ((output_history_q[i] > history_high) || (output_history_q[i] < history_low)) begin
+        history_inside = 1'b0;
+      end
+    end
+  end
+`endif
+
   // Update the state at a commit and at the end of a run
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,8 +353,8 @@ module qd_comp_run
         error_history_q[1]  <= error_history_q[0];
         error_history_q[2]  <= error_history_q[1];
         output_history_q[0] <= commit_history_i;
-        output_history_q[1] <= output_history_q[0];
-        output_history_q[2] <= output_history_q[1];
+        output_history_q[1] <= history_older[0];
+        output_history_q[2] <= history_older[1];
       end
       if (run_end) begin
         sum_q <= sum_sat;
@@ -351,6 +389,9 @@ module qd_comp_run
   `QD_ASSERT_IMPL(CompAccSettled_A,
                   run_q && ((rewrite_q && (step_q == StepRound)) || (step_q == StepLast)),
                   acc_settled)
+  `QD_ASSERT_NEXT(CompHistoryAllClamp_A, commit_shift && (commit_min_i <= commit_max_i),
+                  history_inside)
+  `QD_COVER(CompHistoryOlderClamp_C, commit_shift && (history_older[0] != output_history_q[0]))
   `QD_COVER(CompSwap_C, commit_i && swap_due)
   `QD_COVER(CompSwapHeld_C, commit_i && (cfg_i.bank_sel != bank_q) && hold_swap_i && !freeze_i)
   `QD_COVER(CompPreloadAbandon_C, abandon && accept_i)

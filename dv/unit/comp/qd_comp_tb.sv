@@ -1346,6 +1346,57 @@ module qd_comp_tb;
     end_test();
   endtask
 
+  // Three-pole bank with the integrator pole, the regulate bank of the top-level testbench
+  function automatic comp_bank_t regulate_bank();
+    comp_bank_t values;
+    values.b0 = coef_t'(490237);
+    values.b1 = coef_t'(-485755);
+    values.b2 = coef_t'(-490227);
+    values.b3 = coef_t'(485765);
+    values.a1 = coef_t'(-1481644);
+    values.a2 = coef_t'(422526);
+    values.a3 = coef_t'(10542);
+    return values;
+  endfunction
+
+  // A fall of Vin lowers the limit of u in one step: with a three-pole bank and a steady
+  // positive error, u stays at the new limit instead of being pulled below it by the older
+  // output history
+  task automatic test_limit_step();
+    int high_limit;
+    int low_limit;
+    int lowest;
+    begin_test("limit_step");
+    cfg.bank0 <= regulate_bank();
+    cfg.bank1 <= regulate_bank();
+    hold_u(17000);
+    vin_settle(1150);
+    high_limit = u_max_of(int'(DutyMaxDefault), gain_of(1150));
+
+    // Fill the window at 20 codes below the reference, then preload above the limit at that error
+    repeat (12) sample_and_wait(code_for_error(20), 40);
+    send_preload(high_limit + 400, 20 * 384);
+    wait_clocks(30);
+    repeat (8) begin
+      sample_and_wait(code_for_error(20), 40);
+      check(last_word == high_limit && last_limited, $sformatf(
+            "u %0d at its limit %0d before the step", last_word, high_limit));
+    end
+
+    // Step the Vin code in use down to the floor of the table
+    vin_settle(1016);
+    low_limit = u_max_of(int'(DutyMaxDefault), gain_of(1016));
+    lowest = 65535;
+    for (int n = 0; n < 12; n++) begin
+      sample_and_wait(code_for_error(20), 40);
+      if (last_word < lowest) lowest = last_word;
+      check(last_word == low_limit && last_limited, $sformatf(
+            "sample %0d after the step: u %0d, limit %0d", n + 1, last_word, low_limit));
+    end
+    $display("  limit of u %0d to %0d, lowest u after the step %0d", high_limit, low_limit, lowest);
+    end_test();
+  endtask
+
   // A pinned value is scaled in place of u, and the filter runs on
   task automatic test_pin();
     begin_test("pin");
@@ -1448,6 +1499,7 @@ module qd_comp_tb;
     if (only == "all" || only == "vin_trend") test_vin_trend();
     if (only == "all" || only == "vin_hold") test_vin_hold();
     if (only == "all" || only == "input_limited") test_input_limited();
+    if (only == "all" || only == "limit_step") test_limit_step();
     if (only == "all" || only == "pin") test_pin();
     if (only == "all" || only == "feed_random") test_feed_random();
 
