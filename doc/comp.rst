@@ -122,6 +122,31 @@ anti-windup. Note that ``y`` and ``U`` are clamped separately, so ``acc`` just a
 ``u_max * 2^20`` gives ``u = u_max`` from the rounding and ``U = u_max * 2^16`` from the
 clamp. With ``u_min <= u_max`` the whole part of ``U`` is always ``u`` or ``u - 1``.
 
+When the history shifts, the two values that move down are clamped to the same ``u_min`` and
+``u_max``, upper limit first::
+
+    U3 = clamp(U2),  U2 = clamp(U1),  U1 = U
+    clamp(V) = u_max * 2^16  if V > u_max * 2^16
+               u_min * 2^16  else if V < u_min * 2^16
+               V             otherwise
+
+The output history therefore holds only values within the limits of the newest sample, which is
+what the stage could apply. This matters when Vin falls and ``u_max`` drops in one sample. Older
+values left at the old limit would act as a step of the history. With a bank whose a2 and a3 are
+not 0, they would pull the next output below the new limit by (a2 + a3) times the step and the
+outputs after it further, while the error still asks for a larger duty. A preload above
+``u_max`` is brought to the limit in the same way at the first shift after it.
+
+Only the history is held at the limit. The b products act on every sample, so while u sits at
+``u_max`` a fall of the error still lowers u below the limit, and that value is applied and enters
+the history like any other. The clamp is therefore engaged, and the duty word is exactly
+``duty_max``, for the samples whose u equals ``u_max`` (those with ``input_limited_o`` set), but
+not for every sample of an input-limited stretch. With the banks in use, whose zeros nearly
+cancel the integrator, noise on the error keeps u below the limit for most samples, because a rise
+of the error is clipped and a fall is kept, and the small integral gain brings it back slowly. In
+``make run-top_hiccup`` (case ``hiccup_clamp_restart``, 16.5 V in, 5 A) 26 of 240 duty words
+were at the clamp and the lowest was 45,655 against 45,875.
+
 The precomputed sum for the next sample is formed from the state as follows::
 
     T(a, U) = a * Uh + floor(a * Ul / 2^16)
@@ -408,8 +433,8 @@ the first of these rules that applies.
 2. With a swap due, the unit rewrites the state with ``D = u`` and ``e_r = e`` of this sample,
    so the filter continues from its last output.
 3. With ``freeze_i`` low, the histories shift (``E3 = E2``, ``E2 = E1``, ``E1 = e``, and
-   likewise the output history with the history value ``U`` of this sample) and ``H`` is
-   recomputed.
+   likewise the output history with the history value ``U`` of this sample and the clamp of
+   Arithmetic) and ``H`` is recomputed.
 4. With ``freeze_i`` high, nothing changes.
 
 A held swap stays due and is applied at the first commit at which ``hold_swap_i`` and
@@ -644,6 +669,8 @@ Assertion                   Property
                             ``u_min <= u_max``
 ``CompHistoryNearDuty_A``   The whole part of the history value is ``u`` or ``u - 1`` when
                             ``u_min <= u_max``
+``CompHistoryAllClamp_A``   After a shift, all three output history values lie within the
+                            limits of the sample when ``u_min <= u_max``
 ``CompMulShare_A``          The sample path and the run sequencer never load the multiplier in
                             the same clock
 ``CompRunQuiet_A``          No run is active while a sample is in flight

@@ -362,6 +362,56 @@ always @(negedge clk) begin
   end
 end
 
+// Follow the duty words of an input-limited loop. Only the output history is held at the
+// limit, so u dips below u_max by the filter's answer to each fall of the error and returns to
+// it, and the observer already checks every word against the model. The clamp is judged here:
+// it must be reached, never passed, and every word with the input-limited flag must sit exactly
+// at PWM_DUTY_LIM.MAX.
+task automatic clamp_watch(longint span, int duty_max);
+  longint stop_at;
+  longint words_seen;
+  int     words;
+  int     at_clamp;
+  int     limited;
+  int     limited_off;
+  int     highest;
+  int     lowest;
+  stop_at = cycle + span;
+  words_seen = comp_words;
+  words = 0;
+  at_clamp = 0;
+  limited = 0;
+  limited_off = 0;
+  highest = 0;
+  lowest = 65535;
+  while (cycle < stop_at) begin
+    bit flag;
+    int word;
+    clocks(1);
+    if (comp_words == words_seen) continue;
+    words_seen = comp_words;
+    flag = comp_input_limited;
+
+    // The word of this sample leaves three clocks after u
+    clocks(4);
+    word = comp_last_word;
+    words++;
+    if (word == duty_max) at_clamp++;
+    if (word > highest) highest = word;
+    if (word < lowest) lowest = word;
+    if (flag) begin
+      limited++;
+      if (word != duty_max) limited_off++;
+    end
+  end
+  $display("  Vin 16.5 V: %0d duty words from %0d to %0d (clamp %0d), %0d at the clamp, %0d input-limited, Vout %.3f V",
+           words, lowest, highest, duty_max, at_clamp, limited, vout_volts);
+  check(words > 0, "no duty word at 16.5 V input");
+  check_eq(highest, duty_max, "largest duty word at 16.5 V input");
+  check(limited > 0, "input-limited flag never set at 16.5 V input");
+  check_eq(limited_off, 0, "input-limited words away from the clamp");
+endtask
+
 // A hiccup with the duty at its clamp: Vin at 16.5 V holds the duty at its limit, a cycle-by-cycle
 // trip starts the wait, Vin returns during it, and the restart re-arms each channel at its own
 // boundary with a duty from the preload
@@ -375,10 +425,8 @@ task automatic hiccup_clamp_restart();
   duty_max = int'(config_words[config_index("PWM_DUTY_LIM")].reset[31:16]);
   seq_start(16.5, 5.0, 11.0, 32'h03C0_03C0, 32'h0028_0096);
   wait_state(SeqRegulate, 600 * ClocksPerUs, ok);
-  clocks(400 * ClocksPerUs);
-  $display("  Vin 16.5 V: duty word %0d (clamp %0d), Vout %.3f V", comp_last_word, duty_max,
-           vout_volts);
-  check(comp_last_word >= duty_max, "duty not at its clamp at 16.5 V input");
+  clocks(350 * ClocksPerUs);
+  clamp_watch(50 * ClocksPerUs, duty_max);
   fault_baseline();
 
   // Two limited periods on phase 0
