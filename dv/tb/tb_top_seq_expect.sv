@@ -301,4 +301,21 @@ module tb_top_seq_expect
     end
   end
 
+  // Print the soft-start view of the newest clean sample once per master period with +SEQ_TRACE
+  bit trace_on = 1'b0;
+  initial trace_on = $test$plusargs("SEQ_TRACE");
+
+  always @(negedge clk_i) begin
+    longint code_ref;
+    #4;
+    if (trace_on && rst_ni && regs_master_start_at == cycle - 1 &&
+        regs_seq_state inside {SeqSoftStart, SeqRegulate}) begin
+      code_ref = 256 * longint'(sample_last_code);
+      $display("  seq trace %9.2f us: %s, reference %0d, newest code %0d (%0d), at or below %b, within 1/128 %b",
+               real'(cycle) / 480.0, regs_seq_state.name(), comp_vref, sample_last_code,
+               code_ref - longint'(comp_vref), code_ref <= longint'(comp_vref),
+               code_ref >= longint'(comp_vref) - longint'(comp_vref) / 128);
+    end
+  end
+
 endmodule

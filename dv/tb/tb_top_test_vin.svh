@@ -41,6 +41,26 @@ function automatic void vin_trace();
            comp_input_limited, transient_entries);
 endfunction
 
+// Print every word of u with +VIN_TRACE_SAMPLES, with the upper limit of u that the gain gives
+bit vin_samples_on = 1'b0;
+longint vin_words_seen = 0;
+initial vin_samples_on = $test$plusargs("VIN_TRACE_SAMPLES");
+
+always @(negedge clk) begin
+  int u_limit;
+  #5;
+  if (vin_samples_on && vin_trace_on && u_dut.preload.valid === 1'b1)
+    $display("  preload %9.3f us: u %0d, error %0d", real'(cycle) / real'(ClocksPerUs),
+             u_dut.preload.duty, $signed(u_dut.preload.error));
+  if (vin_samples_on && vin_trace_on && comp_words != vin_words_seen) begin
+    vin_words_seen = comp_words;
+    u_limit = int'((longint'(DutyMaxReset) * longint'(comp_vin_gain) + 131071) >> 16);
+    $display("  sample %9.3f us: code %0d, reference %0d, u %0d, u_max %0d, limited %b, pin %b, Vout %.4f V",
+             real'(cycle) / real'(ClocksPerUs), sample_last_code, comp_vref, comp_last_duty,
+             u_limit, comp_input_limited, u_dut.transient.pin, vout_volts);
+  end
+end
+
 // Run for a number of clocks with the trace
 task automatic vin_wait(longint count);
   longint stop_at;
