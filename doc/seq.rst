@@ -353,6 +353,18 @@ clocks later if the newest sample is then within 1/128 below the reference. A co
 with the reset step takes 800 periods (2.0 ms at the nominal period), and the handover adds one to
 two periods.
 
+The ramp is done only when a clean sample lies at or below the reference, so the duty must be
+free to fall in soft start. Duty limits that hold the duty word above what the discontinuous
+converter needs (for example ``PWM_DUTY_LIM`` with both fields at a quarter, 10 A and 48 V in)
+lift the output past the reference, and soft start then never ends. Set such limits after the
+state has reached ``SeqRegulate``.
+
+A start into a load near full load is not covered. The prebias is measured with no inductor
+current, and the preload of that output carries no current for the load, so the compensator has
+to build the whole load current in the first periods. In ``make run-top_seq`` (case
+``seq_start_full_load``, 60 A constant current from 12 V) the phases reached the 18 A
+cycle-by-cycle limit and the start ended latched after three hiccups.
+
 Overshoot in soft start
 ~~~~~~~~~~~~~~~~~~~~~~~
 
