@@ -427,6 +427,11 @@ task automatic hiccup_clamp_restart();
   wait_state(SeqRegulate, 600 * ClocksPerUs, ok);
   clocks(350 * ClocksPerUs);
   clamp_watch(50 * ClocksPerUs, duty_max);
+
+  // Read the word in use 400 us into regulation, as the case first did
+  $display("  Vin 16.5 V: duty word %0d (clamp %0d), Vout %.3f V", comp_last_word, duty_max,
+           vout_volts);
+  check(comp_last_word >= duty_max, "duty not at its clamp at 16.5 V input");
   fault_baseline();
 
   // Two limited periods on phase 0
