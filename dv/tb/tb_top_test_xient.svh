@@ -640,14 +640,20 @@ task automatic xient_repeat();
       clocks(10 * ClocksPerUs);
     end
 
-    // Report the entry of each step. The unit re-arms only once Vout is back inside the exit
-    // window, so a step that comes before that is left to the compensator and has none.
+    // Check that every step enters once. The unit re-arms only once Vout is back inside the exit
+    // window, so a handback must leave the output there within 10 us, and a second entry in the
+    // window of a step would be the opposite transient of its own handback.
     for (int n = 0; n < 5; n++) begin
       longint answer;
+      int     count;
       answer = -1;
+      count  = 0;
       foreach (xient_entries[i])
-      if (answer < 0 && xient_entries[i] >= steps[n] && xient_entries[i] < steps[n] + 10 * ClocksPerUs)
-        answer = xient_entries[i];
+      if (xient_entries[i] >= steps[n] && xient_entries[i] < steps[n] + 10 * ClocksPerUs) begin
+        if (answer < 0) answer = xient_entries[i];
+        count++;
+      end
+      check_eq(count, 1, $sformatf("transient entries of step %0d", n));
       if (answer >= 0)
         $display("  step %0d to %.0f A in clock %0d: entry %0d clocks after it", n,
                  n % 2 == 0 ? XientLoadHigh : XientLoadLow, steps[n], answer - steps[n]);
