@@ -234,31 +234,36 @@ i + 4 + j       ``d_j * R_N`` in the two-stage multiplier (clocks i + 4 + j and 
 i + 5 + j       ``M[k][j]`` read from the working bank
 i + 6 + j       ``e_j`` taken from the product, multiplied by ``M[k][j]``
 i + 7 + j       Product added to the row sum (column 0 starts a new sum at 2^14)
-i + 13          ``u_k`` taken from the row sum, multiplied by ``G`` seen in this clock (two
+i + 13          ``u_k`` taken from the row sum, multiplied by ``G`` seen in clock i + 12 (two
                 stages, clocks i + 13 and i + 14)
-i + 15          ``h`` added and the sum shifted by ``sh`` seen in this clock
-i + 14          Trims of A, as they are in this clock, added in pairs
-i + 15          ``T`` formed
-i + 16          ``T * R_N`` and ``p_k * R_N`` in two two-stage multipliers (clocks i + 16 and
-                i + 17)
-i + 18          ``m`` and ``q_k`` taken from the products, ``trim_j - m + q_k`` formed for every
+i + 15          ``h`` added, with ``sh`` seen in clock i + 14
+i + 15          Trims of A, as they are in this clock, added in pairs
+i + 16          ``T`` formed, the rounded product shifted by ``sh`` and saturated, ``R_N`` of A
+                formed
+i + 17          ``T * R_N`` and ``p_k * R_N`` in two two-stage multipliers (clocks i + 17 and
+                i + 18)
+i + 19          ``m`` and ``q_k`` taken from the products, ``trim_j - m + q_k`` formed for every
                 trim of A as it is in this clock, less ``p_k`` for j = k
-i + 19          Clamp with ``L`` seen in this clock, write-back of every trim of A
-i + 20          New trims on ``trim_o``
+i + 20          Clamp with ``L`` seen in this clock, write-back of every trim of A
+i + 21          New trims on ``trim_o``
 ==============  ==================================================================================
+
+``G`` and ``sh`` pass through registers of the unit ahead of the stages that use them, so each
+is seen one clock before its stage. The rounding add and the shift take a clock each, because the
+33-bit add alone fills most of a clock at the slow corner.
 
 The step enters the share multiply and the write-back saturated to 22 bits (-2^21 to 2^21 - 1).
 This changes no result. With one phase ``q_k`` equals ``p_k`` and the two cancel, and with two or
 more phases a step of that size drives every trim of the set to the same limit, saturated or not.
 
-A row accepted in clock t and issued at once therefore changes ``trim_o`` in clock t + 21. The
-previous row writes back in clock i + 13 at the latest, so ``T`` always holds its result.
+A row accepted in clock t and issued at once therefore changes ``trim_o`` in clock t + 22. The
+previous row writes back in clock i + 14 at the latest, so ``T`` always holds its result.
 When rows of several phases are accepted together they issue six clocks apart, in phase order.
 
 Write-back and discard
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The row of phase k writes every trim of its mask A in clock i + 19 unless it is discarded. A row is discarded, pending
+The row of phase k writes every trim of its mask A in clock i + 20 unless it is discarded. A row is discarded, pending
 or in the pipeline, in the first clock from its acceptance to its write-back in which
 ``cfg_i.enable`` is 0, ``pause_i`` is 1 or ``active_i[k]`` is 0. A row issued on a bank that does
 not belong to its mask is discarded in its write-back clock.
@@ -279,9 +284,9 @@ the clock in which it is discarded. When ``timing_i[k].update`` is seen in clock
 outstanding, ``late_o[k]`` is high in clock u + 1 for one clock. The row is still written back,
 because the trim serves every later duty write. ``qd_top`` counts the pulse as a missed update.
 
-With three clocks from the peak to the window mean, a row latency of 21 clocks and one row every
-six clocks, all six rows of a period are written back within 54 clocks of their peak samples. A
-late row can only occur when a peak sample arrives less than about 55 clocks before its own
+With three clocks from the peak to the window mean, a row latency of 22 clocks and one row every
+six clocks, all six rows of a period are written back within 55 clocks of their peak samples. A
+late row can only occur when a peak sample arrives less than about 56 clocks before its own
 phase's update point.
 
 Bank loads

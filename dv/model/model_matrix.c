@@ -125,11 +125,11 @@ void qd_matrix_clear_inactive(qd_matrix_t *state, int active) {
 /* ------------------------------------------------------------------------ */
 
 #define ROW_SPACING 6
-#define ROW_WRITE 19
-#define ROW_SUM 14
-#define ROW_GAIN 13
-#define ROW_SHIFT 15
-#define ROW_TRIM 18
+#define ROW_WRITE 20
+#define ROW_SUM 15
+#define ROW_GAIN 12
+#define ROW_SHIFT 14
+#define ROW_TRIM 19
 #define LOAD_GAP 7
 #define LOAD_WORDS 18
 #define LOAD_FIRST_ANSWER 3

@@ -372,21 +372,65 @@ module qd_matrix_row
     end
   end
 
-  // Round and shift by the gain exponent
-  logic signed [StepProductW-1:0] step_half;
-  logic signed [StepProductW-1:0] delta_q;
-
-  assign step_half = (shift_i == '0) ? '0 : (StepProductW'(1) <<< (shift_i - 4'd1));
-  row_tag_t delta_tag_q;
+  // Register the shift and its rounding half, so that the decode stays off the rounding add
+  logic        [             3:0] shift_q;
+  logic signed [StepProductW-1:0] step_half_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      delta_q     <= '0;
+      shift_q     <= '0;
+      step_half_q <= '0;
+    end else begin
+      shift_q     <= shift_i;
+      step_half_q <= (shift_i == '0) ? '0 : (StepProductW'(1) <<< (shift_i - 4'd1));
+    end
+  end
+
+  // Round, one clock ahead of the shift because the add alone fills most of a clock
+  logic signed [StepProductW-1:0] rounded_q;
+  logic        [             3:0] round_shift_q;
+  row_tag_t                       round_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rounded_q     <= '0;
+      round_shift_q <= '0;
+      round_tag_q   <= '0;
+    end else begin
+      round_tag_q <= keep_row(step_tag2_q, keep_i);
+      if (step_tag2_q.valid) begin
+        rounded_q     <= step_product + step_half_q;
+        round_shift_q <= shift_q;
+      end
+    end
+  end
+
+  // Shift by the gain exponent and saturate to 22 bits ahead of the share multiply, which keeps
+  // that multiply's final add within one carry chain. A step this large drives every trim of the
+  // set to the same limit with or without the saturation, and with one phase the share cancels
+  // the step exactly.
+  logic signed [StepProductW-1:0] delta;
+  logic                           step_over;
+  logic signed [    StepSatW-1:0] step_sat_q;
+  logic        [      RecipW-1:0] set_recip_q;
+  row_tag_t                       delta_tag_q;
+
+  assign delta = rounded_q >>> round_shift_q;
+  assign step_over = delta[StepProductW-1:StepSatW-1] != {(StepProductW - StepSatW + 1) {
+    delta[StepProductW-1]
+  }};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_sat_q  <= '0;
+      set_recip_q <= '0;
       delta_tag_q <= '0;
     end else begin
-      delta_tag_q <= keep_row(step_tag2_q, keep_i);
-      if (step_tag2_q.valid) begin
-        delta_q <= (step_product + step_half) >>> shift_i;
+      delta_tag_q <= keep_row(round_tag_q, keep_i);
+      if (round_tag_q.valid) begin
+        step_sat_q <= step_over ? {delta[StepProductW-1], {(StepSatW - 1) {~delta[StepProductW-1]}}} :
+            delta[StepSatW-1:0];
+        set_recip_q <= Reciprocal[CountW'($countones(round_tag_q.mask))];
       end
     end
   end
@@ -398,7 +442,7 @@ module qd_matrix_row
 
   always_comb begin
     for (int j = 0; j < NumPhases; j++) begin
-      trim_masked[j] = step_tag1_q.mask[j] ? $signed(trim_i[j]) : '0;
+      trim_masked[j] = step_tag2_q.mask[j] ? $signed(trim_i[j]) : '0;
     end
   end
 
@@ -407,43 +451,26 @@ module qd_matrix_row
       trim_pair_q  <= '0;
       trim_total_q <= '0;
     end else begin
-      if (step_tag1_q.valid) begin
+      if (step_tag2_q.valid) begin
         for (int p = 0; p < 3; p++) begin
           trim_pair_q[p] <= TrimPairW'($signed(trim_masked[2*p])) +
               TrimPairW'($signed(trim_masked[2*p+1]));
         end
       end
-      if (step_tag2_q.valid) begin
+      if (round_tag_q.valid) begin
         trim_total_q <= TrimTotalW'($signed(trim_pair_q[0])) +
             TrimTotalW'($signed(trim_pair_q[1])) + TrimTotalW'($signed(trim_pair_q[2]));
       end
     end
   end
 
-  // Saturate the step to 22 bits ahead of the share multiply, which keeps that multiply's final
-  // add within one carry chain. A step this large drives every trim of the set to the same limit
-  // with or without the saturation, and with one phase the share cancels the step exactly.
-  logic                       step_over;
-  logic signed [StepSatW-1:0] step_sat;
-
-  assign step_over = delta_q[StepProductW-1:StepSatW-1] != {(StepProductW - StepSatW + 1) {
-    delta_q[StepProductW-1]
-  }};
-  assign step_sat = step_over ? {delta_q[StepProductW-1], {(StepSatW - 1) {~delta_q[StepProductW-1]}}} :
-      delta_q[StepSatW-1:0];
-
   // Mean of the trims, floor(T * R_N / 2^16), and share of the step, floor(p * R_N / 2^16)
-  logic        [       CountW-1:0] set_count;
-  logic        [       RecipW-1:0] set_recip;
   logic signed [ MeanProductW-1:0] mean_product;
   logic                            mean_valid;
   logic signed [        MeanW-1:0] mean;
   logic signed [ShareProductW-1:0] share_product;
   logic                            share_valid;
   logic signed [     StepSatW-1:0] share;
-
-  assign set_count = CountW'($countones(delta_tag_q.mask));
-  assign set_recip = Reciprocal[set_count];
 
   qd_mul_2s #(
       .AWidth      (TrimTotalW),
@@ -454,7 +481,7 @@ module qd_matrix_row
       .rst_ni   (rst_ni),
       .valid_i  (delta_tag_q.valid),
       .a_i      (trim_total_q),
-      .b_i      ($signed({1'b0, set_recip})),
+      .b_i      ($signed({1'b0, set_recip_q})),
       .valid_o  (mean_valid),
       .product_o(mean_product)
   );
@@ -467,8 +494,8 @@ module qd_matrix_row
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .valid_i  (delta_tag_q.valid),
-      .a_i      (step_sat),
-      .b_i      ($signed({1'b0, set_recip})),
+      .a_i      (step_sat_q),
+      .b_i      ($signed({1'b0, set_recip_q})),
       .valid_o  (share_valid),
       .product_o(share_product)
   );
@@ -501,7 +528,7 @@ module qd_matrix_row
       hold1_tag_q <= keep_row(delta_tag_q, keep_i);
       hold2_tag_q <= keep_row(hold1_tag_q, keep_i);
       if (delta_tag_q.valid) begin
-        step_hold1_q <= step_sat;
+        step_hold1_q <= step_sat_q;
       end
       if (hold1_tag_q.valid) begin
         step_hold2_q <= step_hold1_q;
