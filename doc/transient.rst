@@ -411,7 +411,7 @@ A stage with other switches needs another factor.
 
 A sample seen in clock c enters the kept codes in clock c + 1. L in clock t follows the kept
 codes and ``active_i`` of clock t - 8, ``dead_rise`` and ``period`` of clock t - 7, and G of
-clock t - 3. L is 0 in the first two clocks after reset. A high side that turns off into a
+clock t - 4. L is 0 in the first two clocks after reset. A high side that turns off into a
 negative current (``peak < 512``) also raises the effective duty by up to one fall dead time.
 This term is not formed, so at such light loads H is too high by that amount.
 

@@ -230,6 +230,16 @@ module qd_transient_load
   logic                           dead_gain_valid;
   logic signed [       TermW-1:0] resist_e_q;
   logic signed [       TermW-1:0] resist_f_q;
+  vin_gain_t                      gain_q;
+
+  // Register the gain here, because its buffer tree in qd_comp takes about 300 ps of the clock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_q <= '0;
+    end else begin
+      gain_q <= gain_i;
+    end
+  end
 
   qd_mul_2s #(
       .AWidth(TermW + 1),
@@ -239,7 +249,7 @@ module qd_transient_load
       .rst_ni   (rst_ni),
       .valid_i  (1'b1),
       .a_i      ($signed({1'b0, dead_avg_q})),
-      .b_i      ($signed({1'b0, gain_i})),
+      .b_i      ($signed({1'b0, gain_q})),
       .valid_o  (dead_gain_valid),
       .product_o(dead_gain_product)
   );
