@@ -93,25 +93,25 @@ not meaningful until the clock tree is built.
 =================  =======  ======  =========  =========  ==============
 Unit               Cells    Flops   Area um2   Flop um2   Worst setup ps
 =================  =======  ======  =========  =========  ==============
-``qd_sample``       25,514   4,441    3,805.7    1,683.5           743.0
-``qd_comp``         17,194   1,406    2,244.8      532.7           625.2
+``qd_sample``       25,768   4,433    3,835.4    1,680.5           742.5
+``qd_comp``         17,743   1,431    2,300.3      542.1           590.3
 ``qd_dpwm``         52,506   7,113    7,382.7    2,696.4           596.3
 ``qd_regs``         20,562   3,573    2,888.8    1,344.7           767.3
-``qd_telem``        15,128   1,125    1,886.1      426.5           827.3
+``qd_telem``        14,869   1,125    1,856.6      426.5           827.3
 ``qd_fault``        10,770   1,090    1,423.4      413.2           649.8
-``qd_seq``           5,608     725      801.1      274.8           918.7
-``qd_transient``    20,320   1,607    2,641.3      609.2           549.1
-``qd_phase``         2,361     220      310.6       83.4           615.0
-``qd_matrix``       33,389   2,825    4,242.9    1,070.9           439.1
-``qd_offset``       23,542   3,183    3,277.9    1,206.6           428.5
+``qd_seq``           5,608     725      801.1      274.8           892.2
+``qd_transient``    20,057   1,607    2,605.7      609.2           487.5
+``qd_phase``         2,361     220      310.6       83.4           603.0
+``qd_matrix``       35,665   2,906    4,515.3    1,101.6           597.9
+``qd_offset``       23,985   3,196    3,323.5    1,211.5           658.1
 ``qd_top`` glue        191      38       26.0       14.4         1,213.1
-Total              227,085  27,346   30,931.3   10,356.2
+Total              230,085  27,457   31,269.4   10,398.3
 =================  =======  ======  =========  =========  ==============
 
 The table counts standard cells only. The worst setup path of a unit is the worst path that
-ends in it. No latch is inferred. The run was made before ``qd_matrix`` registered its gain and
-``qd_offset_est`` took its period factor a clock ahead of the multiply (see Worst path per
-unit), and ``make synth`` has not been run again since those two changes.
+ends in it. No latch is inferred. The run includes the input feed-forward of ``qd_comp`` and
+the rounding stage of ``qd_matrix`` (see `Pipelining`_), but not the registered gain of
+``qd_transient``, which was added after it.
 
 The Vin ratio and slope tables of ``qd_comp`` are constant arrays that Yosys reads as ROMs of
 4,608 and 4,096 bits. The flow refuses memories over ``SYNTH_MEMORY_MAX_BITS``, 4,096 bits by
@@ -125,12 +125,12 @@ Macro                  Count  Unit         Area um2
 ``fakeram7_256x32``    2      ``qd_regs``     688.0
 =====================  =====  ===========  ========
 
-With the macros, the design has 227,088 cells and 34,973.1 um2.
+With the macros, the design has 230,088 cells and 35,311.2 um2.
 
 ======  ===============  ==============  ========  ===============
 Corner  Worst setup ps   Setup TNS ps    Failing   Worst hold ps
 ======  ===============  ==============  ========  ===============
-SS      428.5            0.0             0         -19.7
+SS      487.5            0.0             0         -19.7
 FF      1,110.9          0.0             0         -61.5
 ======  ===============  ==============  ========  ===============
 
@@ -144,35 +144,56 @@ Worst path per unit
 =================  ========  ======================================  ======================================
 Unit               Slack ps  Start                                   End
 =================  ========  ======================================  ======================================
-``qd_offset``      428.5     estimate ``close_length_q``             estimate ``scaled_q``
-``qd_matrix``      439.1     ``qd_regs`` active configuration        first stage of the step multiplier
-``qd_transient``   549.1     ``qd_comp`` Vin gain ``gain_o``         first stage of the dead-time multiplier
+``qd_transient``   487.5     ``qd_comp`` Vin gain ``gain_o``         first stage of the dead-time multiplier
+``qd_comp``        590.3     ``qd_regs`` active configuration        first stage of the upper duty limit
+                                                                     multiplier
 ``qd_dpwm``        596.3     planner ``seq_index_q``                 planner ``product_q``
-``qd_phase``       615.0     ``qd_regs`` active configuration        ``total_q``
-``qd_comp``        625.2     ``qd_transient`` ``state_q``            first stage of the output multiplier
+``qd_matrix``      597.9     step multiplier product                 ``rounded_q``
+``qd_phase``       603.0     ``qd_regs`` active configuration        ``total_q``
 ``qd_fault``       649.8     saturation ``stage_on_q``               on-time multiplier, first stage
-``qd_sample``      743.0     ``qd_dpwm`` timebase ``now_q``          ``u_sched.extra_q``
+``qd_offset``      658.1     check ``place_phase_q``                 check ``start_1q``
+``qd_sample``      742.5     ``qd_dpwm`` timebase ``now_q``          ``u_sched.extra_q``
 ``qd_regs``        767.3     ``penable_i``                           fault log ``entry_q``
 ``qd_telem``       827.3     missing-sample counter                  missing-sample counter
-``qd_seq``         918.7     ``start_sum_q``                         ``product_q``
+``qd_seq``         892.2     ``qd_sample`` filtered Vout             window sum of 16 samples
 =================  ========  ======================================  ======================================
 
-Two units were below 500 ps before placement, which is less than the 470 ps that ``qd_phase``
-lost between synthesis and routing, so both were pipelined after this run.
+Pipelining
+~~~~~~~~~~
 
-* ``qd_offset`` scaled each window's peak-to-peak to the nominal period by looking up the
-  factor from the window length and multiplying in the same clock. The factor and the saturated
-  span are now registered first and multiplied in the next clock, and the estimate's delay line
-  is one stage shorter, so the estimate leaves at the same clock as before.
-* ``qd_matrix`` started the step multiply at the gain bits of the active configuration, which
-  carry the wire from ``qd_regs``. The gain is now registered in ``qd_matrix``, so a committed
-  gain takes effect one clock later.
+A unit with less than 500 ps of setup slack at SS before placement is pipelined, because
+``qd_phase`` lost about 470 ps between synthesis and routing. The run before the one above
+(the same design without the rounding stage of ``qd_matrix``) left one unit below that line, and
+the run above left another.
 
-The registered decision of ``qd_phase`` moved its worst path from ``target_q`` (547.3 ps in the
-run before) to the total-current sum (615.0 ps). ``qd_transient`` and ``qd_comp`` now meet at
-the feed-forward: the Vin gain of ``qd_comp`` feeds the dead-time multiply of the handback load
-term, and the transient state selects the pinned duty into the output multiplier of
-``qd_comp``.
+=================  ================  ================  ==========================================
+Unit               Slack before ps   Slack after ps    Change
+=================  ================  ================  ==========================================
+``qd_matrix``      478.8             597.9             The rounding add and the gain shift of the
+                                                       step take a clock each, the shift and its
+                                                       rounding half are registered, and the
+                                                       reciprocal of the set is registered ahead
+                                                       of the mean and share multiplies
+``qd_transient``   487.5             not measured      The Vin gain is registered in
+                                                       ``qd_transient_load`` ahead of the
+                                                       dead-time multiplier
+=================  ================  ================  ==========================================
+
+The worst path of ``qd_matrix`` ran from the gain shift of the active configuration through the
+33-bit rounding add and the shift into the step register. The extra stage makes the row one clock
+longer, so ``trim_o`` changes 22 clocks after a row is accepted instead of 21. The matrix
+document gives the new clock of every step. The worst path is now the rounding add itself.
+
+The worst path of ``qd_transient`` starts at the gain register of ``qd_comp``, which feeds the
+output, limit and dead-time multipliers, and about 300 ps of the path are spent in its buffer
+tree. With the local register the load term follows the gain of four clocks before instead of
+three, as the transient document states. Nothing else in the unit moves.
+
+Between the two runs only ``qd_matrix`` changed, yet the cells of ``qd_sample``, ``qd_telem``
+and ``qd_transient`` moved by up to 2.4% and the slack of ``qd_transient`` fell from 560.9 ps to
+487.5 ps. A unit that is less than about 100 ps above the line can therefore fall below it in
+the next run. ``qd_comp``, ``qd_dpwm``, ``qd_matrix`` and ``qd_phase`` are between 590 and
+610 ps.
 
 Area
 ----
@@ -184,7 +205,7 @@ kept, so they give shares, not ASAP7 cells.
 * ``qd_offset_check`` held 72 parallel subtractors of 17 bits and 2,376 distance flops until
   it was made serial (27,773 ASAP7 cells alone). It now checks one phase pair and edge pair
   per clock over 80 clocks, because a candidate is decided once a trial, and ``qd_offset`` is
-  23,542 cells in ``qd_top``.
+  23,985 cells in ``qd_top``.
 * The six channels are 39,546 of the 47,473 generic cells of ``qd_dpwm`` (83%), 6,591 each.
   The two edge queues of a channel are 2,060 of them, with 122 flops per queue.
 * The clean Vout code is kept three times in a window of the last twelve samples with its own
@@ -204,29 +225,29 @@ Layout
 ------
 
 The requirements allow a layout of the whole block only up to 40,000 cells. Past that, the
-block is taken at reduced sizes or unit by unit, from one configuration and one SDC. At 227,088
-cells ``qd_top`` is more than five times the limit, and a reduced size would change the phase count that
-every unit is built around, so the layout is run unit by unit. ``make pnr`` runs the stock flow
+block is taken at reduced sizes or unit by unit, from one configuration and one SDC. At 230,088
+cells ``qd_top`` is more than five times the limit, and a reduced size would change the phase
+count that every unit is built around, so the layout is run unit by unit. ``make pnr`` runs the stock flow
 on each layout unit in turn with ``syn/config.mk`` and ``syn/constraint.sdc``, setting only
 ``DESIGN_NAME``.
 
 Ten units are below the limit and are laid out whole. ``qd_dpwm`` (52,506 cells) is above it
-and is laid out by its submodules. ``qd_offset`` fell from 41,094 to 23,542 cells when its
+and is laid out by its submodules. ``qd_offset`` fell from 41,094 to 23,985 cells when its
 candidate check moved to shared subtractors, so it is now laid out whole.
 
 ======================  ======================================  ========  ================
 Layout unit             Covers                                  Cells     Synthesized
 ======================  ======================================  ========  ================
-``qd_sample``           The whole unit                          25,514    in ``qd_top``
-``qd_matrix``           The whole unit                          33,389    in ``qd_top``
-``qd_offset``           The whole unit                          23,542    in ``qd_top``
+``qd_sample``           The whole unit                          25,768    in ``qd_top``
+``qd_matrix``           The whole unit                          35,665    in ``qd_top``
+``qd_offset``           The whole unit                          23,985    in ``qd_top``
 ``qd_regs``             The whole unit with its three macros    20,562    in ``qd_top``
-``qd_transient``        The whole unit                          20,320    in ``qd_top``
-``qd_comp``             The whole unit                          17,194    in ``qd_top``
-``qd_telem``            The whole unit                          15,128    in ``qd_top``
+``qd_transient``        The whole unit                          20,057    in ``qd_top``
+``qd_comp``             The whole unit                          17,743    in ``qd_top``
+``qd_telem``            The whole unit                          14,869    in ``qd_top``
 ``qd_fault``            The whole unit                          10,770    in ``qd_top``
 ``qd_seq``              The whole unit                          5,608     in ``qd_top``
-``qd_phase``            The whole unit                          2,502     alone
+``qd_phase``            The whole unit                          2,259     alone
 ``qd_dpwm_channel``     One of the six identical channels       6,904     alone
 ``qd_dpwm_planner``     Edge planner of ``qd_dpwm``             5,881     alone
 ``qd_dpwm_duty``        Duty path of ``qd_dpwm``                3,771     alone
@@ -234,9 +255,9 @@ Layout unit             Covers                                  Cells     Synthe
 ======================  ======================================  ========  ================
 
 A unit synthesized alone was counted by the flow's synthesis of that unit, the first step of
-``make pnr``, which was run for ``qd_phase`` and the ``qd_dpwm`` submodules before the
-volt-second neutral change of ``qd_dpwm`` and the registered decision of ``qd_phase``. The others
-are counted inside ``qd_top`` by the last ``make synth``.
+``make pnr``. For the ``qd_dpwm`` submodules that run was made before the volt-second neutral
+change of ``qd_dpwm``, and for ``qd_phase`` with its registered decision. The others are counted
+inside ``qd_top`` by the last ``make synth``.
 
 ``qd_dpwm`` holds no logic of its own, so its submodules cover all of it.
 
@@ -247,8 +268,9 @@ completes with no violation, the detailed router has routed as many nets as the 
 and the setup and hold slack are not negative at either corner. ``make pnr`` stops at the first
 unit that fails.
 
-Only ``qd_phase`` has been laid out (``make pnr PNR_UNIT=phase``), before its decision was
-registered. The other thirteen layout units have not been run.
+Only ``qd_phase`` has been laid out (``make pnr PNR_UNIT=phase``). The other thirteen layout
+units have not been run, so no figure after placement exists for them. The table gives the
+layout of ``qd_phase`` before its decision was registered, the only one that completed.
 
 =================================  ===========
 Figure                             ``qd_phase``
@@ -262,9 +284,18 @@ Setup slack SS, FF                 74.8 ps, 651.2 ps
 Hold slack SS, FF                  16.8 ps, 3.1 ps
 =================================  ===========
 
-The unit passes, but its setup slack at SS is below 10% of the period. The worst path runs
-from ``phase_en_i`` to ``target_q``, the path of the ranking logic above, now starting from an
-input that the SDC lets arrive at 600 ps.
+That layout passed, but its setup slack at SS was below 10% of the period. The worst path ran
+from ``phase_en_i`` to ``target_q`` through the ranking logic, starting from an input that the
+SDC lets arrive at 600 ps. The decision has been registered since, which moved the worst path
+before placement to the total-current sum.
+
+The layout of ``qd_phase`` with the registered decision fails. Synthesis gives 2,259 cells and
+placement completes, but after clock tree synthesis the flow finds 361 endpoints with hold
+violations and -14,650 ps of hold TNS. The worst (-125.5 ps) is a removal check at the reset pin
+of ``raised_level_q``, and the data pins of ``de_q``, ``add_level_q`` and ``shed_level_q``
+follow. Its hold repair stops at the buffer limit (``RSZ-0060``) after 597 buffers, with
+-33.0 ps of hold slack and -559.8 ps of hold TNS left, so routing is never reached. The cause
+has not been analysed.
 
 Note that a layout unit sees its neighbours only through the port delays of the SDC, 600 ps on
 every input and output. A path between units is timed whole only in the netlist of

@@ -119,8 +119,8 @@ requirements.
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 2.676 A, 1.123 times the minimum (1.055 times with dither, met). Four phases at 40 V 1.040 times, 1.107 times with dither (missed), three phases 1.003 times. Five phases 1.179 times and 1.800 times with dither (missed). On the tree of the descent and DPWM changes alone the same cases gave 1.073, 1.055, 1.072, 1.087, 1.774 and 1.367 times | `make run-top_ripple` (last `.ci/run`) |
 | Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.1% (4,721 of 4,810), branches 97.0% (8,390 of 8,646), 28 of 28 cover points hit | `make coverage` after `make test` |
-| 480 MHz at the slow ASAP7 corner | 227,085 cells with the units kept, 34,973.1 um2 with the three bank macros; setup slack +428.5 ps at the slow corner and +1,110.9 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -19.7 ps and -61.5 ps, not meaningful before the clock tree). `qd_offset` (428.5 ps) and `qd_matrix` (439.1 ps) were pipelined after this run and have not been synthesized since. Per-unit table in `doc/synthesis.rst` | `make synth` |
-| Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | `qd_phase` only, before its decision was registered: 3,535 cells, 0 routing violations, setup +74.8 ps (slow) and +651.2 ps (fast), hold +16.8 ps and +3.1 ps. The other units were not laid out | `make pnr PNR_UNIT=phase` |
+| 480 MHz at the slow ASAP7 corner | 230,085 cells with the units kept, 35,311.2 um2 with the three bank macros; setup slack +487.5 ps at the slow corner and +1,110.9 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -19.7 ps and -61.5 ps, not meaningful before the clock tree). `qd_matrix` rounds its step a clock ahead of the shift (478.8 ps before, 597.9 ps after). `qd_transient` (487.5 ps) registers the Vin gain of `qd_comp` since this run and has not been synthesized again. Per-unit table and worst path per unit in `doc/synthesis.rst` | `make synth` |
+| Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | Fails for `qd_phase` with its registered decision: after the clock tree, hold repair stops at the buffer limit with -33.0 ps of hold slack left, before routing. Before the decision was registered it passed: 3,535 cells, 0 routing violations, setup +74.8 ps (slow) and +651.2 ps (fast), hold +16.8 ps and +3.1 ps. The other units were not laid out | `make pnr PNR_UNIT=phase` |
 
 ## Known issues
 
@@ -148,9 +148,10 @@ Missed targets:
   that places the changed boundary. The phase is off by the duty times the change for one period
   before it is made up. The largest change of a phase's mean current over the ten periods after a
   1/64-period step fell from 0.900 A to 0.384 A (`offset_step_current`, see the DPWM document).
-- The layout has run for `qd_phase` alone, before its decision was registered in two stages.
-  Its slow-corner setup slack after routing was +74.8 ps. A Yosys run of the unit alone gives a
-  longest path of 44 gate levels against 66 before. The layout has not been run again.
+- The layout of `qd_phase` passed before its decision was registered in two stages, with
+  +74.8 ps of slow-corner setup slack after routing. With the registered decision it stops after
+  the clock tree: hold repair reaches its buffer limit with -33.0 ps of hold slack left
+  (`make pnr PNR_UNIT=phase`, see the synthesis document).
 
 Open cases, all kept in `dv/known_issues.txt`:
 
