@@ -145,7 +145,9 @@ not for every sample of an input-limited stretch. With the banks in use, whose z
 cancel the integrator, noise on the error keeps u below the limit for most samples, because a rise
 of the error is clipped and a fall is kept, and the small integral gain brings it back slowly. In
 ``make run-top_hiccup`` (case ``hiccup_clamp_restart``, 16.5 V in, 5 A) 26 of 240 duty words
-were at the clamp and the lowest was 45,655 against 45,875.
+were at the clamp and the lowest was 45,655 against 45,875. The case also reads the single word
+in use 400 us into regulation and wants it at the clamp, which this behavior does not give, so
+that check fails and is listed as a known issue.
 
 The precomputed sum for the next sample is formed from the state as follows::
 
