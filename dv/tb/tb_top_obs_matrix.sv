@@ -198,6 +198,31 @@ module tb_top_obs_matrix
     end
   end
 
+  // Check the first bank request after reset
+  //
+  // Phase management is off after reset, so the first request goes out in clock 2 and names the
+  // active mask of clock 1. The count is cleared asynchronously to also catch a reset pulse
+  // that no clock edge samples.
+  int          reset_clocks = 2;
+  phase_mask_t reset_active;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_clocks = 0;
+    end else if (reset_clocks < 2) begin
+      reset_clocks++;
+      if (reset_clocks == 1) begin
+        reset_active = active_i;
+        if (load_i.valid) $error("bank request in the first clock out of reset");
+      end else if (!load_i.valid) begin
+        $error("no bank request in the second clock out of reset");
+      end else if (load_i.bank != reset_active) begin
+        $error("first bank request after reset names bank %0d, active mask %0d", load_i.bank,
+               reset_active);
+      end
+    end
+  end
+
   initial matrix_observers++;
 
 endmodule
