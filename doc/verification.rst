@@ -233,7 +233,7 @@ Row  Unit       Test and case                          Verdict   Build, cache hi
 24   fault      ``top_fault`` ``fault_adciph_hiccup``  killed    233 s, 132 of 132   39 s
 25   fault      ``fault_sat``                          survived  no bench
 26   phase      ``top_phase`` ``phase_load_ramp``      killed    66 s, 132 of 132    691 s
-27   phase      ``top_phase`` ``phase_load_ramp``      survived  87 s, 132 of 132    1,448 s
+27   phase      ``top_phase`` ``phase_store_load``     killed    655 s, 12 of 131    2 s
 28   transient  ``top_trn_step`` ``trn_step_10_50``    killed    948 s, 115 of 132   485 s
 29   transient  ``top_trn_step`` ``trn_step_10_50``    killed    85 s, 131 of 132    358 s
 30   comp       ``comp_s1``                            waived    18 s, 21 of 22      12 s
@@ -244,10 +244,10 @@ Row  Unit       Test and case                          Verdict   Build, cache hi
 35   transient  ``top_trn_step`` ``trn_step_10_50``    killed    63 s, 131 of 132    328 s
 ===  =========  =====================================  ========  ==================  =======
 
-In all, 28 rows were killed, none was proved equivalent, 2 were waived and 5 survived, of 35.
-Every row built only the bench of its test, and every top-level copy but row 17 took at least 115
-of its 132 compiles from the cache. The runs of rows 27 and 32 include the whole test after their
-own case.
+In all, 29 rows were killed, none was proved equivalent, 2 were waived and 4 survived, of 35.
+Every row built only the bench of its test, and every top-level copy but rows 17 and 27 took at
+least 115 of its 132 compiles from the cache. Row 27 was run after a change of the matrix observer,
+which the cache did not yet hold. The run of row 32 includes the whole test after its own case.
 
 The survivors and the waived rows:
 
@@ -257,9 +257,8 @@ The survivors and the waived rows:
   point).
 * Row 25 names the unit bench ``fault_sat`` of the saturation check, which this run did not have,
   so its copy did not build. It survived ``top_fault`` in an earlier run.
-* Row 27 survives ``phase_load_ramp``, and the whole ``top_phase`` was stopped at 1,448 s with no
-  failing case. Row 32 survives ``reset_closed_loop`` and the whole ``top_reset``. Both are listed
-  in ``dv/known_issues.txt`` with the check that would kill them.
+* Row 32 survives ``reset_closed_loop`` and the whole ``top_reset``. It is listed in
+  ``dv/known_issues.txt`` with the check that would kill it.
 
 Two rows first ran a case that did not kill them, and their ``args`` column was changed to the
 case that does: row 23 survived ``fault_ov_latch`` (the whole ``top_fault`` then passed the
@@ -267,6 +266,13 @@ time-out) and is killed by ``fault_ov_warn``, and row 31 survived ``reset_closed
 whole ``top_reset`` and is killed by ``seq_prebias_below`` of ``top_seq``. Row 26 was also tried
 with ``phase_store_load``, which does not kill it, and keeps ``phase_load_ramp``. Row 24 is killed
 by ``fault_adciph_hiccup``, whose ADC fault stays present through every retry.
+
+Row 27 survived ``phase_load_ramp``, and the whole ``top_phase`` was stopped at 1,448 s with no
+failing case. The only effect found is that the first bank request after reset names bank 0
+instead of the active mask. The matrix observer now checks that request after every reset in
+every top-level case (see Checks in every closed-loop case), so the row names
+``phase_store_load``, the shortest case of ``top_phase``. The mutant fails it with one assertion
+(bank 0 requested, active mask 63), and the design passes it.
 
 Continuous integration
 ----------------------
@@ -634,6 +640,10 @@ Update points               Each update point's missed decision from the tags, a
                             ``missed_o`` and the duty in use, and ``CNT_MISSED`` against the count
 Missed updates              Zero in every fault-free case
 Gate invariants             Edge cells and plant records as above, no fault raised
+First bank request          After every reset, the first request that reaches ``qd_matrix`` comes
+                            in the second clock out of reset and names the active mask of the
+                            first clock, because phase management is off after reset (Phase
+                            manager, Reset)
 ==========================  =======================================================================
 
 Steady-state duty

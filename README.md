@@ -216,11 +216,11 @@ Not done:
 
 - The mutant table has 35 rows, and `make mutants` runs all of them. Rows 10, 11, 22, 24 and
   28, which had left the table, are back on the lines that now do their jobs. Each row was run
-  once, in several runs on a shared machine (see `doc/verification.rst`, Mutants): 28 were
-  killed, 2 waived and 5 survived. The whole table has not been run as one `make mutants`, so its
+  once, in several runs on a shared machine (see `doc/verification.rst`, Mutants): 29 were
+  killed, 2 waived and 4 survived. The whole table has not been run as one `make mutants`, so its
   wall time is not known. Row 11 is the same mutant as row 30. Row 25 names the unit bench
-  `fault_sat`, which is not here, so its copy did not build. Rows 27 (`qd_phase`) and 32
-  (`qd_seq`) survive their tests and are listed in `dv/known_issues.txt`.
+  `fault_sat`, which is not here, so its copy did not build. Row 32 (`qd_seq`) survives its test
+  and is listed in `dv/known_issues.txt`.
 - The layout of every unit but `qd_phase` has not been run (`make pnr`). `qd_dpwm` is past the
   40,000-cell limit and is laid out by its submodules; `qd_offset` is now laid out whole. The
   netlist has not been simulated (one top-level test and the Icarus start from X).
