@@ -56,11 +56,15 @@ matrix_F := rtl/matrix/qd_matrix.f
 phase_TOP := qd_phase
 phase_F := rtl/phase/qd_phase.f
 
-.PHONY: lint lint-verilator lint-slang elab test coverage builds ripple-check mutants synth pnr clean \
+.PHONY: lint lint-verilator lint-slang lint-mutants elab test coverage builds ripple-check mutants synth pnr clean \
   $(addprefix build-,model plant comp sample dpwm top standin macro matrix offset fault) \
   $(addprefix run-,$(TESTS)) mutant-equiv
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-mutants
+
+# Every mutant row must still name the line that holds its fault
+lint-mutants:
+	@$(PYTHON) scripts/mutants.py check
 
 lint-verilator: $(addprefix lint-v-,$(LINT_BUILDS))
 lint-slang: $(addprefix lint-s-,$(LINT_BUILDS))

@@ -352,6 +352,23 @@ def run(args):
     return 1 if failed else 0
 
 
+def check(args):
+    """Fail when a row's line no longer reads as its old column."""
+    moved = 0
+    for row in read_table():
+        with open(row["file"]) as handle:
+            lines = handle.read().split("\n")
+        index = int(row["line"]) - 1
+        if index < len(lines) and lines[index].strip() == row["old"]:
+            continue
+        found = [str(number + 1) for number, text in enumerate(lines) if text.strip() == row["old"]]
+        print(f"FAIL mutant_{row['id']}: {row['file']}:{row['line']} no longer holds its line"
+              f" (found at {', '.join(found) or 'no line'})")
+        moved += 1
+    print(f"mutant table: {moved} rows off their lines")
+    return 1 if moved else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -364,7 +381,10 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--only", default="", help="comma-separated row ids")
     run_parser.add_argument("units", nargs="*")
+    sub.add_parser("check", help="check that every row still names its line")
     args = parser.parse_args()
+    if args.command == "check":
+        return check(args)
     if args.command == "draw":
         draw(args)
         return 0
