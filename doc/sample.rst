@@ -153,19 +153,13 @@ for master period m + 1 uses the record of period m - 1 and the configuration of
 follows, with ``lo`` and ``hi`` the clamped ``grid_min`` and ``grid_max`` (``hi`` raised to
 ``lo`` if it is lower) and ``cur`` the position of period m clamped into ``lo ... hi``.
 
-#. If the record is all clear, the position is ``grid_pos`` clamped into ``lo ... hi``.
 #. If bit ``cur`` of the record is clear, the position stays at ``cur``.
 #. Otherwise the position moves to the clear position in ``lo ... hi`` nearest to ``cur``. On a tie
    the later position wins.
 #. If no position in range is clear, the position stays at ``cur``.
 
-While the gates switch, the grid therefore moves only when its current position is blocked and a
-clear one exists, and then by the least amount, so it does not hunt between positions. It can move
-later or earlier. While no edge is offered, as before the first start, the grid rests at
-``grid_pos``. Position 1 lies in the turn-on window of a phase at offset 0, and a grid resting
-there would have tainted points for the two periods that the record needs to move it. Where the
-turn-off windows cover the other points too, that run of tainted samples is long enough to raise
-the taint-run warning at every start.
+The grid therefore moves only when its current position is blocked and a clear one exists, and
+then by the least amount, so it does not hunt between positions. It can move later or earlier.
 The record before the first master period is all clear, and the position before the first master
 period is 1. The choice follows its inputs 6 clocks later. A master start in the first 6 clocks after reset
 (the first clock with ``rst_ni`` high is clock 0) therefore takes position 1.

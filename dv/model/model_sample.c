@@ -34,7 +34,6 @@ int qd_grid_choose(int current, const uint8_t record[QD_GRID_RECORD], int grid_a
   int high;
   int cur;
   int distance;
-  int bit;
 
   if (!grid_auto) return clamp_position(grid_pos);
 
@@ -43,11 +42,6 @@ int qd_grid_choose(int current, const uint8_t record[QD_GRID_RECORD], int grid_a
   high = clamp_position(grid_max);
   if (high < low) high = low;
   cur = (int)qd_saturate(current, low, high);
-
-  /* an empty record parks the grid at the configured position */
-  for (bit = 0; bit < QD_GRID_RECORD && !record[bit]; bit++) {
-  }
-  if (bit == QD_GRID_RECORD) return (int)qd_saturate(clamp_position(grid_pos), low, high);
   if (!record[cur]) return cur;
 
   /* search outwards, later position first on a tie */

@@ -61,9 +61,6 @@ static void test_grid(void) {
   memset(record, 0, sizeof(record));
   CHECK_EQ("manual clamps high", qd_grid_choose(50, record, 0, 120, 0, 95), 95);
   CHECK_EQ("manual clamps low", qd_grid_choose(50, record, 0, 0, 0, 95), 1);
-  CHECK_EQ("auto idle rests at grid_pos", qd_grid_choose(50, record, 1, 40, 0, 95), 40);
-  CHECK_EQ("auto idle clamps grid_pos", qd_grid_choose(50, record, 1, 40, 60, 70), 60);
-  record[90] = 1;
   CHECK_EQ("auto clear stays", qd_grid_choose(50, record, 1, 0, 0, 95), 50);
   CHECK_EQ("auto clamps current", qd_grid_choose(50, record, 1, 0, 60, 70), 60);
   record[50] = 1;

@@ -204,8 +204,8 @@ logic [31:0] flt_ocp_word = 32'h0000_02C8;
 logic [31:0] flt_ov_word = 32'h2A8C_2CE4;
 logic [31:0] flt_hiccup_word = 32'h0003_0008;
 
-// Start the converter and hold its duty at a quarter by the duty limits, so that every phase
-// switches at once and the output sits near 12 V at 48 V input
+// Start the converter with its duty held at a quarter by the duty limits, so that every
+// phase switches at once and the output sits near 12 V at 48 V input
 task automatic fault_start(real load = 10.0, real vout = 12.0, bit hold_duty = 1'b1,
                            bit table_responses = 1'b1, logic [5:0] phase_en = 6'h3F);
   bit ok;
@@ -242,6 +242,7 @@ task automatic fault_start(real load = 10.0, real vout = 12.0, bit hold_duty = 1
   // Coefficients, reference, fault settings, then enable
   for (int i = 0; i < 7; i++) write_config(config_index("CMP_B0_B0") + i, 32'(bank_codes[0][i]));
   write_config(config_index("CMP_VREF"), vref_code(VoutTarget));
+  if (hold_duty) write_config(config_index("PWM_DUTY_LIM"), {16'(DutyQuarter), 16'(DutyQuarter)});
   if (phase_en != 6'h3F) write_config(config_index("PWM_MODE"), 32'(phase_en) << 8);
   reset_responses();
   if (table_responses) begin
@@ -256,15 +257,6 @@ task automatic fault_start(real load = 10.0, real vout = 12.0, bit hold_duty = 1
   apb.write(AddrIrqEnable, IrqAll);
   apb.write(AddrCtrl, CtrlEn);
   ctrl_keep = CtrlEn;
-
-  // Hold the duty only once soft start has handed over. In diode emulation the quarter duty
-  // runs discontinuous at 10 A and lifts the output past the reference, where a duty held by
-  // the limits would keep soft start from ever ending.
-  if (hold_duty) begin
-    wait_state(SeqRegulate, 600 * ClocksPerUs, ok);
-    write_config(config_index("PWM_DUTY_LIM"), {16'(DutyQuarter), 16'(DutyQuarter)});
-    commit_and_wait("duty held at a quarter");
-  end
   wait_pulses(phase_en, 4, 600 * ClocksPerUs, ok);
   check(ok, "not every phase switching within 600 us of the enable");
 endtask

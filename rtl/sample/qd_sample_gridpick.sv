@@ -47,16 +47,12 @@ module qd_sample_gridpick
   // Stage 2 registers
   pos_t                           cur_q;
   pos_t                           fixed_2q;
-  pos_t                           idle_q;
-  logic                           empty_q;
   logic                           auto_2q;
   logic [   NumPos-1:0]           clear_q;
 
   // Stage 3 registers
   pos_t                           cur_3q;
   pos_t                           fixed_3q;
-  pos_t                           idle_3q;
-  logic                           empty_3q;
   logic                           auto_3q;
   logic                           cur_clear_q;
   logic [   NumPos-1:0]           up_q;
@@ -65,8 +61,6 @@ module qd_sample_gridpick
   // Stage 4 registers
   pos_t                           cur_4q;
   pos_t                           fixed_4q;
-  pos_t                           idle_4q;
-  logic                           empty_4q;
   logic                           auto_4q;
   logic                           cur_clear_4q;
   logic [NumGroups-1:0]           up_any_q;
@@ -77,8 +71,6 @@ module qd_sample_gridpick
   // Stage 5 registers
   pos_t                           cur_5q;
   pos_t                           fixed_5q;
-  pos_t                           idle_5q;
-  logic                           empty_5q;
   logic                           auto_5q;
   logic                           cur_clear_5q;
   logic                           up_found_q;
@@ -117,8 +109,6 @@ module qd_sample_gridpick
     if (!rst_ni) begin
       cur_q    <= PosFirst;
       fixed_2q <= PosFirst;
-      idle_q   <= PosFirst;
-      empty_q  <= 1'b0;
       auto_2q  <= 1'b0;
       clear_q  <= '0;
     end else begin
@@ -131,18 +121,6 @@ module qd_sample_gridpick
       end
       fixed_2q <= fixed_q;
       auto_2q  <= auto_q;
-
-      // Park an idle grid at the configured position. Position 1 is inside the turn-on window of
-      // a phase at offset 0, so a grid left there has tainted points when the gates start.
-      if (fixed_q < low_q) begin
-        idle_q <= low_q;
-      end else if (fixed_q > high_q) begin
-        idle_q <= high_q;
-      end else begin
-        idle_q <= fixed_q;
-      end
-      empty_q <= record_q == '0;
-
       for (int i = 0; i < NumPos; i++) begin
         clear_q[i] <= !record_q[i] && (pos_t'(i) >= low_q) && (pos_t'(i) <= high_q);
       end
@@ -154,8 +132,6 @@ module qd_sample_gridpick
     if (!rst_ni) begin
       cur_3q      <= PosFirst;
       fixed_3q    <= PosFirst;
-      idle_3q     <= PosFirst;
-      empty_3q    <= 1'b0;
       auto_3q     <= 1'b0;
       cur_clear_q <= 1'b0;
       up_q        <= '0;
@@ -163,8 +139,6 @@ module qd_sample_gridpick
     end else begin
       cur_3q      <= cur_q;
       fixed_3q    <= fixed_2q;
-      idle_3q     <= idle_q;
-      empty_3q    <= empty_q;
       auto_3q     <= auto_2q;
       cur_clear_q <= clear_q[cur_q];
       for (int i = 0; i < NumPos; i++) begin
@@ -179,8 +153,6 @@ module qd_sample_gridpick
     if (!rst_ni) begin
       cur_4q       <= PosFirst;
       fixed_4q     <= PosFirst;
-      idle_4q      <= PosFirst;
-      empty_4q     <= 1'b0;
       auto_4q      <= 1'b0;
       cur_clear_4q <= 1'b0;
       up_any_q     <= '0;
@@ -190,8 +162,6 @@ module qd_sample_gridpick
     end else begin
       cur_4q       <= cur_3q;
       fixed_4q     <= fixed_3q;
-      idle_4q      <= idle_3q;
-      empty_4q     <= empty_3q;
       auto_4q      <= auto_3q;
       cur_clear_4q <= cur_clear_q;
       for (int g = 0; g < NumGroups; g++) begin
@@ -218,8 +188,6 @@ module qd_sample_gridpick
     if (!rst_ni) begin
       cur_5q       <= PosFirst;
       fixed_5q     <= PosFirst;
-      idle_5q      <= PosFirst;
-      empty_5q     <= 1'b0;
       auto_5q      <= 1'b0;
       cur_clear_5q <= 1'b0;
       up_found_q   <= 1'b0;
@@ -229,8 +197,6 @@ module qd_sample_gridpick
     end else begin
       cur_5q       <= cur_4q;
       fixed_5q     <= fixed_4q;
-      idle_5q      <= idle_4q;
-      empty_5q     <= empty_4q;
       auto_5q      <= auto_4q;
       cur_clear_5q <= cur_clear_4q;
       up_found_q   <= |up_any_q;
@@ -250,14 +216,12 @@ module qd_sample_gridpick
     end
   end
 
-  // Choose the idle position, or the nearest clear one with the later one on a tie
+  // Choose the nearest clear position, the later one on a tie
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pos_next_q <= PosFirst;
     end else if (!auto_5q) begin
       pos_next_q <= fixed_5q;
-    end else if (empty_5q) begin
-      pos_next_q <= idle_5q;
     end else if (cur_clear_5q) begin
       pos_next_q <= cur_5q;
     end else if (up_found_q && down_found_q) begin
