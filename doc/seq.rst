@@ -226,9 +226,10 @@ Tracking is active when ``SEQ_MARGIN.TRACK_EN`` is 1 and ``track_valid_i`` is 1,
 clock m together with ``track_code_i``. S is that of clock m. vref is then the lower of the ramped
 target and the tracking code, and it follows the tracking code up and down by at most S per master
 period, so a step of the tracking code is ramped like a margin step. Without this limit, a step
-would kick the duty by b0 times the step, and with the output outside its band the Vout span rule
-of ``qd_sample`` would take the unchanged code for a stuck converter (a step of 10 codes kicks the
-duty by about 1,800 against a span of 1,024 with the coefficients of the top-level testbench).
+would kick the duty by b0 times the step (about 1,800 for a step of 10 codes with the
+coefficients of the top-level testbench), far more than the reset span of 256 of the Vout span
+rule of ``qd_sample``, so an unchanged code under a step outside its band would come close to
+being taken for a stuck converter, held off only by the rule's hold count.
 When ``track_valid_i`` drops or ``TRACK_EN`` is cleared, vref does not step to level. It slews
 toward level by ``sigma(S)`` per clean sample, about the soft-start rate, and joins level again.
 
