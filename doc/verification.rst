@@ -218,98 +218,76 @@ build still runs, only slower.
 Results
 ~~~~~~~
 
-The rows below were run once with ``make mutants MUTANT_ONLY=...`` in several runs, with
-``MUTANT_JOBS`` of 1 to 3 and ``VJOBS`` of 2 or 4, while other builds shared the eight cores
-(load average 13 to 31), so the wall times are several times those of an idle machine. Build is
-the time of the row's own bench build, with the compiles of it that came from the cache, and run
-is the time of its runs. The whole table was not run as one
-``make mutants``. A run of it with ``MUTANT_JOBS=3 VJOBS=4`` was stopped after 52 minutes with 7
-rows done, because at that load its top-level cases passed the 900 s time-out. The other runs
-used a ``MUTANT_TIMEOUT`` of 600 to 2,400 s.
+The table below is the mutant stage of the last ``.ci/run`` on a clean clone (``make mutants``
+with ``MUTANT_JOBS=3`` and ``VJOBS=4``, beside ``make test`` on the eight cores). Build is the
+time of the row's own bench build, with the compiles of it that came from the cache, and run is
+the time of its runs, or of its proof for an ``equiv`` row. The stage took 1,432 s.
 
-===  =========  =====================================  ========  ==================  =======
-Row  Unit       Test and case                          Verdict   Build, cache hits   Run
-===  =========  =====================================  ========  ==================  =======
-1    dpwm       ``dpwm``                               killed    355 s, 0 of 44      15 s
-2    dpwm       ``dpwm``                               killed    236 s, 22 of 44     16 s
-3    dpwm       ``dpwm``                               killed    22 s, 41 of 44      17 s
-4    dpwm       ``dpwm``                               killed    28 s, 41 of 44      56 s
-5    regs       ``top_regs`` ``regs_crc``              killed    256 s, 130 of 132   21 s
-6    regs       ``top_regs`` ``regs_crc``              killed    252 s, 129 of 132   22 s
-7    regs       ``top_regs`` ``regs_access``           killed    282 s, 130 of 132   11 s
-8    comp       ``comp_s1``                            killed    78 s, 11 of 22      16 s
-9    comp       ``comp_s1``                            killed    30 s, 13 of 22      1 s
-10   comp       ``comp_s1``                            killed    5 s, 21 of 22       7 s
-11   comp       ``comp_s1``                            survived  5 s, 22 of 22       7 s
-12   sample     ``sample_s1``                          killed    86 s, 6 of 23       82 s
-13   sample     ``sample_s1``                          killed    82 s, 7 of 23       76 s
-14   sample     ``sample_s1``                          killed    13 s, 21 of 23      99 s
-15   sample     ``sample_s1``                          killed    25 s, 20 of 23      104 s
-16   telem      ``top_regs`` ``regs_telemetry``        waived    303 s, 131 of 132   273 s
-17   telem      ``top_regs`` ``regs_telemetry``        killed    1,855 s, 12 of 132  138 s
-18   matrix     ``matrix_s1``                          killed    32 s, 18 of 21      18 s
-19   matrix     ``matrix_s1``                          killed    114 s, 0 of 21      13 s
-20   offset     ``offset_s1``                          killed    68 s, 6 of 21       73 s
-21   offset     ``offset_s1`` ``run_after_taint``      killed    37 s, 17 of 21      3 s
-22   offset     ``offset_s1``                          killed    10 s, 20 of 21      60 s
-23   fault      ``top_fault`` ``fault_ov_warn``        killed    98 s, 132 of 132    11 s
-24   fault      ``top_fault`` ``fault_adciph_hiccup``  killed    233 s, 132 of 132   39 s
-25   fault      ``fault_sat``                          survived  no bench
-26   phase      ``top_phase`` ``phase_load_ramp``      killed    66 s, 132 of 132    691 s
-27   phase      ``top_phase`` ``phase_store_load``     killed    655 s, 12 of 131    2 s
-28   transient  ``top_trn_step`` ``trn_step_10_50``    killed    948 s, 115 of 132   485 s
-29   transient  ``top_trn_step`` ``trn_step_10_50``    killed    85 s, 131 of 132    358 s
-30   comp       ``comp_s1``                            waived    18 s, 21 of 22      12 s
-31   seq        ``top_seq`` ``seq_prebias_below``      killed    94 s, 132 of 132    50 s
-32   seq        ``top_reset`` ``reset_closed_loop``    survived  113 s, 130 of 132   861 s
-33   fault      ``top_fault`` ``fault_ov_latch``       killed    73 s, 130 of 132    5 s
-34   offset     ``offset_s1``                          killed    16 s, 19 of 21      57 s
-35   transient  ``top_trn_step`` ``trn_step_10_50``    killed    63 s, 131 of 132    328 s
-===  =========  =====================================  ========  ==================  =======
+===  =========  =============================================  ========  ==================  ============
+Row  Unit       Test and case                                  Verdict   Build, cache hits   Run
+===  =========  =============================================  ========  ==================  ============
+1    dpwm       ``dpwm``                                       killed    138 s, 6 of 44      12 s
+2    dpwm       ``dpwm``                                       killed    116 s, 40 of 44     8 s
+3    dpwm       ``dpwm``                                       killed    119 s, 40 of 44     9 s
+4    dpwm       ``dpwm``                                       killed    12 s, 42 of 44      37 s
+5    regs       ``top_regs`` ``regs_crc``                      killed    571 s, 5 of 130     2 s
+6    regs       ``top_regs`` ``regs_crc``                      killed    568 s, 0 of 130     3 s
+7    regs       ``top_regs`` ``regs_access``                   killed    60 s, 126 of 130    2 s
+8    comp       ``comp_s1``                                    killed    24 s, 6 of 23       7 s
+9    comp       ``comp_s1``                                    killed    17 s, 17 of 23      0 s
+10   comp       ``comp_s1``                                    killed    15 s, 19 of 23      7 s
+11   comp       ``equiv``                                      proved                        8 s proof
+12   sample     ``sample_s1``                                  killed    24 s, 6 of 23       68 s
+13   sample     ``sample_s1``                                  killed    23 s, 7 of 23       66 s
+14   sample     ``sample_s1``                                  killed    19 s, 11 of 23      62 s
+15   sample     ``sample_s1``                                  killed    13 s, 20 of 23      70 s
+16   telem      ``equiv``                                      proved                        59 s proof
+17   telem      ``top_regs`` ``regs_telemetry``                killed    572 s, 5 of 130     19 s
+18   matrix     ``matrix_s1``                                  killed    9 s, 18 of 21       13 s
+19   matrix     ``matrix_s1``                                  killed    19 s, 6 of 21       10 s
+20   offset     ``offset_s1``                                  killed    20 s, 6 of 21       48 s
+21   offset     ``offset_s1`` ``run_after_taint``              killed    10 s, 18 of 21      3 s
+22   offset     ``offset_s1``                                  killed    8 s, 20 of 21       36 s
+23   fault      ``top_fault`` ``fault_ov_warn``                killed    58 s, 125 of 130    3 s
+24   fault      ``top_fault`` ``fault_adciph_hiccup``          killed    47 s, 128 of 130    4 s
+25   fault      ``fault_sat`` ``exact_limit``                  killed    18 s, 6 of 22       0 s
+26   phase      ``top_phase`` ``phase_load_ramp``              killed    51 s, 129 of 130    203 s
+27   phase      ``top_phase`` ``phase_store_load``             killed    51 s, 129 of 130    2 s
+28   transient  ``top_trn_step`` ``trn_step_10_50``            killed    52 s, 129 of 130    108 s
+29   transient  ``top_trn_step`` ``trn_step_10_50``            killed    50 s, 129 of 130    107 s
+30   comp       ``equiv``                                      proved                        8 s proof
+31   seq        ``top_seq`` ``seq_prebias_below``              killed    58 s, 128 of 130    15 s
+32   seq        ``top_reset`` ``reset_closed_loop``            waived    53 s, 128 of 130    146 s
+33   fault      ``top_fault`` ``fault_ov_latch``               killed    49 s, 128 of 130    3 s
+34   offset     ``offset_s1``                                  killed    7 s, 19 of 21       47 s
+35   transient  ``top_trn_step`` ``trn_step_10_50``            killed    48 s, 129 of 130    108 s
+===  =========  =============================================  ========  ==================  ============
 
-In all, 29 rows were killed, none was proved equivalent, 2 were waived and 4 survived, of 35.
-Every row built only the bench of its test, and every top-level copy but rows 17 and 27 took at
-least 115 of its 132 compiles from the cache. Row 27 was run after a change of the matrix observer,
-which the cache did not yet hold. The run of row 32 includes the whole test after its own case.
+In all, 31 rows were killed, 3 were proved equal to the design, 1 was waived and none survived,
+of 35. Every row built only the bench of its test. The first three top-level copies (rows 5, 6
+and 17) compiled nearly cold, about 570 s each, and every later top-level copy took at least 125
+of its 130 compiles from the cache. Row 17 changes a parameter and is expected to compile cold,
+but rows 5 and 6 are not, and the cause was not found.
 
-The survivors and the waived rows:
+Row 32 is the one waived row. It moves the negative saturation bound of the sequencer's preload
+error by two, so of every preload error only -131071 changes (to -131072, one LSB of ``sat_18``
+in the Sequencer document, Soft start). No case sets the prebias codes and ``CMP_VREF`` that give
+exactly that error, and ``qd_seq`` has no unit bench, so it is neither killed nor proved.
 
-* Rows 16 and 30 are waived with the reasons in their rows, argued from the code and not proved
-  with a tool.
-* Row 11 survives ``comp_s1``. It is the same mutant as row 30 (a signal that feeds only a cover
-  point).
-* Row 25 names the unit bench ``fault_sat`` of the saturation check, which this run did not have,
-  so its copy did not build. It survived ``top_fault`` in an earlier run.
-* Row 32 survives ``reset_closed_loop`` and the whole ``top_reset``. It is listed in
-  ``dv/known_issues.txt`` with the check that would kill it.
+Rows 11, 16 and 30 were waived or survived before and are now proved equal by
+``make mutant-equiv``. Row 25 is killed by the exact-limit case of the saturation bench
+``fault_sat``, whose rise equals the limit exactly. Row 27 survived ``phase_load_ramp``, and the
+whole ``top_phase`` with no failing case. Its only effect is that the first bank request after
+reset names bank 0 instead of the active mask. The matrix observer now checks that request after
+every reset in every top-level case (see Checks in every closed-loop case), so the row names
+``phase_store_load``, the shortest case of ``top_phase``.
 
 Two rows first ran a case that did not kill them, and their ``args`` column was changed to the
-case that does: row 23 survived ``fault_ov_latch`` (the whole ``top_fault`` then passed the
-time-out) and is killed by ``fault_ov_warn``, and row 31 survived ``reset_closed_loop`` and the
-whole ``top_reset`` and is killed by ``seq_prebias_below`` of ``top_seq``. Row 26 was also tried
-with ``phase_store_load``, which does not kill it, and keeps ``phase_load_ramp``. Row 24 is killed
-by ``fault_adciph_hiccup``, whose ADC fault stays present through every retry.
-
-Row  Module             Result of ``make mutant-equiv``                      Time
-===  =================  ===================================================  =======
-8    ``qd_comp_run``    Counterexample from the smtbmc base case: ``sum_o``  90 s
-                        differs in step 16 (design 0x400002, mutant
-                        0x8000000000)
-16   ``qd_telem``       Proved by ``abc scorr; pdr``                         173 s
-30   ``qd_comp_run``    Proved by ``abc scorr; pdr``                         21 s
-===  =================  ===================================================  =======
-
-Row 8 is not equivalent and shows that the target fails. In rows 16 and 30 register
-correspondence reduced every compared output to a constant, so PDR closed at frame 0. The smtbmc
-engine had not closed its induction when ABC ended either run. PDR without register
-correspondence (``--engine "abc pdr"``) left row 16 undecided after 600 s.
-=======
-Row 27 survived ``phase_load_ramp``, and the whole ``top_phase`` was stopped at 1,448 s with no
-failing case. The only effect found is that the first bank request after reset names bank 0
-instead of the active mask. The matrix observer now checks that request after every reset in
-every top-level case (see Checks in every closed-loop case), so the row names
-``phase_store_load``, the shortest case of ``top_phase``. The mutant fails it with one assertion
-(bank 0 requested, active mask 63), and the design passes it.
+case that does: row 23 survived ``fault_ov_latch`` and is killed by ``fault_ov_warn``, and row 31
+survived ``reset_closed_loop`` and the whole ``top_reset`` and is killed by ``seq_prebias_below``
+of ``top_seq``. Row 24 is killed by ``fault_adciph_hiccup``, whose ADC fault stays present through
+every retry. ``make lint`` fails when a row no longer names the line that holds its fault
+(``scripts/mutants.py check``), so a moved line is found before the mutants run.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -334,7 +312,23 @@ let ABC match the registers of the two copies. A register without a reset fails 
 because each copy would start it from a free value of its own. The proof uses the default
 parameters of the module, which are those that ``qd_top`` sets for the rows below.
 
-===  =================  ===================================================  
+===  =================  ===================================================  =======
+Row  Module             Result of ``make mutant-equiv``                      Time
+===  =================  ===================================================  =======
+8    ``qd_comp_run``    Counterexample from the smtbmc base case: ``sum_o``  90 s
+                        differs in step 16 (design 0x400002, mutant
+                        0x8000000000)
+11   ``qd_comp_run``    Proved by ``abc scorr; pdr`` (same fault and line    17 s
+                        as row 30)
+16   ``qd_telem``       Proved by ``abc scorr; pdr``                         173 s
+30   ``qd_comp_run``    Proved by ``abc scorr; pdr``                         21 s
+===  =================  ===================================================  =======
+
+Row 8 is not equivalent and shows that the target fails. In rows 16 and 30 register
+correspondence reduced every compared output to a constant, so PDR closed at frame 0. The smtbmc
+engine had not closed its induction when ABC ended either run. PDR without register
+correspondence (``--engine "abc pdr"``) left row 16 undecided after 600 s.
+
 Continuous integration
 ----------------------
 
@@ -448,8 +442,11 @@ s, then ``make test`` 1,890 s beside the mutants 2,351 s, coverage 7 s) and 56 m
 s, ``make test`` 2,239 s beside the mutants 1,354 s, coverage 7 s), both before these changes.
 With them, a whole run of ``.ci/run`` on a clean clone with an empty home folder, on eight cores
 with no other load, took 2,320 s: package setup 15 s, builds 441 s, then ``make test`` 1,873 s
-beside the mutants 491 s, and coverage 6 s. That is inside the 45-minute limit and over the
-30-minute aim. ``make test`` is the long pole, and within it the longest top-level parts.
+beside the mutants 491 s, and coverage 6 s. With the case processes of the top-level testbench
+waiting on a change of their counts (below) and the whole mutant table in the mutant stage, the
+last run took 2,051 s: package setup 15 s, builds 486 s, then ``make test`` 1,558 s beside the
+mutants 1,432 s, and coverage 7 s. That is inside the 45-minute limit and over the 30-minute
+aim. ``make test`` is the long pole, and within it the longest top-level parts.
 
 The figures below come from single builds and runs on the same machine while a whole CI run and
 other builds shared it (27 runnable processes on eight cores), so only the CPU times compare. The

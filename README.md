@@ -118,7 +118,8 @@ requirements.
 | 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 114.5 mV at 36 V, 116.1 mV at 60 V and 119.1 mV at 40 V with the slowest Vout conversion (after a source step from 48 V, with the extrapolating Vin filter), and 102.1 mV at 48 V from two active phases (`xient_two_phases`), Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 211.0 mV and 21.6 us at 36 V, 187.1 mV and 23.4 us at 60 V, 134.0 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 38.3 us at 60 V (`xient_vin_high`), the reasons being given in the transient document under Release recovery | `make test` (top_trn_step, top_xient) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 2.676 A, 1.123 times the minimum (1.055 times with dither, met). Four phases at 40 V 1.040 times, 1.107 times with dither (missed), three phases 1.003 times. Five phases 1.179 times and 1.800 times with dither (missed). On the tree of the descent and DPWM changes alone the same cases gave 1.073, 1.055, 1.072, 1.087, 1.774 and 1.367 times | `make run-top_ripple` (last `.ci/run`) |
-| Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.1% (4,721 of 4,810), branches 97.0% (8,390 of 8,646), 28 of 28 cover points hit | `make coverage` after `make test` |
+| Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.2% (4,770 of 4,859), branches 97.1% (8,706 of 8,964), 29 of 29 cover points hit | `make coverage` after `make test` |
+| Every mutant row killed or proved equal, at most two waived | 31 killed, 3 proved equal by `make mutant-equiv`, 1 waived (row 32), 0 survived of 35 rows | `make mutants` (last `.ci/run`) |
 | 480 MHz at the slow ASAP7 corner | 230,085 cells with the units kept, 35,311.2 um2 with the three bank macros; setup slack +487.5 ps at the slow corner and +1,110.9 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -19.7 ps and -61.5 ps, not meaningful before the clock tree). `qd_matrix` rounds its step a clock ahead of the shift (478.8 ps before, 597.9 ps after). `qd_transient` (487.5 ps) registers the Vin gain of `qd_comp` since this run and has not been synthesized again. Per-unit table and worst path per unit in `doc/synthesis.rst` | `make synth` |
 | Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | Fails for `qd_phase` with its registered decision: after the clock tree, hold repair stops at the buffer limit with -33.0 ps of hold slack left, before routing. Before the decision was registered it passed: 3,535 cells, 0 routing violations, setup +74.8 ps (slow) and +651.2 ps (fast), hold +16.8 ps and +3.1 ps. The other units were not laid out | `make pnr PNR_UNIT=phase` |
 
@@ -139,9 +140,11 @@ Missed targets:
   and then with every active phase above it. Both departures from the architecture's one-phase
   descent are written up in the offset optimizer document, "Trial budget", and have not had the
   review that the requirements ask for a change of the architecture.
-- A run of `.ci/run` on a clean clone takes 2,320 s on eight cores (stage times at the end of
+- A run of `.ci/run` on a clean clone with the whole mutant table takes 2,051 s on eight cores
+  (builds 486 s, then `make test` 1,558 s beside the mutants 1,432 s; stage times at the end of
   its log and in the verification document), inside the 45-minute limit but over the 30-minute
-  aim.
+  aim. The first top-level mutant copies compile cold (about 590 s each) and only the later ones
+  find their objects in the compiler cache; the cause is not known.
 - An offset or period change is volt-second neutral over two periods, not one: the period that
   starts at the changed boundary carries the duty times the actual length of the changed period
   plus the nominal one, because a period's on-time is fixed at its update point, before the plan
@@ -177,11 +180,16 @@ Open cases, all kept in `dv/known_issues.txt`:
   at 4.41 V, because at its saturated error the regulate bank moves the duty by at most
   15.2 V/ms, behind a 24 V/ms reference (`doc/seq.rst`, Soft stop). `seq_stop_restart` logs one
   Vout taint-run warning as the channels start, because the idle Vout grid rests at position 1,
-  inside the turn-on window of the phase at offset 0. Parking it at the configured position fixed
-  that case, but kept soft start from ending in the undervoltage rows of `top_fault`, so it was
-  taken back. The clamp check of `hiccup_clamp_restart` reads one duty word, 45,847 at 16.5 V in,
-  because the filter output dips below its raised upper limit by b0 times each fall of the
-  error. A start into a 60 A constant-current load from a 12 V output, which the load discharges
+  inside the turn-on window of the phase at offset 0. Parking it at the configured position fixes
+  that case, and with the fault cases holding their duty only after soft start the undervoltage
+  rows of `top_fault` pass too, but it changes the start of every closed-loop case, and with it
+  `vin_ramp` (215.2 LSB against 188) and `fault_ov_sampled_below` (Vout 13.813 V, over the
+  sampled threshold) failed, so it was taken back again. The single-word clamp check of
+  `hiccup_clamp_restart` fails, because the filter output dips below its upper limit by its answer
+  to each fall of the error (over 50 us, 26 of 240 words at the clamp, the lowest 45,655), while
+  the window checks beside it pass (largest word exactly the clamp, every input-limited word at
+  the clamp). The older output history is now held inside the limits of each sample as well, so a
+  step of the limit no longer pulls u further below it. A start into a 60 A constant-current load from a 12 V output, which the load discharges
   before the first pulse, runs the phases into the 18 A cycle-by-cycle limit until the fault
   latches (`seq_start_full_load`). The floating-point comparison at 60 A therefore starts at
   45 A and ramps the load.
@@ -207,15 +215,10 @@ Open cases, all kept in `dv/known_issues.txt`:
 
 Not done:
 
-- The mutant table has 35 rows, and `make mutants` runs all of them. Rows 10, 11, 22, 24 and
-  28, which had left the table, are back on the lines that now do their jobs. Each row was run
-  once, in several runs on a shared machine (see `doc/verification.rst`, Mutants): 29 were
-  killed, 2 waived and 4 survived. The whole table has not been run as one `make mutants`, so its
-  wall time is not known. Row 11 is the same mutant as row 30. Row 25 names the unit bench
-  `fault_sat`, which is not here, so its copy did not build. Row 32 (`qd_seq`) survives its test
-  and is listed in `dv/known_issues.txt`.
 - The layout of every unit but `qd_phase` has not been run (`make pnr`). `qd_dpwm` is past the
   40,000-cell limit and is laid out by its submodules; `qd_offset` is now laid out whole. The
   netlist has not been simulated (one top-level test and the Icarus start from X).
-- Rows 16 and 30 of the mutant table are waived as equivalent by argument, not by a tool's
-  proof (row 30 changes a signal that feeds only a cover point).
+- Row 32 of the mutant table is waived: it changes the sequencer's preload error only at the one
+  value -131071, which no case reaches, and `qd_seq` has no unit bench. Every other row of the
+  35 is killed (31) or proved equal to the design by `make mutant-equiv` (rows 11, 16 and 30) in
+  the last `.ci/run`.
