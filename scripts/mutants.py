@@ -272,7 +272,7 @@ def run_one(row, files, args):
     with open(path) as handle:
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    if not holds_line(row, lines):
         return "survived", f"line gone at {row['file']}:{row['line']}"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
@@ -352,14 +352,19 @@ def run(args):
     return 1 if failed else 0
 
 
+def holds_line(row, lines):
+    """Tell whether the row's line number still holds its old text."""
+    index = int(row["line"]) - 1
+    return index < len(lines) and lines[index].strip() == row["old"]
+
+
 def check(args):
     """Fail when a row's line no longer reads as its old column."""
     moved = 0
     for row in read_table():
         with open(row["file"]) as handle:
             lines = handle.read().split("\n")
-        index = int(row["line"]) - 1
-        if index < len(lines) and lines[index].strip() == row["old"]:
+        if holds_line(row, lines):
             continue
         found = [str(number + 1) for number, text in enumerate(lines) if text.strip() == row["old"]]
         print(f"FAIL mutant_{row['id']}: {row['file']}:{row['line']} no longer holds its line"
