@@ -9,6 +9,8 @@ import subprocess
 import sys
 import time
 
+from mutants import apply_fault
+
 TABLE = "dv/mutants/mutants.tsv"
 DEFINES = ["-DQD_NO_ASSERT"]
 INCLUDES = ["-I", "rtl/lib"]
@@ -55,20 +57,6 @@ def module_name(path):
             match = re.match(r"^\s*module\s+(\w+)", line)
             if match:
                 return match.group(1)
-    return None
-
-
-def apply_fault(row, source, target):
-    """Write the mutated copy of source; return an error text or None."""
-    with open(source) as handle:
-        lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return f"line {row['line']} of {row['file']} is not the table's old text"
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
-    with open(target, "w") as handle:
-        handle.write("\n".join(lines))
     return None
 
 

@@ -269,15 +269,9 @@ def run_one(row, files, args):
     work = os.path.join(args.build, f"mutant_{row['id']}")
     copy_tree(files, work)
     path = os.path.join(work, row["file"])
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if not holds_line(row, lines):
-        return "survived", f"line gone at {row['file']}:{row['line']}"
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
+    error = apply_fault(row, path, path)
+    if error:
+        return "survived", error
     env = make_env(work, args.build)
     returncode, output = run_command(["make", "-C", work, f"BUILD={env['BUILD']}",
                                       f"build-{row['test']}"], env)
@@ -356,6 +350,20 @@ def holds_line(row, lines):
     """Tell whether the row's line number still holds its old text."""
     index = int(row["line"]) - 1
     return index < len(lines) and lines[index].strip() == row["old"]
+
+
+def apply_fault(row, source, target):
+    """Write source with the row's fault to target; return an error text or None."""
+    with open(source) as handle:
+        lines = handle.read().split("\n")
+    if not holds_line(row, lines):
+        return f"line gone at {row['file']}:{row['line']}"
+    index = int(row["line"]) - 1
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+    return None
 
 
 def check(args):
