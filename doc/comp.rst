@@ -10,7 +10,8 @@ depend on Vin. The error is taken from a boxcar of one master period (the 12 new
 output ripple that repeats every master period gives every grid sample the same error, and it
 passes a dead band of half a Vout code before it reaches the filter (see Dead band). Two
 coefficient banks are held in the configuration, and a swap between them is bumpless. A preload
-port lets the transient handler, the sequencer and the fault restart set the next value of u.
+port lets the transient handler, the sequencer, the fault restart and the diode-emulation entry
+and exit set the next value of u.
 
 One two-stage 24 x 18 multiplier is shared by every product of the unit. Only the product of b0
 and the new error lies on the latency path. The history products (three for the error history
@@ -93,8 +94,9 @@ Quantity           Format      Meaning
 =================  ==========  ================================================================
 
 The unit holds this state: the error history ``E1``, ``E2``, ``E3`` (18-bit signed), the output
-history ``U1``, ``U2``, ``U3`` (34-bit signed, 16 fraction bits), the precomputed sum ``H`` and
-the active bank ``bank``. ``E1`` and ``U1`` are the newest. The error window (see Error
+history ``U1``, ``U2``, ``U3`` (34-bit signed, 16 fraction bits), the precomputed sum ``H``,
+the active bank ``bank``, and the limit hold ``hold`` (none, high or low, ``comp_hold_e``) with
+its held value ``P`` (16 bits, see Limit hold). ``E1`` and ``U1`` are the newest. The error window (see Error
 window) is kept apart from this state.
 
 For each accepted sample the output is computed as follows::
@@ -103,22 +105,26 @@ For each accepted sample the output is computed as follows::
     x   = floor((12 * vref - 256 * W) / 2^3)
     e   = sat_18(band(x))
     acc = sat_40(b0 * e + H)
-    y   = floor((acc + 2^19) / 2^20)
+    a   = P * 2^20  if hold = high and e > 0 and acc < P * 2^20
+          P * 2^20  else if hold = low and e < 0 and acc > P * 2^20
+          acc       otherwise
+    y   = floor((a + 2^19) / 2^20)
     u   = u_max  if y > u_max
           u_min  else if y < u_min
           y      otherwise
-    c   = u_max * 2^20  if acc > u_max * 2^20
-          u_min * 2^20  else if acc < u_min * 2^20
-          acc           otherwise
+    c   = u_max * 2^20  if a > u_max * 2^20
+          u_min * 2^20  else if a < u_min * 2^20
+          a             otherwise
     U   = floor(c / 2^4)
 
-``band`` is defined in Dead band, and ``u_min`` and ``u_max`` in Input feed-forward.
+``band`` is defined in Dead band, ``u_min`` and ``u_max`` in Input feed-forward, and the hold
+in Limit hold.
 ``duty_o.duty`` is ``u``, rounded to the nearest duty LSB with half rounded up. The value ``U``
-that enters the output history is not rounded. It is the accumulator clamped to the same limits
+that enters the output history is not rounded. It is the held accumulator ``a`` clamped to the same limits
 and truncated (rounded toward minus infinity) from 20 to 16 fraction bits. Both clamps compare
 against ``u_max`` first, so with ``u_min > u_max`` a value above ``u_max`` gives
 ``u_max`` and every other value gives ``u_min``. Clamping the history value is the
-anti-windup. Note that ``y`` and ``U`` are clamped separately, so ``acc`` just above
+anti-windup. Note that ``y`` and ``U`` are clamped separately, so ``a`` just above
 ``u_max * 2^20`` gives ``u = u_max`` from the rounding and ``U = u_max * 2^16`` from the
 clamp. With ``u_min <= u_max`` the whole part of ``U`` is always ``u`` or ``u - 1``.
 
@@ -136,18 +142,6 @@ values left at the old limit would act as a step of the history. With a bank who
 not 0, they would pull the next output below the new limit by (a2 + a3) times the step and the
 outputs after it further, while the error still asks for a larger duty. A preload above
 ``u_max`` is brought to the limit in the same way at the first shift after it.
-
-Only the history is held at the limit. The b products act on every sample, so while u sits at
-``u_max`` a fall of the error still lowers u below the limit, and that value is applied and enters
-the history like any other. The clamp is therefore engaged, and the duty word is exactly
-``duty_max``, for the samples whose u equals ``u_max`` (those with ``input_limited_o`` set), but
-not for every sample of an input-limited stretch. With the banks in use, whose zeros nearly
-cancel the integrator, noise on the error keeps u below the limit for most samples, because a rise
-of the error is clipped and a fall is kept, and the small integral gain brings it back slowly. In
-``make run-top_hiccup`` (case ``hiccup_clamp_restart``, 16.5 V in, 5 A) 26 of 240 duty words
-were at the clamp and the lowest was 45,655 against 45,875. The case also reads the single word
-in use 400 us into regulation and wants it at the clamp, which this behavior does not give, so
-that check fails and is listed as a known issue.
 
 The precomputed sum for the next sample is formed from the state as follows::
 
@@ -235,6 +229,75 @@ and the proportional part of the filter never jumps when the error leaves the ba
 band the loop gain is unchanged. In steady state the mean of the grid samples sits anywhere within
 half a code (2 mV) of the reference, and the duty then stays constant until the clean codes
 change.
+
+Limit hold
+----------
+
+The clamp alone does not keep u at a limit. While the loop is input-limited the error is large
+and positive, but the clean codes reach the filter in steps, and the b products answer every
+fall of the error with a dip of about b0 times the fall (about 180 LSB of u per Vout code of the
+window mean for a b0 of 0.70). A rise is clipped at ``u_max`` while a fall enters the output
+history, so u would ratchet several hundred LSB below the limit, and the small integral gain of
+the banks in use would not bring it back. The unit therefore holds u at a limit that the last
+sample reached or came close to, for as long as the error still points past that limit.
+
+A sample applies the hold through ``a`` (see Arithmetic). With ``hold`` high and ``e > 0``, u and
+``U`` do not fall below ``P``, and with ``hold`` low and ``e < 0`` they do not rise above it. The
+clamps act after the hold, so a fall of ``u_max`` below ``P`` still brings u down to the new
+limit. The dead band is the threshold, so the hold is not applied to a sample whose window error
+lies within half a code of the reference or beyond it on the other side (``e = 0`` or of the
+other sign). That sample gives the filter's own output, which leaves the limit when the filter
+turns downward.
+
+Each commit under rule 2 or 3 (see Commit) sets the hold from its sample, upper limit first,
+with the margin ``M`` of 256 LSB of u (``CompHoldMargin``):
+
+==========  ==================================================================================
+``hold``    Condition on the sample
+==========  ==================================================================================
+high        ``u + M >= u_max``
+low         otherwise ``u_min > 0`` and ``u <= u_min + M``
+none        otherwise
+==========  ==================================================================================
+
+``P`` takes the sample's u at the same commit. The margin keeps the hold when the Vin code in use
+moves up by a few codes. At the reset ``duty_max`` one Vin code moves ``u_max`` by about 15 LSB,
+and the trend of the Vin filter can move the code in use by 15 codes between master periods at
+the end of a fall. A hold that ended at such a step would let the next falls of the error in
+again. Within the margin, u cannot fall while ``e > 0``, and the rises of the filter take it up to
+the raised limit. In regulation u lies far outside both margins.
+
+A preload starts the filter afresh, so its rewrite sets ``hold`` to none when it writes the
+state, at a commit under rule 1 as well as in a preload run of its own. A commit
+under rule 4 (frozen) leaves ``hold`` and ``P`` as they are, and a frozen sample still applies
+the hold to its own output.
+
+Note that the held value is ``P`` and not the limit of the present sample. When Vin returns while
+``hold`` is high, ``u_max`` rises by more than ``M`` within one master period. The next sample
+then gives at least ``P`` and less than ``u_max - M`` unless the filter reaches it, so
+``input_limited_o`` clears, the hold ends, and the filter continues from ``P`` with both signs of
+its answer. Following the raised limit instead would apply ``duty_max`` at the higher input until
+the error reached the band, and holding ``P`` further would keep every rise of the filter and
+drop every fall, which ratchets u upward.
+
+A lower limit of 0 (``duty_min`` of 0, the reset value) is not held. The sequencer preloads
+u = 0 into a prebias above the target, and holding u there until Vout reached the band changed
+the start of every closed-loop case, so that ``vin_source_load_step`` of ``make run-top_vin``
+failed its 360 mV limit (378.0 mV). At a lower limit of 0 the rises of the filter therefore still
+enter the history while Vout lies above the reference, and in that start u creeps up to 918 LSB
+within 30 us before the sequencer hands over.
+
+In the unit bench case ``limit_hold`` of ``make run-comp_s1`` (regulate bank, Vin code 1150,
+``u_max`` 17,587), a window error that falls from 60 codes to 4 codes in steps over 20 samples
+leaves u at 17,587 with the flag set for every sample. In closed loop at 16.5 V in and 5 A, all
+240 duty words over 50 us are exactly ``duty_max`` (45,875) and input-limited
+(``hiccup_clamp_restart`` of ``make run-top_hiccup``).
+
+Note that a held clamp stays in force at the start of a return of Vin, until the Vin in use
+follows, which takes up to one master period. In ``vin_dip`` of ``make run-top_vin`` (16.5 V back
+to 48 V in 20 us at 45 A) the duty word was still 45,755 when Vin had risen to 20.4 V, and with
+the phase peaks already at the 18 A cycle-by-cycle limit in the dip an overcurrent hiccup
+followed 10.9 us into the rise. This case is listed as a known issue.
 
 Input feed-forward
 ------------------
@@ -381,6 +444,17 @@ output sits at its upper limit, and 0 otherwise. Reset clears it. ``qd_transient
 on an undershoot nor forces a pulse while the flag is 1, so a dip of Vin that holds the duty at
 its clamp is left to the compensator.
 
+Recovery after an input dip
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a dip of Vin has held the duty word at its clamp, the loop must come back without windup
+once Vin has returned. Counted from the end of the rise of Vin, ``input_limited_o`` must clear
+within 20 us and Vout must be back within 1% of the reference within 100 us, without rising more
+than 1% above it. The transient unit must not enter in the dip or the recovery, and no fault may
+be raised while Vin stays above the input undervoltage threshold. ``vin_dip`` of
+``make run-top_vin`` (45 A, 48 V to 16.5 V and back) and ``fault_vin_dip`` of
+``make run-top_fault_long`` check these figures.
+
 Timing of a sample
 ------------------
 
@@ -406,7 +480,7 @@ c + 1    First multiplier stage
 c + 2    Second multiplier stage
 c + 3    Low 20 bits of the sum with ``H``
 c + 4    High part of the sum, ``y`` and ``floor(acc / 2^20)`` registered
-c + 5    Clamp of ``u`` and of the history value ``U``
+c + 5    Limit hold, clamp of ``u`` and of the history value ``U``
 c + 6    Output register of u loaded, first stage of the output multiplier on u (or
          ``pin_duty_i``) and the ratio K
 c + 7    ``duty_o.valid`` high, commit, ``input_limited_o`` of this sample, second stage
@@ -431,12 +505,12 @@ First, a swap is due when ``cfg_i.bank_sel`` differs from ``bank`` while ``hold_
 the first of these rules that applies.
 
 1. With a preload pending, the unit rewrites the state with the preload's duty and error, using
-   the new bank if a swap was just made.
+   the new bank if a swap was just made, and clears the hold.
 2. With a swap due, the unit rewrites the state with ``D = u`` and ``e_r = e`` of this sample,
-   so the filter continues from its last output.
+   so the filter continues from its last output, and sets the hold from the sample.
 3. With ``freeze_i`` low, the histories shift (``E3 = E2``, ``E2 = E1``, ``E1 = e``, and
    likewise the output history with the history value ``U`` of this sample and the clamp of
-   Arithmetic) and ``H`` is recomputed.
+   Arithmetic), the hold is set from the sample, and ``H`` is recomputed.
 4. With ``freeze_i`` high, nothing changes.
 
 A held swap stays due and is applied at the first commit at which ``hold_swap_i`` and
@@ -487,8 +561,12 @@ Preload
 -------
 
 The preload duty is a value of u, so a preload for an output voltage is the duty of that output
-at the nominal input. The state is replaced by runs of a small sequencer that shares the multiplier with the sample
-path. The results of a run are written together at its end.
+at the nominal input. Three units send preloads, and ``qd_top`` passes the one of ``qd_seq``
+first, then that of ``qd_transient``, then that of ``qd_phase_duty`` (the entry to diode
+emulation and the return to continuous conduction). The three never send in the same clock, and
+every one of them takes the same bumpless rewrite below, so the first u after it equals the
+preload duty at its error. The state is replaced by runs of a small sequencer that shares the
+multiplier with the sample path. The results of a run are written together at its end.
 
 ===========  =====================================================  ======  =======================
 Run          Started by                                             Clocks  Result visible from
@@ -527,7 +605,8 @@ c + 47.
 
 ``duty_preload_o`` is high with the first duty word whose sample was accepted after a run that
 applied a preload. You can hand the gates back to the compensator on that word. For a preload
-sampled during the flight of the handback sample, it is the word of the next sample.
+sampled during the flight of the handback sample, it is the word of the next sample. ``qd_top``
+also passes it to ``qd_sample``, whose Vout span rule starts again at that word.
 
 A swap and a preload at the same commit are applied in that order, so the bank changes and the
 preload's rewrite uses the new bank. The swap's own rewrite is then not made. A preload started
@@ -590,8 +669,8 @@ Precompute in a shift run              s + 3 to s + 8 (b1, b2, b3, a1, a2, a3 wi
 Reset
 -----
 
-Reset clears the histories, ``H``, ``bank``, any pending preload, the sample spacing and the
-error window. The first sample after reset is therefore accepted, fills the window, and gives
+Reset clears the histories, ``H``, ``bank``, the hold and ``P``, any pending preload, the sample
+spacing and the error window. The first sample after reset is therefore accepted, fills the window, and gives
 ``sat_40(b0 * e)`` rounded and clamped, with ``W`` equal to 12 times its code. The reset of the
 feed-forward is given in Input feed-forward. K and G start at exactly 1, so until the first good
 Vin sample the duty word equals u.
@@ -609,9 +688,15 @@ bits of the product and the upper 20 bits of ``H``. One adds the carry and forms
 ``floor(acc / 2^20)``. The other also adds bit 19 of the low half, which is the carry of the
 rounding constant, and forms ``y``. In clock c + 5, ``acc > u_max * 2^20`` is decided from
 ``floor(acc / 2^20)`` and whether the low 20 bits are zero, and ``acc < u_min * 2^20`` from
-``floor(acc / 2^20)`` alone. The unsaturated sum is used throughout, which gives the same ``u``
-and ``U`` as the saturated ``acc`` because both clamp limits lie inside ``[0, 2^16)``. The history
-value from the sample path is therefore never negative and fits in 32 bits.
+``floor(acc / 2^20)`` alone. The hold compares ``acc`` with ``P * 2^20`` in the same way, side by
+side with these, and ``P`` is clamped to the limits in parallel, so the hold adds one multiplexer
+level after the compares and no carry chain. Whether the hold applies (``hold`` and the sign of
+``e``) is registered with the low half of the sum (in clock c + 4). The hold that the sample
+leaves is formed from u and its limits as registered in clock c + 6, a 17-bit add and compare in
+a clock of its own, and written at the commit. The latencies of 7 and 10 clocks are unchanged.
+The unsaturated sum is used throughout, which gives the same ``u`` and ``U`` as the saturated
+``acc`` because both clamp limits and ``P`` lie inside ``[0, 2^16)``. The history value from the
+sample path is therefore never negative and fits in 32 bits.
 
 The error window is 11 code registers and a running sum ``V = C1 + ... + C11``. At an accepted
 sample the registers shift, and ``code - C11`` is registered and added to ``V`` in the next
@@ -671,6 +756,10 @@ Assertion                   Property
                             ``u_min <= u_max``
 ``CompHistoryNearDuty_A``   The whole part of the history value is ``u`` or ``u - 1`` when
                             ``u_min <= u_max``
+``CompHoldHigh_A``          With ``hold`` high and ``e > 0``, u is not below ``P`` clamped to the
+                            limits, when ``u_min <= u_max``
+``CompHoldLow_A``           With ``hold`` low and ``e < 0``, u is not above ``P`` clamped to the
+                            limits, when ``u_min <= u_max``
 ``CompHistoryAllClamp_A``   After a shift, all three output history values lie within the
                             limits of the sample when ``u_min <= u_max``
 ``CompMulShare_A``          The sample path and the run sequencer never load the multiplier in

@@ -90,6 +90,24 @@ int64_t qd_comp_history_clamp(int64_t output, int64_t duty_min, int64_t duty_max
   return output;
 }
 
+/* While the state holds a limit and the error still points past it, the sample does not move
+   u back from the held value */
+int64_t qd_comp_hold_acc(const qd_comp_core_t *core, int64_t acc, int64_t error) {
+  int64_t held = core->hold_duty * (1LL << FRACTION);
+
+  if (core->hold == QD_COMP_HOLD_HIGH && error > 0 && acc < held) return held;
+  if (core->hold == QD_COMP_HOLD_LOW && error < 0 && acc > held) return held;
+  return acc;
+}
+
+/* a sample within the margin of a limit holds it, upper limit first; a lower limit of 0 is
+   not held */
+int qd_comp_hold_next(int64_t u, int64_t duty_min, int64_t duty_max) {
+  if (u + QD_COMP_HOLD_MARGIN >= duty_max) return QD_COMP_HOLD_HIGH;
+  if (duty_min != 0 && u <= duty_min + QD_COMP_HOLD_MARGIN) return QD_COMP_HOLD_LOW;
+  return QD_COMP_HOLD_NONE;
+}
+
 /* a * U / 2^16 in 20 fraction bits, from the whole and the fraction part of U */
 static int64_t pole_term_split(int64_t a_whole, int64_t a_fraction, int64_t output) {
   int64_t whole = floor_shift(output, HISTORY_FRACTION);
@@ -380,7 +398,11 @@ static void step_run(qd_comp_t *comp, long long clock) {
     } else {
       comp->core.sum = precompute_split(&comp->core, run->coef, run->fraction_coef);
     }
-    if (run->applies_preload) comp->preload_applied = 1;
+    /* a preload leaves no limit hold */
+    if (run->applies_preload) {
+      comp->core.hold = QD_COMP_HOLD_NONE;
+      comp->preload_applied = 1;
+    }
     run->active = 0;
 
     /* start a preload that waited for this run */
@@ -431,8 +453,9 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
     comp->flight_clock = clock;
     comp->flight_error = qd_comp_error(vref, qd_comp_window_sum(&comp->window, in->code));
     qd_comp_window_push(&comp->window, in->code);
-    comp->flight_acc = qd_comp_accumulate(&comp->core, b0, comp->flight_error);
-    comp->flight_y = qd_comp_unclamped(&comp->core, b0, comp->flight_error);
+    comp->flight_acc = qd_comp_hold_acc(
+        &comp->core, qd_comp_accumulate(&comp->core, b0, comp->flight_error), comp->flight_error);
+    comp->flight_y = floor_shift(comp->flight_acc + (1LL << (FRACTION - 1)), FRACTION);
     comp->flight_tag = in->tag;
     comp->flight_preload = comp->preload_applied;
     comp->preload_applied = 0;
@@ -445,6 +468,7 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
 
     comp->flight_u = qd_comp_clamp(comp->flight_y, u_min, u_max);
     comp->flight_history = qd_comp_history(comp->flight_acc, u_min, u_max);
+    comp->flight_hold = qd_comp_hold_next(comp->flight_u, u_min, u_max);
     comp->flight_u_min = u_min;
     comp->flight_u_max = u_max;
   }
@@ -503,6 +527,12 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
     int swap = in->bank_sel != comp->core.bank && !in->hold_swap && !in->freeze;
 
     if (swap) comp->core.bank = in->bank_sel & 1;
+
+    /* the hold follows every commit that keeps the filter running */
+    if (!comp->pending && !in->freeze) {
+      comp->core.hold = comp->flight_hold;
+      comp->core.hold_duty = comp->flight_u;
+    }
     if (comp->pending) {
       start_run(comp, clock + 1, 1, 1, 1, comp->pending_duty, comp->pending_error);
       comp->pending = 0;

@@ -61,6 +61,9 @@ module qd_comp
   logic signed [HistoryW-1:0] history;
   duty_t                      history_min;
   duty_t                      history_max;
+  comp_hold_e                 hold;
+  duty_t                      hold_duty;
+  comp_hold_e                 commit_hold;
 
   vin_ratio_t                 ratio;
   duty_t                      limit_min;
@@ -168,7 +171,10 @@ module qd_comp
       .product_i      (product),
       .sum_i          (sum),
       .tag_i          (tag_q),
+      .error_i        (error_q),
       .preloaded_i    (preloaded_q),
+      .hold_i         (hold),
+      .hold_duty_i    (hold_duty),
       .limit_min_i    (limit_min),
       .limit_max_i    (limit_max),
       .duty_o         (duty_o),
@@ -176,6 +182,7 @@ module qd_comp
       .control_valid_o(control_valid),
       .control_o      (control),
       .limited_o      (input_limited_o),
+      .hold_o         (commit_hold),
       .history_o      (history),
       .history_min_o  (history_min),
       .history_max_o  (history_max)
@@ -215,6 +222,7 @@ module qd_comp
       .commit_history_i(history),
       .commit_min_i    (history_min),
       .commit_max_i    (history_max),
+      .commit_hold_i   (commit_hold),
       .product_i       (product),
       .b0_o            (b0),
       .issue_o         (run_issue),
@@ -223,6 +231,8 @@ module qd_comp
       .sum_o           (sum),
       .sum_write_o     (sum_write),
       .bank_o          (bank_o),
+      .hold_o          (hold),
+      .hold_duty_o     (hold_duty),
       .preloaded_o     (run_preloaded),
       .busy_o          (run_busy)
   );

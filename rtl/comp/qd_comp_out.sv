@@ -15,7 +15,10 @@ module qd_comp_out
     input  logic signed [ProductW-1:0] product_i,
     input  acc_t                       sum_i,
     input  tag_t                       tag_i,
+    input  error_t                     error_i,
     input  logic                       preloaded_i,
+    input  comp_hold_e                 hold_i,
+    input  duty_t                      hold_duty_i,
     input  duty_t                      limit_min_i,
     input  duty_t                      limit_max_i,
     output duty_word_t                 duty_o,
@@ -23,6 +26,7 @@ module qd_comp_out
     output logic                       control_valid_o,
     output duty_t                      control_o,
     output logic                       limited_o,
+    output comp_hold_e                 hold_o,
     output logic signed [HistoryW-1:0] history_o,
     output duty_t                      history_min_o,
     output duty_t                      history_max_o
@@ -36,6 +40,7 @@ module qd_comp_out
   localparam int unsigned LevelW = ((ProductHighW > HighW) ? ProductHighW : HighW) + 1;
   localparam int unsigned DropW = SplitW - HistoryFracW;
   localparam int unsigned ValueW = DutyW + HistoryFracW;
+  localparam int unsigned MarginW = DutyW + 1;
 
   logic        [        SplitW:0] low_sum;
   logic                           low_carry_q;
@@ -50,6 +55,11 @@ module qd_comp_out
   logic        [HistoryFracW-1:0] fraction_q;
   logic                           fraction_nonzero_q;
   logic                           level_valid_q;
+  logic                           hold_high_q;
+  logic                           hold_low_q;
+  logic signed [      LevelW-1:0] held_level;
+  logic                           held;
+  duty_t                          held_duty;
   logic signed [      LevelW-1:0] duty_min_level;
   logic signed [      LevelW-1:0] duty_max_level;
   duty_t                          duty_d;
@@ -62,6 +72,8 @@ module qd_comp_out
   duty_word_t                     out_q;
   logic                           out_preload_q;
   logic                           at_max_q;
+  logic                           near_max;
+  logic                           near_min;
   logic                           limited_q;
   duty_t                          used_min_q;
   duty_t                          used_max_q;
@@ -84,12 +96,29 @@ module qd_comp_out
       {{(LevelW - 1) {1'b0}}, low_carry_q}
   );
 
+  // Keep the held value while the error still points past its limit
+  assign held_level = $signed({{(LevelW - DutyW) {1'b0}}, hold_duty_i});
+  assign held = (hold_high_q && (floor_q < held_level)) ||
+      (hold_low_q && ((floor_q > held_level) || ((floor_q == held_level) && fraction_nonzero_q)));
+
+  always_comb begin
+    if (hold_duty_i > limit_max_i) begin
+      held_duty = limit_max_i;
+    end else if (hold_duty_i < limit_min_i) begin
+      held_duty = limit_min_i;
+    end else begin
+      held_duty = hold_duty_i;
+    end
+  end
+
   // Clamp to the limits of u, upper limit first
   assign duty_min_level = $signed({{(LevelW - DutyW) {1'b0}}, limit_min_i});
   assign duty_max_level = $signed({{(LevelW - DutyW) {1'b0}}, limit_max_i});
 
   always_comb begin
-    if (level_q > duty_max_level) begin
+    if (held) begin
+      duty_d = held_duty;
+    end else if (level_q > duty_max_level) begin
       duty_d = limit_max_i;
     end else if (level_q < duty_min_level) begin
       duty_d = limit_min_i;
@@ -103,7 +132,10 @@ module qd_comp_out
   assign history_max = {limit_max_i, {HistoryFracW{1'b0}}};
 
   always_comb begin
-    if ((floor_q > duty_max_level) || ((floor_q == duty_max_level) && fraction_nonzero_q)) begin
+    if (held) begin
+      history_d = {held_duty, {HistoryFracW{1'b0}}};
+    end else if ((floor_q > duty_max_level) ||
+                 ((floor_q == duty_max_level) && fraction_nonzero_q)) begin
       history_d = history_max;
     end else if (floor_q < duty_min_level) begin
       history_d = history_min;
@@ -123,6 +155,8 @@ module qd_comp_out
       fraction_q         <= '0;
       fraction_nonzero_q <= 1'b0;
       level_valid_q      <= 1'b0;
+      hold_high_q        <= 1'b0;
+      hold_low_q         <= 1'b0;
       duty_q             <= '0;
       history_q          <= '0;
       duty_valid_q       <= 1'b0;
@@ -142,6 +176,8 @@ module qd_comp_out
         low_carry_q    <= low_sum[SplitW];
         low_q          <= low_sum[SplitW-1:0];
         product_high_q <= product_i[ProductW-1:SplitW];
+        hold_high_q    <= (hold_i == CompHoldHigh) && !error_i[ErrorW-1] && (|error_i);
+        hold_low_q     <= (hold_i == CompHoldLow) && error_i[ErrorW-1];
       end
       if (low_valid_q) begin
         level_q            <= level_d;
@@ -161,6 +197,22 @@ module qd_comp_out
         out_q.tag  <= tag_i;
         limited_q  <= at_max_q;
       end
+    end
+  end
+
+  // A sample within the margin of a limit leaves the state holding it, upper limit first. A lower
+  // limit of 0 is not held, because the sequencer preloads u = 0 into a prebias above the target.
+  assign near_max = ({1'b0, duty_q} + MarginW'(CompHoldMargin)) >= {1'b0, used_max_q};
+  assign near_min = (used_min_q != '0) &&
+      ({1'b0, duty_q} <= ({1'b0, used_min_q} + MarginW'(CompHoldMargin)));
+
+  always_comb begin
+    if (near_max) begin
+      hold_o = CompHoldHigh;
+    end else if (near_min) begin
+      hold_o = CompHoldLow;
+    end else begin
+      hold_o = CompHoldNone;
     end
   end
 
@@ -196,6 +248,12 @@ module qd_comp_out
                   (history_d >= history_min) && (history_d <= history_max))
   `QD_ASSERT_IMPL(CompHistoryNearDuty_A, level_valid_q && (limit_min_i <= limit_max_i),
                   DutyW'(duty_d - history_d[ValueW-1:HistoryFracW]) <= DutyW'(1))
+  `QD_ASSERT_IMPL(CompHoldHigh_A, level_valid_q && hold_high_q && (limit_min_i <= limit_max_i),
+                  duty_d >= held_duty)
+  `QD_ASSERT_IMPL(CompHoldLow_A, level_valid_q && hold_low_q && (limit_min_i <= limit_max_i),
+                  duty_d <= held_duty)
+  `QD_COVER(CompHoldHigh_C, level_valid_q && hold_high_q && held)
+  `QD_COVER(CompHoldLow_C, level_valid_q && hold_low_q && held)
   `QD_ASSERT_KNOWN(CompKnown_A, duty_o)
 
 endmodule

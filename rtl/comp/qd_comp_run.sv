@@ -23,6 +23,7 @@ module qd_comp_run
     input  logic signed [HistoryW-1:0] commit_history_i,
     input  duty_t                      commit_min_i,
     input  duty_t                      commit_max_i,
+    input  comp_hold_e                 commit_hold_i,
     input  logic signed [ProductW-1:0] product_i,
     output coef_t                      b0_o,
     output logic                       issue_o,
@@ -31,6 +32,8 @@ module qd_comp_run
     output acc_t                       sum_o,
     output logic                       sum_write_o,
     output logic                       bank_o,
+    output comp_hold_e                 hold_o,
+    output duty_t                      hold_duty_o,
     output logic                       preloaded_o,
     output logic                       busy_o
 );
@@ -58,6 +61,8 @@ module qd_comp_run
   acc_t                     sum_q;
   logic                     bank_q;
   logic                     preloaded_q;
+  comp_hold_e               hold_q;
+  duty_t                    hold_duty_q;
 
   // Pending preload
   logic                     pending_q;
@@ -373,6 +378,20 @@ module qd_comp_run
     end
   end
 
+  // Follow the limit hold at every commit that keeps the filter running. A preload starts the
+  // filter afresh, so its rewrite clears the hold.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q      <= CompHoldNone;
+      hold_duty_q <= '0;
+    end else if (commit_i && !want_preload && !freeze_i) begin
+      hold_q      <= commit_hold_i;
+      hold_duty_q <= commit_duty_i;
+    end else if (run_end && use_preload_q) begin
+      hold_q <= CompHoldNone;
+    end
+  end
+
   // The reference comes in on its own port
   logic unused_cfg_vref;
   assign unused_cfg_vref = ^{cfg_i.vref, cfg_i.vin_jump};
@@ -380,6 +399,8 @@ module qd_comp_run
   assign sum_o           = sum_q;
   assign sum_write_o     = run_end;
   assign bank_o          = bank_q;
+  assign hold_o          = hold_q;
+  assign hold_duty_o     = hold_duty_q;
   assign preloaded_o     = preloaded_q;
   assign busy_o          = run_q;
 

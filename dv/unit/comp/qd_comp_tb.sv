@@ -1397,6 +1397,138 @@ module qd_comp_tb;
     end_test();
   endtask
 
+  // Error that the next sample with this code passes to the filter
+  function automatic int next_filter_error(int code);
+    return filter_error(code, int'(vref));
+  endfunction
+
+  // Once u reaches a limit, a falling error that keeps its sign does not pull u off the limit.
+  // The hold ends when the error no longer points past the limit, and a preload clears it.
+  task automatic test_limit_hold();
+    int fall[$] = '{60, 60, 52, 52, 52, 41, 41, 41, 30, 30, 30, 19, 19, 19, 9, 9, 9, 4, 4, 4};
+    int high_limit;
+    int raised_limit;
+    int low_limit;
+    int previous;
+    int reversal;
+    int released;
+    int held_samples;
+    int error_value;
+    begin_test("limit_hold");
+    cfg.bank0 <= regulate_bank();
+    cfg.bank1 <= regulate_bank();
+    hold_u(17000);
+    vin_settle(1150);
+    high_limit = u_max_of(int'(DutyMaxDefault), gain_of(1150));
+
+    // Preload at the upper limit with the window 60 codes low
+    repeat (12) sample_and_wait(code_for_error(60), 40);
+    send_preload(high_limit, next_error(code_for_error(60)));
+    wait_clocks(30);
+    repeat (4) begin
+      sample_and_wait(code_for_error(60), 40);
+      check(last_word == high_limit && last_limited, $sformatf(
+            "u %0d at its limit %0d before the fall", last_word, high_limit));
+    end
+
+    // Let the error fall in steps while it stays positive
+    held_samples = 0;
+    foreach (fall[n]) begin
+      error_value = next_filter_error(code_for_error(fall[n]));
+      sample_and_wait(code_for_error(fall[n]), 40);
+      if (error_value > 0) begin
+        held_samples++;
+        check(last_word == high_limit && last_limited, $sformatf(
+              "error %0d of %0d codes: u %0d left its limit %0d", error_value, fall[n], last_word,
+              high_limit));
+      end
+    end
+    check(held_samples == fall.size(), $sformatf(
+          "the error left the positive side after %0d samples", held_samples));
+    $display("  upper limit %0d held over %0d samples of a falling error", high_limit, held_samples);
+
+    // A small rise of the Vin code keeps the hold: u does not fall while the error stays positive
+    vin_settle(1160);
+    raised_limit = u_max_of(int'(DutyMaxDefault), gain_of(1160));
+    previous = last_word;
+    repeat (6) begin
+      error_value = next_filter_error(code_for_error(4));
+      sample_and_wait(code_for_error(4), 40);
+      check(error_value > 0, "error not positive after the small rise of Vin");
+      check(last_word >= previous && last_word <= raised_limit, $sformatf(
+            "u %0d after %0d with the limit raised to %0d", last_word, previous, raised_limit));
+      previous = last_word;
+    end
+    $display("  limit raised to %0d by ten Vin codes: u %0d", raised_limit, last_word);
+    vin_settle(1150);
+    sample_and_wait(code_for_error(4), 40);
+    check(last_word == high_limit && last_limited, "u not back at the limit of 1150");
+
+    // Turn the error negative: the hold ends and u leaves the limit
+    reversal = 0;
+    released = 0;
+    for (int n = 0; n < 12; n++) begin
+      if (reversal == 0 && next_filter_error(code_for_error(-60)) <= 0) reversal = n + 1;
+      sample_and_wait(code_for_error(-60), 40);
+      if (released == 0 && last_word < high_limit) released = n + 1;
+    end
+    check(reversal != 0 && released != 0 && released <= reversal + 2, $sformatf(
+          "left the limit at sample %0d, error not positive from sample %0d", released, reversal));
+    $display("  error not positive from sample %0d, u below its limit from sample %0d", reversal,
+             released);
+
+    // Hold again, then raise Vin: u neither follows the raised limit nor falls
+    repeat (12) sample_and_wait(code_for_error(60), 40);
+    send_preload(high_limit, next_error(code_for_error(60)));
+    wait_clocks(30);
+    repeat (3) sample_and_wait(code_for_error(60), 40);
+    check(last_word == high_limit && last_limited, "u not at its limit before the rise of Vin");
+    vin_settle(1300);
+    raised_limit = u_max_of(int'(DutyMaxDefault), gain_of(1300));
+    previous = last_word;
+    sample_and_wait(code_for_error(60), 40);
+    check(last_word >= previous && last_word < raised_limit && !last_limited, $sformatf(
+          "u %0d after %0d with the raised limit %0d", last_word, previous, raised_limit));
+    $display("  Vin raised: limit %0d, u %0d", raised_limit, last_word);
+
+    // Back at the limit of 1150, preload below it at the same positive error
+    vin_settle(1150);
+    sample_and_wait(code_for_error(60), 40);
+    check(last_word == high_limit && last_limited, "u not at its limit before the preload");
+    send_preload(high_limit - 2000, next_error(code_for_error(60)));
+    wait_clocks(30);
+    sample_and_wait(code_for_error(60), 40);
+    check(last_word == high_limit - 2000 && last_word_preload, $sformatf(
+          "u %0d after a preload to %0d from the held limit", last_word, high_limit - 2000));
+    repeat (4) begin
+      sample_and_wait(code_for_error(60), 40);
+      check(last_word < high_limit - 1990, $sformatf("u %0d back at the held limit", last_word));
+    end
+
+    // Lower limit: the error rises toward zero in steps while it stays negative
+    duty_min <= duty_t'(12000);
+    wait_clocks(8);
+    low_limit = int'((longint'(12000) * longint'(gain_of(1150))) >>> 16);
+    repeat (12) sample_and_wait(code_for_error(-60), 40);
+    send_preload(low_limit, next_error(code_for_error(-60)));
+    wait_clocks(30);
+    held_samples = 0;
+    foreach (fall[n]) begin
+      error_value = next_filter_error(code_for_error(-fall[n]));
+      sample_and_wait(code_for_error(-fall[n]), 40);
+      if (error_value < 0) begin
+        held_samples++;
+        check(last_word == low_limit && !last_limited, $sformatf(
+              "error %0d of %0d codes: u %0d left its lower limit %0d", error_value, -fall[n],
+              last_word, low_limit));
+      end
+    end
+    check(held_samples == fall.size(), $sformatf(
+          "the error left the negative side after %0d samples", held_samples));
+    $display("  lower limit %0d held over %0d samples of a rising error", low_limit, held_samples);
+    end_test();
+  endtask
+
   // A pinned value is scaled in place of u, and the filter runs on
   task automatic test_pin();
     begin_test("pin");
@@ -1500,6 +1632,7 @@ module qd_comp_tb;
     if (only == "all" || only == "vin_hold") test_vin_hold();
     if (only == "all" || only == "input_limited") test_input_limited();
     if (only == "all" || only == "limit_step") test_limit_step();
+    if (only == "all" || only == "limit_hold") test_limit_hold();
     if (only == "all" || only == "pin") test_pin();
     if (only == "all" || only == "feed_random") test_feed_random();
 
