@@ -41,7 +41,13 @@ Port                   Dir  Type or width           Description
                                                     comparators
 ``matrix_ready_i``     in   1                       ``qd_matrix`` holds the requested bank
 ``offset_ready_i``     in   1                       ``qd_offset`` holds the requested bank
+``de_total_i``         in   ``phase_total_t``       Total current corrected for discontinuous
+                                                    conduction, from ``qd_phase_duty``
+``sag_i``              in   1                       Output sag, from ``qd_phase_duty``
+``settled_i``          in   1                       Output settled, from ``qd_phase_duty``
 ``ctrl_o``             out  ``phase_ctrl_t``        Active mask, diode-emulation mask and flag
+``total_o``            out  ``phase_total_t``       Total current ``T``
+``mean_total_o``       out  ``phase_total_t``       Block mean of ``T``
 ``load_o``             out  ``bank_load_t``         Bank load request to ``qd_matrix`` and
                                                     ``qd_offset``
 =====================  ===  ======================  ============================================
@@ -85,6 +91,11 @@ For each phase the unit keeps ``x_k = valley + peak - 1024``, the last clean sam
 reset, and a sample seen in clock t is in ``x_k`` from clock t + 1. The total current ``T`` is a
 14-bit signed register. In clock c + 1 it holds the sum of ``x_k`` in clock c over the phases set
 in ``ctrl_o.active`` in clock c.
+
+The unit also averages ``T`` over blocks of 16 boundary clocks, counted from the first boundary
+clock after reset. The block sum adds ``T`` of every boundary clock, and at the sixteenth it is
+cleared and ``mean_total_o`` takes ``floor(sum / 16)`` from the next clock. ``mean_total_o`` is
+0 after reset.
 
 Candidates and shedding order
 -----------------------------
@@ -215,17 +226,204 @@ Diode emulation
 With phase management on, ``de_enable`` set and ``enable_i`` high, the unit decides at every
 boundary clock b whether the active phases run in diode emulation:
 
-* it turns on when ``T < DE_THR`` and the zero-cross comparator of an active phase has been seen
-  high in a clock after the previous boundary clock and before b,
-* it turns off when ``T > DE_THR + DE_HYST``,
+* it turns on when the steady count S (below) has reached 31, ``0 < T < DE_THR``, the output is
+  settled, the zero-cross comparator of an active phase has been seen high in a clock after the
+  previous boundary clock and before b, and at least 48 boundary clocks lie between the last
+  clock with ``ctrl_o.de_on`` high and b,
+* from the third boundary clock after the one that turned it on, it turns off when ``sag_i`` is
+  high, or when ``de_total_i > DE_THR + DE_HYST`` holds at b and at the two boundary clocks before
+  it,
 * otherwise it keeps its state.
 
-Both comparisons are registered, so they use ``T`` and the thresholds seen in clock b - 1. The
-zero-cross condition makes sure that some phase current actually reverses before the low
-sides are turned off. The change shows on ``ctrl_o.de_on`` in clock b + 1. ``ctrl_o.de_on``
-becomes 0 in the clock after one in which phase management is off, ``de_enable`` is 0,
-``enable_i`` is low or ``transient_add_i`` is high. In diode emulation ``qd_dpwm`` turns the low
-side of each active phase off at its zero-cross flag until the next high-side pulse.
+Every condition is registered, so the unit uses ``T``, ``de_total_i``, ``sag_i``,
+``settled_i`` and the thresholds seen in clock b - 1. The output is settled when ``settled_i``
+is high. The change shows on ``ctrl_o.de_on`` in clock b + 1. ``ctrl_o.de_on`` becomes 0 in the
+clock after one in which phase management is off, ``de_enable`` is 0, ``enable_i`` is low or
+``transient_add_i`` is high. In diode emulation ``qd_dpwm`` turns the low side of each active
+phase off at its zero-cross flag until the next high-side pulse. The zero-cross condition makes
+sure that some phase current actually reverses before the low sides are turned off.
+
+The steady count S is 0 after reset. It becomes 0 in every clock in which diode emulation is on
+or not allowed, or in which ``ctrl_o.active`` differs from its value in the clock before. At
+every other boundary clock it becomes 0 unless ``0 < T < DE_THR`` and the output is settled, and
+otherwise it counts up to 31. An entry therefore needs 32 boundaries in a row (80 us at 400 kHz)
+with a light total, the output within two codes of the reference and no change of the mask. The
+entry duty follows the mean total of one block of 16 boundaries (see `Diode-emulation
+duties`_), and the loop hardly moves u in discontinuous conduction, so the load must be steady
+over that block. A load still ramping down, or an output that rings after a shed, would leave the
+entry duty well above or below what the load needs. The run length is ``PhaseDeSteady`` and the
+block length ``PhaseDeBlock`` of ``qd_pkg``.
+
+In diode emulation the phase currents follow u and not the load, because nothing holds the output
+voltage but the loop. A load that rises faster than the loop moves u is therefore seen only as a
+sag of the output, and ``de_total_i`` stays near the old load. The sag exit ends diode
+emulation when the window error of the output passes 20 codes (80 mV) below the reference, and
+the exit preload then restores the continuous duty at once. Smaller errors are removed by steps
+of u (see `Steps in diode emulation`_), because the loop alone moves u only a few LSB per
+microsecond at light load.
+
+The exit ignores both conditions at the first two boundaries. The first pulses after the entry
+still run on the old duty, and the discontinuous model behind ``de_total_i`` holds only once the
+currents of the phases no longer overlap, so a single reading can lie above the exit level while
+the load is below it. For the same reason the total exit needs three readings in a row.
+
+After an exit the first continuous periods reverse the phase currents, and ``T`` can read near or
+below zero for a few boundaries. The entry therefore waits 48 boundaries (120 us at 400 kHz)
+after diode emulation was last on, which is about one period of the output resonance with two
+phases. The count is full after reset, so the first entry does not wait. The wait is the constant
+``PhaseDeRetry`` of ``qd_pkg``.
+
+Diode-emulation duties
+----------------------
+
+The duty that a phase needs changes by a large factor when its current stops reversing. In
+continuous conduction it is close to Vout over Vin at any load. In discontinuous conduction it
+grows with the square root of the load, and at a few amperes per phase it is a fraction of the
+continuous duty. ``qd_phase_duty`` therefore preloads the compensator at both edges of
+``ctrl_o.de_on``, so the loop does not have to integrate across the gap, and it steps u while
+diode emulation lasts. Every preload and step is a value of u and passes through the bumpless
+rewrite of ``qd_comp``, so the first value of u computed after one equals its duty at its error.
+That value also restarts the span of the Vout stuck rule of ``qd_sample``, so the exit preload,
+which moves u by several thousand LSB while the output code holds, is not taken for a frozen
+converter (see the sampling document, Stuck and missing converters). The unit also supplies
+``de_total_i``.
+
+The unit sits beside ``qd_phase`` in ``qd_top`` and reads its outputs.
+
+==================  ===  ===================  ==================================================
+Port                Dir  Type or width        Description
+==================  ===  ===================  ==================================================
+``clk_i``           in   1                    Clock, 480 MHz
+``rst_ni``          in   1                    Asynchronous active-low reset
+``active_i``        in   ``phase_mask_t``     ``ctrl_o.active`` of ``qd_phase``
+``de_on_i``         in   1                    ``ctrl_o.de_on`` of ``qd_phase``
+``total_i``         in   ``phase_total_t``    ``total_o`` of ``qd_phase``
+``mean_total_i``    in   ``phase_total_t``    ``mean_total_o`` of ``qd_phase``
+``regulate_i``      in   1                    Regulate flag of ``qd_seq``
+``hold_i``          in   1                    ``qd_transient`` owns the gates (``active``)
+``control_i``       in   ``duty_word_t``      u from ``qd_comp`` (``duty_o``)
+``vref_i``          in   ``ref_t``            Reference of ``qd_seq``
+``sample_i``        in   ``vout_sample_t``    Clean Vout stream
+``de_total_o``      out  ``phase_total_t``    Total corrected for discontinuous conduction
+``sag_o``           out  1                    The output sags below the reference
+``settled_o``       out  1                    The output lies close to the reference
+``preload_o``       out  ``preload_t``        Compensator preload, one clock per request
+==================  ===  ===================  ==================================================
+
+``preload_o`` reaches ``preload_i`` of ``qd_comp`` only when neither ``qd_seq`` nor
+``qd_transient`` sends a preload in the same clock. It never meets either of them, because it is
+sent only in regulate and only while ``qd_transient`` does not own the gates. ``qd_top`` asserts
+this. Every output is a register and is 0 after reset.
+
+Entry duty
+~~~~~~~~~~
+
+In discontinuous conduction with the phases' pulses apart, each pulse charges one winding alone,
+and a phase that carries ``I`` on average needs the duty
+``D = sqrt(2 L f Vout I / (Vin (Vin - Vout)))``. With the self inductance of 2.0 uH, 400 kHz and
+12 V from 48 V, this is u = ``sqrt(1491308 h)`` for ``h`` half codes of current per phase. The
+unit forms ``h`` from the block mean M of the total (``mean_total_i``) and the number of active
+phases N:
+
+    h = min(255, max(0, floor(M * R_N / 2^15)))
+    entry duty = min(round(sqrt(1491308 * h)), C)
+
+where ``R_N = round(2^15 / N)`` (0 for N = 0) and C is the continuous duty below. The square root
+is a constant table of 256 entries. A duty above C would mean that the current does not reach zero
+in the period, so C bounds the entry duty. The formula holds at the nominal input and period. At
+36 V and 60 V the u needed differs by up to 6%, and the loop removes the difference. M and
+``active_i`` seen in clock t give the entry duty in clock t + 5, with C seen in clock t + 4.
+The mean is taken because a single reading of ``T`` carries the charging current of the output
+capacitor and the ripple of one sample.
+
+Continuous duty and exit duty
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+C is the mean of the newest block of 16 consecutive values of u (``control_i.valid``), rounded
+down. A block is collected only in regulate while ``de_on_i`` and ``hold_i`` are low, and
+collection starts again after every clock in which this is not so. While ``regulate_i`` is low
+every collected block is discarded. Until the first block is complete C is the newest value of u.
+
+The unit also forms the reference as a duty at the nominal input, ``Ur = floor(vref * 22370 /
+2^20)``, which gives 16384 at 12 V. ``vref`` seen in clock t gives ``Ur`` in clock t + 3. In the
+clock in which the unit sees ``de_on_i`` rise, it keeps the load correction ``K = C - Ur``. The
+resistive drops and the dead-time effect of the negative valleys are in K, and they cannot be
+measured in diode emulation, whose currents never reverse. The exit duty is
+
+    exit duty = min(65535, max(0, Ur + K))
+
+so a reference that moves during diode emulation (margining, tracking) moves the exit duty with
+it. K is 0 after reset.
+
+Preload timing
+~~~~~~~~~~~~~~
+
+A rise of ``de_on_i`` seen in clock t makes an entry request from clock t + 1 and a fall makes an
+exit request. A new edge replaces a request that has not been sent. The request is sent after the
+first ``control_i.valid`` in a clock v > t in which ``regulate_i`` is high and ``hold_i`` low:
+``preload_o.valid`` is high in clock v + 1 with the entry or exit duty and the error ``e_h`` seen
+in clock v. A request is dropped in any clock in which ``regulate_i`` is low or ``hold_i`` high,
+so a diode emulation that ends because the sequencer leaves regulate or because ``qd_transient``
+adds phases sends no exit preload. Those units preload the compensator themselves.
+
+``e_h`` is the handback error of ``qd_transient`` (see the transient document, Handback error),
+formed by its own instance of the same window. It is the window error that the next sample has if
+it repeats the newest code. The preload is sampled by ``qd_comp`` 8 clocks after its sample, so
+the sample after it is computed from the preloaded state.
+
+Output checks
+~~~~~~~~~~~~~
+
+``sag_o`` and ``settled_o`` compare the same ``e_h`` with the constants ``PhaseDeSag`` (7680,
+20 codes) and ``PhaseDeSettle`` (768, 2 codes) of ``qd_pkg``. ``e_h`` is positive when the output
+lies below the reference. ``e_h`` seen in clock t gives, in clock t + 1,
+
+    sag_o     = e_h > 7680
+    settled_o = -768 <= e_h <= 768
+
+Both are 0 after reset.
+
+Steps in diode emulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gain from u to the output current falls with the load in discontinuous conduction, and at
+light load the linear loop moves u by only a few LSB per microsecond. The entry duty, however,
+can be several percent off, because the peak and valley samples are taken ahead of their edges
+and the mean of the two reads below the load when the ripple is large. The unit therefore steps u
+by a sixteenth of its value while diode emulation is on and the output has left a band of 8 codes
+around the reference.
+
+A step is sent in a clock v with ``control_i.valid`` in which ``de_on_i`` is high and was high in
+the clock before, no entry or exit request waits, ``regulate_i`` is high, ``hold_i`` is low, the
+step count W has reached 768, and ``e_h`` seen in clock v lies outside ``[-3072, 3072]``. Then
+``preload_o.valid`` is high in clock v + 1 with the error ``e_h`` and the duty
+
+    step duty = min(65535, u + floor(u / 16))   if e_h > 3072 (output low)
+                u - floor(u / 16)               if e_h < -3072 (output high)
+
+where u is ``control_i.duty`` of clock v. W counts the values of u (``control_i.valid``) up to
+768, about 160 us at 4.8 MSPS, and is cleared in every clock in which ``de_on_i`` is low, in the
+clock of the entry edge and in the clock of a step. The first step can therefore come 160 us
+after the entry at the earliest, and the output has time to answer a step before the next. The
+band is ``PhaseDeTrim`` (3072) and the count ``PhaseDeTrimWait`` (768) of ``qd_pkg``. W is 0 after
+reset.
+
+A step of a sixteenth changes the current of the discontinuous pulses by about an eighth, so the
+output swings between the edges of the band at a steady load instead of resting inside it.
+
+Total in diode emulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pulse in discontinuous conduction rises for the on-time and falls for the on-time times
+Vin / Vout, so the mean current of a phase is the mean of its peak and valley samples times
+``D * Vin / Vout``. With u in place of ``D * Vin / 48 V`` and the output at 12 V,
+
+    de_total_o = sat_14(floor(T * U / 2^14))
+
+where U is the newest value of u. ``T`` seen in clock t gives ``de_total_o`` in clock t + 4, with
+the last ``control_i.valid`` up to clock t. The value is meaningful only in diode emulation, and
+``qd_phase`` uses it only there. The phase count decisions keep ``T``, which reads high in diode
+emulation, so phases are shed later there and never earlier.
 
 Transparent mode
 ----------------
@@ -256,7 +454,8 @@ Reset
 -----
 
 After reset the mask in use is 0, no change is in progress, diode emulation is off, D is 0,
-every ``x_k`` and ``T`` is 0, and ``load_o`` is 0. Phase management is off after reset, so
+every ``x_k``, ``T``, the block sum, ``mean_total_o`` and the steady count S are 0, and
+``load_o`` is 0. Phase management is off after reset, so
 ``ctrl_o.active`` is ``phase_en_i & allowed_i`` from the first clock, and the first load request
 goes out in the clock after the first clock out of reset.
 
@@ -275,4 +474,8 @@ The unit carries these concurrent assertions, which are also the properties for 
   unless a transient add lies between them,
 * the count n is never below the number of phases in the mask in use,
 * ``ctrl_o.diode_emulation`` is 0 whenever ``ctrl_o.de_on`` is 0 and never holds an inactive
-  phase.
+  phase,
+* ``ctrl_o.de_on`` rises only when ``T`` two clocks before was above 0, at least
+  ``PhaseDeRetry`` boundaries lie between the rise and the last clock in which it was 1, and at
+  least ``PhaseDeSteady - 1`` boundaries lie between the rise and the last change of
+  ``ctrl_o.active``.

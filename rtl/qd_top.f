@@ -58,6 +58,7 @@ rtl/matrix/qd_matrix_bank.sv
 rtl/matrix/qd_matrix_row.sv
 rtl/matrix/qd_matrix.sv
 rtl/phase/qd_phase.sv
+rtl/phase/qd_phase_duty.sv
 rtl/seq/qd_seq_window.sv
 rtl/seq/qd_seq_ramp.sv
 rtl/seq/qd_seq_pgood.sv

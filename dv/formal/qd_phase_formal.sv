@@ -19,13 +19,18 @@ module qd_phase_formal
     input phase_mask_t                    zcd_i,
     input phase_mask_t                    limit_i,
     input logic                           matrix_ready_i,
-    input logic                           offset_ready_i
+    input logic                           offset_ready_i,
+    input phase_total_t                   de_total_i,
+    input logic                           sag_i,
+    input logic                           settled_i
 );
 
   localparam int unsigned DwellW = 8;
 
-  phase_ctrl_t ctrl;
-  bank_load_t  load;
+  phase_ctrl_t  ctrl;
+  phase_total_t total;
+  phase_total_t mean_total;
+  bank_load_t   load;
 
   qd_phase u_phase (
       .clk_i          (clk_i),
@@ -41,7 +46,12 @@ module qd_phase_formal
       .limit_i        (limit_i),
       .matrix_ready_i (matrix_ready_i),
       .offset_ready_i (offset_ready_i),
+      .de_total_i     (de_total_i),
+      .sag_i          (sag_i),
+      .settled_i      (settled_i),
       .ctrl_o         (ctrl),
+      .total_o        (total),
+      .mean_total_o   (mean_total),
       .load_o         (load)
   );
 
@@ -107,6 +117,60 @@ module qd_phase_formal
     end
   end
 
+  // Total two clocks back and boundaries since diode emulation was last on
+  phase_total_t              total_1_q;
+  phase_total_t              total_2_q;
+  logic                      past_de_on_q;
+  logic         [DwellW-1:0] since_de_q;
+  logic         [DwellW-1:0] past_since_de_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_1_q       <= '0;
+      total_2_q       <= '0;
+      past_de_on_q    <= 1'b0;
+      since_de_q      <= '1;
+      past_since_de_q <= '1;
+    end else begin
+      total_1_q       <= total;
+      total_2_q       <= total_1_q;
+      past_de_on_q    <= ctrl.de_on;
+      past_since_de_q <= since_de_q;
+      if (ctrl.de_on) begin
+        since_de_q <= '0;
+      end else if (boundary && since_de_q != '1) begin
+        since_de_q <= since_de_q + 1'b1;
+      end
+    end
+  end
+
+  // Boundaries since the active mask last changed
+  logic [DwellW-1:0] since_active_q;
+  logic [DwellW-1:0] past_since_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_active_q      <= '0;
+      past_since_active_q <= '0;
+    end else begin
+      past_since_active_q <= since_active_q;
+      if (ctrl.active != past_active_q) begin
+        since_active_q <= '0;
+      end else if (boundary && since_active_q != '1) begin
+        since_active_q <= since_active_q + 1'b1;
+      end
+    end
+  end
+
+  logic unused_mean_total;
+  assign unused_mean_total = ^mean_total;
+
+  logic de_entry_kept;
+
+  assign de_entry_kept = !(ctrl.de_on && !past_de_on_q) ||
+      (past_valid_q && total_2_q > 0 && past_since_de_q >= DwellW'(PhaseDeRetry) &&
+       past_since_active_q >= DwellW'(PhaseDeSteady - 1));
+
   logic active_allowed;
   logic mask_at_boundary;
   logic add_loaded;
@@ -144,6 +208,7 @@ module qd_phase_formal
       phase_active_allowed : assert (active_allowed);
       phase_mask_at_boundary : assert (mask_at_boundary);
       phase_add_loaded : assert (add_loaded);
+      phase_de_entry_kept : assert (de_entry_kept);
 `endif
     end
   end
@@ -152,6 +217,7 @@ module qd_phase_formal
   `QD_ASSERT(PhaseFormalMaskAtBoundary_A, mask_at_boundary)
   `QD_ASSERT(PhaseFormalAddLoaded_A, add_loaded)
   `QD_ASSERT(PhaseFormalDwellKept_A, dwell_kept)
+  `QD_ASSERT(PhaseFormalDeEntryKept_A, de_entry_kept)
 `endif
 
 endmodule

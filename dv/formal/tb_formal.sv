@@ -245,6 +245,9 @@ module tb_formal
   phase_mask_t                    limit;
   logic                           matrix_ready;
   logic                           offset_ready;
+  phase_total_t                   de_total;
+  logic                           sag;
+  logic                           settled;
 
   qd_phase_formal u_formal (
       .clk_i          (clk),
@@ -259,7 +262,10 @@ module tb_formal
       .zcd_i          (zcd),
       .limit_i        (limit),
       .matrix_ready_i (matrix_ready),
-      .offset_ready_i (offset_ready)
+      .offset_ready_i (offset_ready),
+      .de_total_i     (de_total),
+      .sag_i          (sag),
+      .settled_i      (settled)
   );
 
   // Drive load swings, boundaries, faults and transient adds
@@ -277,6 +283,9 @@ module tb_formal
     timebase = timebase_t'(random_bits());
     timebase.master_start = !master_before && chance(16);
     current = $bits(current)'(random_bits());
+    de_total = phase_total_t'(random_bits());
+    sag = chance(50);
+    settled = !chance(20);
     if (chance(1000)) enable = !enable;
     transient_add = chance(400);
     zcd = phase_mask_t'($urandom());

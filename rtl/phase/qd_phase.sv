@@ -20,12 +20,17 @@ module qd_phase
     input  phase_mask_t                    limit_i,
     input  logic                           matrix_ready_i,
     input  logic                           offset_ready_i,
+    input  phase_total_t                   de_total_i,
+    input  logic                           sag_i,
+    input  logic                           settled_i,
     output phase_ctrl_t                    ctrl_o,
+    output phase_total_t                   total_o,
+    output phase_total_t                   mean_total_o,
     output bank_load_t                     load_o
 );
 
   localparam int unsigned CurrentW = IphCodeW + 1;
-  localparam int unsigned TotalW = CurrentW + 3;
+  localparam int unsigned TotalW = PhaseTotalW;
   localparam int unsigned CompareW = CurrentSumW + 2;
   localparam int unsigned CountW = 3;
   localparam int unsigned SlotW = 3;
@@ -360,31 +365,147 @@ module qd_phase
     end
   end
 
-  // Compare the total a clock ahead of the boundary
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      light_q <= 1'b0;
-      heavy_q <= 1'b0;
-    end else begin
-      light_q <= total_level < de_enter;
-      heavy_q <= total_level > de_exit;
-    end
-  end
+  // Compare the total a clock ahead of the boundary. In diode emulation the mean of peak and
+  // valley reads above the load, so the exit compares the total scaled by the duty instead.
+  logic positive_q;
+  logic sag_q;
+  logic settled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      de_q <= 1'b0;
-    end else if (!de_allowed) begin
-      de_q <= 1'b0;
+      light_q    <= 1'b0;
+      positive_q <= 1'b0;
+      heavy_q    <= 1'b0;
+      sag_q      <= 1'b0;
+      settled_q  <= 1'b0;
+    end else begin
+      light_q    <= total_level < de_enter;
+      positive_q <= total_level > level_t'(0);
+      heavy_q    <= level_t'(de_total_i) > de_exit;
+      sag_q      <= sag_i;
+      settled_q  <= settled_i;
+    end
+  end
+
+  // Average the total over blocks of boundaries
+  localparam int unsigned BlockW = $clog2(PhaseDeBlock);
+  localparam int unsigned BlockSumW = TotalW + BlockW;
+
+  logic         [   BlockW-1:0] block_count_q;
+  logic signed  [BlockSumW-1:0] block_sum_q;
+  logic signed  [BlockSumW-1:0] block_sum_next;
+  phase_total_t                 mean_total_q;
+
+  assign block_sum_next = block_sum_q + BlockSumW'(total_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_count_q <= '0;
+      block_sum_q   <= '0;
+      mean_total_q  <= '0;
     end else if (boundary) begin
-      if (!de_q && light_q && zero_cross_q) begin
-        de_q <= 1'b1;
-      end else if (de_q && heavy_q) begin
-        de_q <= 1'b0;
+      block_count_q <= block_count_q + BlockW'(1);
+      if (block_count_q == '1) begin
+        block_sum_q  <= '0;
+        mean_total_q <= phase_total_t'(block_sum_next >>> BlockW);
+      end else begin
+        block_sum_q <= block_sum_next;
       end
     end
   end
 
+  // Count boundaries with a light total, a settled output and an unchanged mask
+  localparam int unsigned SteadyW = $clog2(PhaseDeSteady + 1);
+
+  phase_mask_t               steady_mask_q;
+  logic        [SteadyW-1:0] steady_q;
+  logic                      steady_done;
+
+  assign steady_done = steady_q >= SteadyW'(PhaseDeSteady - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      steady_mask_q <= '0;
+      steady_q      <= '0;
+    end else begin
+      steady_mask_q <= active;
+      if (!de_allowed || de_q || active != steady_mask_q) begin
+        steady_q <= '0;
+      end else if (boundary) begin
+        if (!light_q || !positive_q || !settled_q) begin
+          steady_q <= '0;
+        end else if (!steady_done) begin
+          steady_q <= steady_q + SteadyW'(1);
+        end
+      end
+    end
+  end
+
+  // Count boundaries since the last exit
+  localparam int unsigned DeRetryW = $clog2(PhaseDeRetry + 1);
+
+  logic [DeRetryW-1:0] retry_q;
+  logic                retry_done;
+
+  assign retry_done = retry_q >= DeRetryW'(PhaseDeRetry);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_q <= DeRetryW'(PhaseDeRetry);
+    end else if (de_q) begin
+      retry_q <= '0;
+    end else if (boundary && !retry_done) begin
+      retry_q <= retry_q + DeRetryW'(1);
+    end
+  end
+
+  // Skip the exit at the first boundaries after the entry, then leave when the output sags or
+  // after the corrected total stays high at three boundaries in a row. The first pulses run on
+  // the old duty while the windings still overlap, and one reading can lie well above the load.
+  localparam int unsigned DeSettleBoundaries = 2;
+  localparam int unsigned DeExitBoundaries = 3;
+  localparam int unsigned DeAgeW = 2;
+
+  logic [DeAgeW-1:0] de_age_q;
+  logic [DeAgeW-1:0] heavy_run_q;
+  logic              de_settled;
+  logic              enter;
+  logic              leave;
+
+  assign de_settled = de_age_q >= DeAgeW'(DeSettleBoundaries);
+  assign enter = !de_q && light_q && positive_q && settled_q && steady_done && zero_cross_q &&
+      retry_done;
+  assign leave = de_q && de_settled &&
+      (sag_q || (heavy_q && (heavy_run_q >= DeAgeW'(DeExitBoundaries - 1))));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      de_q        <= 1'b0;
+      de_age_q    <= '0;
+      heavy_run_q <= '0;
+    end else if (!de_allowed) begin
+      de_q        <= 1'b0;
+      de_age_q    <= '0;
+      heavy_run_q <= '0;
+    end else if (boundary) begin
+      if (enter) begin
+        de_q        <= 1'b1;
+        de_age_q    <= '0;
+        heavy_run_q <= '0;
+      end else if (leave) begin
+        de_q <= 1'b0;
+      end else if (de_q && !de_settled) begin
+        de_age_q <= de_age_q + DeAgeW'(1);
+      end else if (de_q && !heavy_q) begin
+        heavy_run_q <= '0;
+      end else if (de_q && heavy_run_q != '1) begin
+        heavy_run_q <= heavy_run_q + DeAgeW'(1);
+      end
+    end
+  end
+
+  assign total_o                = total_q;
+  assign mean_total_o           = mean_total_q;
   assign ctrl_o.active          = active;
   assign ctrl_o.diode_emulation = de_q ? active : '0;
   assign ctrl_o.de_on           = de_q;
@@ -424,6 +545,8 @@ module qd_phase
   `QD_ASSERT(HeldCountCovers_A, count_t'($countones(applied_q)) <= held_q)
   `QD_ASSERT(DiodeEmulationActive_A, (ctrl_o.diode_emulation & ~ctrl_o.active) == '0)
   `QD_ASSERT(DiodeEmulationOff_A, ctrl_o.de_on || ctrl_o.diode_emulation == '0)
+  `QD_ASSERT_IMPL(DiodeEmulationEntry_A, ctrl_o.de_on && !$past(ctrl_o.de_on), $past(total_q, 2)
+                  > 0 && $past(retry_done))
   `QD_ASSERT_IMPL(
       PhaseAddLoaded_A, managed && past_managed_q && !past_transient_q && (ctrl_o.active & ~$past
       (ctrl_o.active)) != '0, $past(boundary && matrix_ready_i && offset_ready_i && !load_q.valid)
