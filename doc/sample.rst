@@ -30,6 +30,7 @@ Port                 Dir  Type or width           Description
 ``timing_i``         in   ``phase_timing_t`` x6   Per-phase timing bus from ``qd_dpwm``
 ``active_i``         in   ``phase_mask_t``        Active phase mask
 ``duty_i``           in   ``duty_word_t``         Compensator output u (``duty_o`` of ``qd_comp``), which does not move with Vin
+``duty_preload_i``   in   1                       ``duty_i`` is the first word after a preload (``duty_preload_o`` of ``qd_comp``)
 ``vref_i``           in   ``ref_t``               Reference in use (``qd_seq``), for the stuck rule
 ``vout_req_o``       out  1                       Vout conversion request
 ``vout_data_i``      in   12                      Vout code
@@ -163,6 +164,24 @@ then by the least amount, so it does not hunt between positions. It can move lat
 The record before the first master period is all clear, and the position before the first master
 period is 1. The choice follows its inputs 6 clocks later. A master start in the first 6 clocks after reset
 (the first clock with ``rst_ni`` high is clock 0) therefore takes position 1.
+
+Grid alignment
+~~~~~~~~~~~~~~
+
+The record that chooses the position of a period was taken two periods earlier, so a channel that
+has started since then can block the grid for up to two periods before the position moves. While
+the gates are off, the grid rests where it last was, which is position 1 after reset. Position 1
+lies in the turn-on window of a phase at offset 0, and at every start the first periods of
+switching can therefore have a run of tainted points that only shows that the record has not yet
+seen the new edges.
+
+A Vout request at clock r is unaligned when a channel has ``timing_i[k].run`` set in clock r but
+did not have it set in each of the two master start clocks (``timebase_i.master_start`` high)
+before the one that began the present period. A tainted sample of an unaligned
+request is replaced and counted like any other tainted sample, but it neither counts toward nor
+clears the taint run (see `Stuck and missing converters`_). With every channel running, a grid
+point is aligned from the third master start after the last channel started. Note that the rule
+also covers a phase added by ``qd_phase``, and that it does not depend on ``grid_auto``.
 
 Dropped conversions
 ~~~~~~~~~~~~~~~~~~~
@@ -363,7 +382,10 @@ Rail run                   Per ADC (Vout, each current ADC, and each auxiliary c
                            band increments the hold count (which saturates at 127) and sets the
                            flag when the count is at least ``8 vout_stuck_run`` and either the
                            highest u minus the start or the start minus the lowest u is more
-                           than ``vout_stuck_span``
+                           than ``vout_stuck_span``. The flag then stays set until the next
+                           restart. A duty word with ``duty_preload_i`` set makes itself the
+                           start, the lowest and the highest u, and leaves the hold count, the
+                           last code and the flag as they are
 ``iph_stuck`` (flat)       Per phase, counted at each ``phase_current_o`` with both flags clear.
                            The period is flat when every untainted code that ADC k delivered
                            since the last counted peak of phase k, this peak included, equals
@@ -374,7 +396,8 @@ Rail run                   Per ADC (Vout, each current ADC, and each auxiliary c
                            clears the count, and a flat period with a short on-time leaves it. The flag is set while the count is at
                            least ``iph_stuck_run``
 ``taint_run``              The count of consecutive tainted Vout samples. An untainted received
-                           sample clears it. The flag is set while the count is above
+                           sample clears it, and a tainted sample of an unaligned grid (below)
+                           leaves it as it is. The flag is set while the count is above
                            ``taint_warn_run``
 =========================  ====================================================================
 
@@ -405,6 +428,15 @@ The hold count keeps the rule away from the turning point of an undershoot, wher
 healthy output can hold for a few samples while u travels fast. The reset count is 32 samples
 (6.7 us).
 
+A compensator preload from ``qd_seq``, ``qd_transient`` or ``qd_phase`` moves u by up to several
+thousand LSB in one sample, for example at the exit from diode emulation, and the output code
+cannot follow within that sample. The preload is a decision of the controller and not a
+correction by the loop, so the first word computed after it restarts the span from itself. The
+hold count runs on across a preload, so a converter that froze before it is still found once the
+loop moves u by more than the span from the preloaded value. Note that the steps of u in diode
+emulation are preloads too (see the phase management document, Steps in diode emulation), so a
+code that freezes there is found only by the travel of the loop between two steps.
+
 With the reset values and the compensator coefficients of the top-level testbench, a code frozen
 at 12 V under a reference step to 12.4 V trips 36.41 us after the step, and the testbench allows
 100 us (``fault_adc_steady`` of ``make run-top_fault_long@1``). The band leaves the frozen code
@@ -417,8 +449,9 @@ step or tracking) moves the band off the frozen code by more than the margin.
 or the flat flag of ADC k, and ``aux_stuck`` the rail flag of either auxiliary channel. The span
 and rail tracking for Vout uses the sample's clock 1. The comparison there sees the duty words
 sampled up to clock 0, and a restart begins from the latest of them. Words sampled in clock 1 or
-later fold into the new tracking. The stuck flags are levels, updated with the output of the sample
-that changes them. The missing flags are one-clock pulses with the output of the missing sample:
+later fold into the new tracking, except that a preloaded word replaces its start, lowest and
+highest u, in clock 1 as in any other clock. The stuck flags are levels, updated with the output
+of the sample that changes them. The missing flags are one-clock pulses with the output of the missing sample:
 ``vout_missing`` in clock r + 47, ``iph_missing`` with ``cluster_sum_o`` and ``aux_missing`` in
 clock r + 43.
 

@@ -74,12 +74,12 @@ void qd_sample_reset(qd_sample_t *state) {
   state->tracking_empty = 1;
 }
 
-void qd_sample_duty(qd_sample_t *state, int duty) {
+void qd_sample_duty(qd_sample_t *state, int duty, int preload) {
   state->duty_latest = duty;
   state->duty_seen = 1;
 
-  /* the first word starts an empty tracking */
-  if (state->tracking_empty) {
+  /* the first word, or the first after a preload, starts the tracking */
+  if (state->tracking_empty || preload) {
     state->tracking_empty = 0;
     state->duty_low = duty;
     state->duty_high = duty;
@@ -208,7 +208,7 @@ qd_vout_result_t qd_sample_vout(qd_sample_t *state, const qd_sample_cfg_t *cfg, 
     result.substituted = 1;
     result.event_taint = 1;
     state->count_taint++;
-    state->taint_count++;
+    if (!state->grid_unaligned) state->taint_count++;
     push_slot(state, prediction, 0);
   } else {
     int median_ok = median_passes(state, code);
@@ -249,6 +249,10 @@ qd_vout_result_t qd_sample_vout(qd_sample_t *state, const qd_sample_cfg_t *cfg, 
   result.vout_stuck = qd_sample_vout_stuck(state);
   result.taint_run = qd_sample_taint_run(state, cfg);
   return result;
+}
+
+void qd_sample_unaligned(qd_sample_t *state, int unaligned) {
+  state->grid_unaligned = unaligned ? 1 : 0;
 }
 
 void qd_sample_vout_dropped(qd_sample_t *state) {
@@ -752,8 +756,8 @@ void qd_dpi_sample_config(int instance, int slew_limit, int escape_run, int tain
   cfg->vout_stuck_run = vout_stuck_run;
 }
 
-void qd_dpi_sample_duty(int instance, int duty) {
-  qd_sample_duty(&sample_state[sample_index(instance)], duty);
+void qd_dpi_sample_duty(int instance, int duty, int preload) {
+  qd_sample_duty(&sample_state[sample_index(instance)], duty, preload);
 }
 
 void qd_dpi_sample_band(int instance, int vref, int margin) {
@@ -772,6 +776,10 @@ int qd_dpi_sample_vout(int instance, int received, int code, int tainted, int ac
 
 void qd_dpi_sample_dropped(int instance) {
   qd_sample_vout_dropped(&sample_state[sample_index(instance)]);
+}
+
+void qd_dpi_sample_unaligned(int instance, int unaligned) {
+  qd_sample_unaligned(&sample_state[sample_index(instance)], unaligned);
 }
 
 int qd_dpi_sample_vout_stuck(int instance) {

@@ -14,6 +14,7 @@ module qd_sample
     input  phase_mask_t                    active_i,
     // Control value u of qd_comp, which stays put while the duty word follows Vin
     input  duty_word_t                     duty_i,
+    input  logic                           duty_preload_i,
     input  ref_t                           vref_i,
     output logic                           vout_req_o,
     input  vout_code_t                     vout_data_i,
@@ -45,8 +46,10 @@ module qd_sample
   logic                            inv_rise;
   logic                            inv_recent;
 
+  phase_mask_t                     running;
   logic                            vout_req;
   tag_t                            vout_tag;
+  logic                            vout_unaligned;
   logic                            point;
   logic                            point_drop;
   logic                            aux_req;
@@ -102,6 +105,13 @@ module qd_sample
       .recent_o    (inv_recent)
   );
 
+  // Collect the running channels
+  always_comb begin
+    for (int k = 0; k < NumPhases; k++) begin
+      running[k] = timing_i[k].run;
+    end
+  end
+
   // Place the Vout grid and auxiliary requests
   qd_sample_grid u_grid (
       .clk_i         (clk_i),
@@ -114,8 +124,10 @@ module qd_sample
       .grid_auto_i   (cfg_sample_i.grid_auto),
       .temp_every_i  (cfg_sample_i.temp_every),
       .own_i         (own),
+      .running_i     (running),
       .vout_req_o    (vout_req),
       .vout_tag_o    (vout_tag),
+      .unaligned_o   (vout_unaligned),
       .point_o       (point),
       .point_drop_o  (point_drop),
       .aux_req_o     (aux_req),
@@ -138,12 +150,14 @@ module qd_sample
       .taint_warn_run_i(cfg_sample_i.taint_warn_run),
       .req_i           (vout_req),
       .tag_i           (vout_tag),
+      .unaligned_i     (vout_unaligned),
       .point_drop_i    (point_drop),
       .own_i           (own),
       .inv_recent_i    (inv_recent),
       .inv_rise_i      (inv_rise),
       .active_i        (active_i),
       .duty_valid_i    (duty_i.valid),
+      .duty_preload_i  (duty_preload_i),
       .duty_i          (duty_i.duty),
       .vout_data_i     (vout_data_i),
       .vout_valid_i    (vout_valid_i),

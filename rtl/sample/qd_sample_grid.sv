@@ -5,23 +5,25 @@
 module qd_sample_grid
   import qd_pkg::*;
 (
-    input  logic            clk_i,
-    input  logic            rst_ni,
-    input  logic            master_start_i,
-    input  period_t         period_i,
-    input  logic      [6:0] grid_pos_i,
-    input  logic      [6:0] grid_min_i,
-    input  logic      [6:0] grid_max_i,
-    input  logic            grid_auto_i,
-    input  logic      [3:0] temp_every_i,
-    input  logic            own_i,
-    output logic            vout_req_o,
-    output tag_t            vout_tag_o,
-    output logic            point_o,
-    output logic            point_drop_o,
-    output logic            aux_req_o,
-    output aux_chan_e       aux_chan_o,
-    output due_tag_t        due_tag_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              master_start_i,
+    input  period_t           period_i,
+    input  logic        [6:0] grid_pos_i,
+    input  logic        [6:0] grid_min_i,
+    input  logic        [6:0] grid_max_i,
+    input  logic              grid_auto_i,
+    input  logic        [3:0] temp_every_i,
+    input  logic              own_i,
+    input  phase_mask_t       running_i,
+    output logic              vout_req_o,
+    output tag_t              vout_tag_o,
+    output logic              unaligned_o,
+    output logic              point_o,
+    output logic              point_drop_o,
+    output logic              aux_req_o,
+    output aux_chan_e         aux_chan_o,
+    output due_tag_t          due_tag_o
 );
 
   localparam int unsigned NumPos = 96;
@@ -42,58 +44,63 @@ module qd_sample_grid
   typedef logic [PosW-1:0] pos_t;
 
   // Period split
-  period_t                 period_q;
-  logic      [  ProdW-1:0] prod_high_q;
-  logic      [  ProdW-1:0] prod_low_q;
-  logic      [  StepW-1:0] quot_q;
-  period_t                 period_2q;
-  logic      [  StepW-1:0] quot_2q;
-  logic      [   RemW-1:0] rem_q;
-  logic      [  ProdW-1:0] prod_sum;
-  logic      [PeriodW-1:0] twelve_quot;
+  period_t                   period_q;
+  logic        [  ProdW-1:0] prod_high_q;
+  logic        [  ProdW-1:0] prod_low_q;
+  logic        [  StepW-1:0] quot_q;
+  period_t                   period_2q;
+  logic        [  StepW-1:0] quot_2q;
+  logic        [   RemW-1:0] rem_q;
+  logic        [  ProdW-1:0] prod_sum;
+  logic        [PeriodW-1:0] twelve_quot;
 
   // Segment walk
-  logic      [   SegW-1:0] seg_q;
-  logic      [  StepW-1:0] offset_q;
-  logic      [   RemW-1:0] acc_q;
-  logic      [  StepW-1:0] step_last_q;
-  logic      [   SegW-1:0] seg_cur;
-  logic      [  StepW-1:0] offset_cur;
-  logic      [   RemW-1:0] acc_cur;
-  logic      [   SegW-1:0] seg_next;
-  logic      [  StepW-1:0] offset_next;
-  logic      [   RemW-1:0] acc_next;
-  logic      [     RemW:0] acc_sum;
-  logic                    acc_carry;
+  logic        [   SegW-1:0] seg_q;
+  logic        [  StepW-1:0] offset_q;
+  logic        [   RemW-1:0] acc_q;
+  logic        [  StepW-1:0] step_last_q;
+  logic        [   SegW-1:0] seg_cur;
+  logic        [  StepW-1:0] offset_cur;
+  logic        [   RemW-1:0] acc_cur;
+  logic        [   SegW-1:0] seg_next;
+  logic        [  StepW-1:0] offset_next;
+  logic        [   RemW-1:0] acc_next;
+  logic        [     RemW:0] acc_sum;
+  logic                      acc_carry;
 
   // Position and record
-  pos_t                    pos_q;
-  pos_t                    pos_next;
-  pos_t                    pos_use;
-  logic                    drop_first_q;
-  logic                    drop_first;
-  logic      [ NumPos-1:0] record_q;
-  logic      [ NumPos-1:0] record_done_q;
-  logic      [ NumPos-1:0] record_hit;
+  pos_t                      pos_q;
+  pos_t                      pos_next;
+  pos_t                      pos_use;
+  logic                      drop_first_q;
+  logic                      drop_first;
+  logic        [ NumPos-1:0] record_q;
+  logic        [ NumPos-1:0] record_done_q;
+  logic        [ NumPos-1:0] record_hit;
 
   // Requests
-  logic                    point_d;
-  logic                    drop_d;
-  logic                    point_q;
-  logic                    point_drop_q;
-  logic                    vout_req_q;
-  logic      [ SinceW-1:0] since_vout_q;
-  logic      [ SinceW-1:0] since_aux_q;
-  tag_t                    tag_q;
-  tag_t                    vout_tag_q;
-  logic                    aux_req_q;
-  aux_chan_e               aux_chan_q;
-  logic      [        3:0] temp_count_q;
+  logic                      point_d;
+  logic                      drop_d;
+  logic                      point_q;
+  logic                      point_drop_q;
+  logic                      vout_req_q;
+  logic        [ SinceW-1:0] since_vout_q;
+  logic        [ SinceW-1:0] since_aux_q;
+  tag_t                      tag_q;
+  tag_t                      vout_tag_q;
+  logic                      aux_req_q;
+  aux_chan_e                 aux_chan_q;
+  logic        [        3:0] temp_count_q;
+
+  // Channels seen by the record
+  phase_mask_t               run_start_q;
+  phase_mask_t               run_start_2q;
+  phase_mask_t               covered_q;
 
   // Due tag
-  logic      [   DueW-1:0] due_count_q;
-  tag_t                    due_pending_q;
-  due_tag_t                due_q;
+  logic        [   DueW-1:0] due_count_q;
+  tag_t                      due_pending_q;
+  due_tag_t                  due_q;
 
   // Split the period by twelve with a reciprocal multiply
   assign prod_sum    = prod_high_q + prod_low_q;
@@ -206,6 +213,22 @@ module qd_sample_grid
       end
     end
   end
+
+  // Note the channels that ran through the recorded period
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_start_q  <= '0;
+      run_start_2q <= '0;
+      covered_q    <= '0;
+    end else if (master_start_i) begin
+      run_start_q  <= running_i;
+      run_start_2q <= run_start_q;
+      covered_q    <= run_start_q & run_start_2q;
+    end
+  end
+
+  // A channel the record has not seen can block the position of this period
+  assign unaligned_o = (running_i & ~covered_q) != '0;
 
   // Issue grid points
   assign point_d = (seg_next != SegIdle) && (offset_next == StepW'(pos_use));

@@ -10,8 +10,10 @@ module qd_sample_vcheck
     input  logic              valid_i,
     input  vout_code_t        code_i,
     input  logic              tainted_i,
+    input  logic              unaligned_i,
     input  logic              missing_i,
     input  logic              duty_valid_i,
+    input  logic              duty_preload_i,
     input  duty_t             duty_i,
     input  logic       [ 7:0] rail_run_i,
     input  logic       [11:0] stuck_span_i,
@@ -72,7 +74,8 @@ module qd_sample_vcheck
   logic       [AlignDelay-1:0] taint_delay_q;
 
   assign clean = valid_i && !missing_i && !tainted_i;
-  assign tainted = valid_i && !missing_i && tainted_i;
+  // Leave the taint run alone on a grid that has not yet seen every running channel
+  assign tainted = valid_i && !missing_i && tainted_i && !unaligned_i;
   assign changed = !code_seen_q || (code_i != code_last_q);
 
   // Bound the regulated band around the reference
@@ -110,6 +113,16 @@ module qd_sample_vcheck
       restart_min   = (!duty_seen_q || (duty_i < duty_last_q)) ? duty_i : duty_last_q;
       restart_max   = (!duty_seen_q || (duty_i > duty_last_q)) ? duty_i : duty_last_q;
       restart_start = duty_seen_q ? duty_last_q : duty_i;
+    end
+
+    // A preload moves u without any loop activity, so its first word starts the span afresh
+    if (duty_valid_i && duty_preload_i) begin
+      fold_min      = duty_i;
+      fold_max      = duty_i;
+      fold_start    = duty_i;
+      restart_min   = duty_i;
+      restart_max   = duty_i;
+      restart_start = duty_i;
     end
   end
 
@@ -159,7 +172,7 @@ module qd_sample_vcheck
           if (hold_count_q != '1) begin
             hold_count_q <= hold_count_q + HoldW'(1);
           end
-          span_flag_q <= track_q && travelled && hold_reached;
+          span_flag_q <= span_flag_q || (track_q && travelled && hold_reached);
         end
       end
     end
@@ -209,6 +222,7 @@ module qd_sample_vcheck
   assign taint_run_o = taint_delay_q[AlignDelay-1];
 
   `QD_ASSERT_KNOWN(StuckKnown_A, stuck_o)
+  `QD_COVER(UnalignedTaint_C, valid_i && !missing_i && tainted_i && unaligned_i)
   `QD_ASSERT(SpanStartInside_A,
              !track_q || ((duty_min_q <= duty_start_q) && (duty_start_q <= duty_max_q)))
 

@@ -18,12 +18,14 @@ module qd_sample_vout
     input  logic         [ 3:0] taint_warn_run_i,
     input  logic                req_i,
     input  tag_t                tag_i,
+    input  logic                unaligned_i,
     input  logic                point_drop_i,
     input  logic                own_i,
     input  logic                inv_recent_i,
     input  logic                inv_rise_i,
     input  phase_mask_t         active_i,
     input  logic                duty_valid_i,
+    input  logic                duty_preload_i,
     input  duty_t               duty_i,
     input  vout_code_t          vout_data_i,
     input  logic                vout_valid_i,
@@ -41,6 +43,7 @@ module qd_sample_vout
   logic       take;
   logic       lost;
   logic       tainted;
+  logic       unaligned_q;
 
   logic       valid_1q;
   vout_code_t code_1q;
@@ -68,6 +71,15 @@ module qd_sample_vout
       .lost_o      (lost),
       .tainted_o   (tainted)
   );
+
+  // Keep the grid alignment of the outstanding request
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unaligned_q <= 1'b0;
+    end else if (req_i) begin
+      unaligned_q <= unaligned_i;
+    end
+  end
 
   // Register the sample
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -122,8 +134,10 @@ module qd_sample_vout
       .valid_i         (valid_1q),
       .code_i          (code_1q),
       .tainted_i       (tainted_1q),
+      .unaligned_i     (unaligned_q),
       .missing_i       (missing_1q),
       .duty_valid_i    (duty_valid_i),
+      .duty_preload_i  (duty_preload_i),
       .duty_i          (duty_i),
       .rail_run_i      (rail_run_i),
       .stuck_span_i    (stuck_span_i),

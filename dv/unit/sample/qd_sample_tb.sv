@@ -66,6 +66,7 @@ module qd_sample_tb;
   phase_mask_t active_set;
   phase_mask_t active_drawn;
   duty_word_t duty_word;
+  logic duty_preload;
   ref_t vref_word;
   logic vout_req;
   vout_code_t vout_data;
@@ -97,6 +98,7 @@ module qd_sample_tb;
       .timing_i       (timing),
       .active_i       (active),
       .duty_i         (duty_word),
+      .duty_preload_i (duty_preload),
       .vref_i         (vref_word),
       .vout_req_o     (vout_req),
       .vout_data_i    (vout_data),
@@ -144,6 +146,15 @@ module qd_sample_tb;
   int blank_slot;
   int stuck_code;
   int duty_step;
+
+  // Compensator preloads in the duty words
+  int preload_every;
+  int preload_jump;
+  int preload_creep;
+  bit preload_marked;
+  int preload_offset;
+  int preload_since;
+  int duty_words;
   real phase_duty_start;
   real phase_duty_end;
   int lower_grid_period;
@@ -266,6 +277,7 @@ module qd_sample_tb;
     bit will_respond;
     longint valid_clock;
     bit own_tainted;
+    bit unaligned;
     bit decided;
     bit received;
     bit tainted;
@@ -284,6 +296,11 @@ module qd_sample_tb;
   longint last_aux_request;
   int spike_run_left;
   int samples_since_run;
+
+  // Channels running at the last two master starts, and those seen by the record in use
+  phase_mask_t run_start;
+  phase_mask_t run_start_before;
+  phase_mask_t run_covered;
 
   // Expected outputs keyed by clock
   vout_sample_t expect_sample[longint];
@@ -364,6 +381,7 @@ module qd_sample_tb;
   // Measurements
   int samples_checked;
   int substituted_seen;
+  int unaligned_taint_seen;
   int missing_seen;
   int dropped_seen;
   int run_samples;
@@ -723,6 +741,9 @@ module qd_sample_tb;
     expected_due_tag = 0;
     spike_run_left = 0;
     samples_since_run = 0;
+    run_start = '0;
+    run_start_before = '0;
+    run_covered = '0;
     last_position = -1;
     measured_since_reset = 1'b0;
   endfunction
@@ -750,6 +771,7 @@ module qd_sample_tb;
       drive_idle();
     end else begin
       compare_outputs();
+      note_running();
       observe_requests();
       detect_strobe();
       decide_samples();
@@ -861,6 +883,21 @@ module qd_sample_tb;
         ));
   endfunction
 
+  // Running channels of the timing bus in this clock
+  function automatic phase_mask_t running_now();
+    phase_mask_t mask;
+    for (int phase = 0; phase < NumPhases; phase++) mask[phase] = timing[phase].run;
+    return mask;
+  endfunction
+
+  // Channels that ran through the master period whose record chose the present position
+  function automatic void note_running();
+    if (!timebase.master_start) return;
+    run_covered = run_start & run_start_before;
+    run_start_before = run_start;
+    run_start = running_now();
+  endfunction
+
   // Requests of this clock: grid, spacing and the converter models
   function automatic void observe_requests();
     longint t = clock_now;
@@ -935,6 +972,7 @@ module qd_sample_tb;
     tag_counter++;
     item.truth = truth;
     item.own_tainted = own_at(t);
+    item.unaligned = (running_now() & ~run_covered) != '0;
     expect_due[t+60] = item.tag;
 
     // runs of tainted full-scale spikes
@@ -1353,6 +1391,8 @@ module qd_sample_tb;
         end
         if (!item.decided || item.clock0 + 1 > t) break;
         qd_dpi_sample_band(0, int'(vref_word), int'(cfg_sample.vout_margin));
+        qd_dpi_sample_unaligned(0, int'(item.unaligned));
+        if (item.received && item.tainted && item.unaligned) unaligned_taint_seen++;
         result = qd_dpi_sample_vout(0, int'(item.received), item.code, int'(item.tainted),
                                     $countones(active));
         kind = result >> 16;
@@ -1400,7 +1440,7 @@ module qd_sample_tb;
 
   // Duty words sampled in this clock, after the samples of this clock
   function automatic void feed_duty();
-    if (duty_word.valid) qd_dpi_sample_duty(0, int'(duty_word.duty));
+    if (duty_word.valid) qd_dpi_sample_duty(0, int'(duty_word.duty), int'(duty_preload));
   endfunction
 
   // Own blanking record of the master period
@@ -1422,6 +1462,7 @@ module qd_sample_tb;
     aux_valid <= 1'b0;
     inv_strobe <= 1'b0;
     duty_word <= '0;
+    duty_preload <= 1'b0;
   endfunction
 
   // Inputs of the next clock
@@ -1572,11 +1613,25 @@ module qd_sample_tb;
 
     // common duty words every 100 clocks
     if (next % 100 == 37) begin
+      bit preload_now;
+      duty_words++;
+      preload_now = preload_every > 0 && duty_words % preload_every == 0;
+
+      // jump u up and back down at each preload, and let it creep between them
+      if (preload_now) begin
+        preload_offset = (preload_offset == 0) ? preload_jump : 0;
+        preload_since  = 0;
+      end else begin
+        preload_since++;
+      end
       duty_word.valid <= 1'b1;
-      duty_word.duty  <= duty_t'(20000 + duty_step * int'(next / 100) + random_range(-2, 2));
-      duty_word.tag   <= '0;
+      duty_word.duty <= duty_t'(20000 + duty_step * int'(next / 100) + preload_offset +
+                                preload_creep * preload_since + random_range(-2, 2));
+      duty_word.tag <= '0;
+      duty_preload <= preload_now && preload_marked;
     end else begin
       duty_word.valid <= 1'b0;
+      duty_preload <= 1'b0;
     end
   endfunction
 
@@ -1641,6 +1696,13 @@ module qd_sample_tb;
     blank_slot = -1;
     stuck_code = -1;
     duty_step = 0;
+    preload_every = 0;
+    preload_jump = 0;
+    preload_creep = 0;
+    preload_marked = 1'b0;
+    preload_offset = 0;
+    preload_since = 0;
+    duty_words = 0;
     phase_duty_start = 0.25;
     phase_duty_end = 0.25;
     lower_grid_period = 0;
@@ -1721,6 +1783,7 @@ module qd_sample_tb;
     errors = 0;
     samples_checked = 0;
     substituted_seen = 0;
+    unaligned_taint_seen = 0;
     missing_seen = 0;
     dropped_seen = 0;
     run_samples = 0;
@@ -1776,6 +1839,8 @@ module qd_sample_tb;
   task automatic end_test(bit extra_ok);
     // let the last samples drain
     repeat (200) @(posedge clk_i);
+    $display("  %0d tainted samples of an unaligned grid, left out of the taint run",
+             unaligned_taint_seen);
     if (errors == 0 && checks > 0 && samples_checked > 0 && extra_ok) begin
       tests_passed++;
       $display("  PASS %s: %0d checks, %0d samples, %0d substituted, %0d missing, %0d dropped",
@@ -1992,6 +2057,45 @@ module qd_sample_tb;
     $display("  code held 24 samples, no hold count: stuck flag high in %0d clocks",
              stuck_seen - seen_short - seen_long);
     end_test(seen_short == 0 && seen_long > 0 && stuck_seen > seen_short + seen_long);
+  endtask
+
+  // A frozen code outside the band while preloads jump u by 3,000 every 40 duty words. The
+  // first word after a preload starts the span again, so only a creep of more than the span
+  // between two preloads trips, and the same jumps without the preload flag trip as well.
+  task automatic test_stuck_preload();
+    int seen_marked;
+    int seen_unmarked;
+    int seen_creep;
+    begin_test("stuck_preload");
+    default_settings();
+    stuck_code = 2048;
+    preload_every = 40;
+    preload_jump = 3000;
+    preload_creep = 6;
+    preload_marked = 1'b1;
+    run_periods(40);
+    seen_marked = stuck_seen;
+    $display("  preloads, creep of 6 a word: stuck flag high in %0d clocks", seen_marked);
+
+    // Run the same jumps without the flag
+    preload_marked = 1'b0;
+    preload_offset = 0;
+    preload_since  = 0;
+    duty_words     = 0;
+    run_periods(40);
+    seen_unmarked = stuck_seen - seen_marked;
+    $display("  unmarked jumps: stuck flag high in %0d clocks", seen_unmarked);
+
+    // Creep past the span between preloads
+    preload_marked = 1'b1;
+    preload_creep  = 10;
+    preload_offset = 0;
+    preload_since  = 0;
+    duty_words     = 0;
+    run_periods(40);
+    seen_creep = stuck_seen - seen_marked - seen_unmarked;
+    $display("  preloads, creep of 10 a word: stuck flag high in %0d clocks", seen_creep);
+    end_test(seen_marked == 0 && seen_unmarked > 0 && seen_creep > 0);
   endtask
 
   // Missing and late conversions are substituted on time
@@ -2306,6 +2410,7 @@ module qd_sample_tb;
     if (only == "all" || only == "steady") test_steady();
     if (only == "all" || only == "stuck") test_stuck();
     if (only == "all" || only == "stuck_hold") test_stuck_hold();
+    if (only == "all" || only == "stuck_preload") test_stuck_preload();
     if (only == "all" || only == "missing") test_missing();
     if (only == "all" || only == "vin_sweep") test_vin_sweep();
     if (only == "all" || only == "reset") test_reset();
