@@ -60,17 +60,7 @@ module qd_matrix_row
   typedef logic [ColumnW-1:0] column_t;
 
   // Reciprocal of the active count, round(2^16 / N)
-  typedef logic [7:0][RecipW-1:0] reciprocal_table_t;
-
-  function automatic reciprocal_table_t reciprocal_table();
-    reciprocal_table_t table_value;
-    for (int n = 0; n < 8; n++) begin
-      table_value[n] = RecipW'(count_reciprocal(n, 16));
-    end
-    return table_value;
-  endfunction
-
-  localparam reciprocal_table_t Reciprocal = reciprocal_table();
+  localparam count_recip_table_t Reciprocal = count_reciprocal_table(16);
 
   // Row tag that travels with each stage
   typedef struct packed {
@@ -192,7 +182,7 @@ module qd_matrix_row
         row_mask_q    <= pair_mask_q;
         row_count_q   <= pair_count_q;
         row_total_q   <= TotalW'(pair_q[0]) + TotalW'(pair_q[1]) + TotalW'(pair_q[2]);
-        row_recip_q   <= Reciprocal[pair_count_q];
+        row_recip_q   <= RecipW'(Reciprocal[pair_count_q]);
         column_q      <= '0;
         column_busy_q <= 1'b1;
       end else begin
@@ -430,7 +420,7 @@ module qd_matrix_row
       if (round_tag_q.valid) begin
         step_sat_q <= step_over ? {delta[StepProductW-1], {(StepSatW - 1) {~delta[StepProductW-1]}}} :
             delta[StepSatW-1:0];
-        set_recip_q <= Reciprocal[CountW'($countones(round_tag_q.mask))];
+        set_recip_q <= RecipW'(Reciprocal[CountW'($countones(round_tag_q.mask))]);
       end
     end
   end

@@ -86,6 +86,15 @@ package qd_pkg;
     StepLast = 5'd19
   } comp_step_e;
 
+  // Limit hold of the compensator state, kept by a sample within CompHoldMargin of a limit of u
+  localparam int unsigned CompHoldMargin = 256;
+
+  typedef enum logic [1:0] {
+    CompHoldNone = 2'd0,
+    CompHoldHigh = 2'd1,
+    CompHoldLow  = 2'd2
+  } comp_hold_e;
+
   // Main path latency in clocks, the duty word leaving qd_comp three clocks after u
   localparam int unsigned SampleLatency = 6;
   localparam int unsigned ControlLatency = 7;
@@ -505,6 +514,37 @@ package qd_pkg;
     TrnHandback = 2'd3
   } transient_state_e;
 
+  // Total of the active phase currents, in half codes of the current ADC
+  localparam int unsigned PhaseTotalW = IphCodeW + 4;
+  typedef logic signed [PhaseTotalW-1:0] phase_total_t;
+
+  // Master boundaries after a diode-emulation exit before the next entry. 48 boundaries (120 us)
+  // span about one period of the two-phase output resonance and of the light-load crossover, so
+  // the currents of the first continuous periods have settled before the total is trusted again.
+  localparam int unsigned PhaseDeRetry = 48;
+
+  // Boundaries in a row with a light, positive total and an unchanged mask before an entry. The
+  // entry duty follows the mean total of the newest block of PhaseDeBlock boundaries, and a
+  // load still ramping down would leave that duty too high for a loop that hardly moves u in
+  // discontinuous conduction.
+  localparam int unsigned PhaseDeSteady = 32;
+  localparam int unsigned PhaseDeBlock = 16;
+
+  // Window error within which the output counts as settled for an entry (2 Vout codes). The
+  // total then carries no charging current of the output capacitor.
+  localparam int unsigned PhaseDeSettle = 2 * 384;
+
+  // Window error above which diode emulation ends (20 Vout codes, 80 mV below the reference). In
+  // discontinuous conduction the phase currents follow u and not the load, so a rising load
+  // shows only as a sag of the output.
+  localparam int unsigned PhaseDeSag = 20 * 384;
+
+  // Window error beyond which u is stepped by a sixteenth in diode emulation (8 Vout codes), and
+  // the values of u between two steps (768, 160 us). The linear loop moves u only a few LSB per
+  // us at light load in discontinuous conduction, too slowly to remove an error of the entry duty.
+  localparam int unsigned PhaseDeTrim = 8 * 384;
+  localparam int unsigned PhaseDeTrimWait = 768;
+
   // Phase manager controls
   typedef struct packed {
     phase_mask_t active;
@@ -661,6 +701,17 @@ package qd_pkg;
       return '0;
     end
     return reciprocal(count, shift);
+  endfunction
+
+  // count_reciprocal over every count of three bits
+  typedef logic [7:0][31:0] count_recip_table_t;
+
+  function automatic count_recip_table_t count_reciprocal_table(int unsigned shift);
+    count_recip_table_t table_value;
+    for (int count = 0; count < 8; count++) begin
+      table_value[count] = count_reciprocal(count, shift);
+    end
+    return table_value;
   endfunction
 
   // verilator lint_on UNUSEDPARAM

@@ -45,7 +45,6 @@ module qd_transient_load
   localparam int unsigned ResistCoef = 435;
 
   typedef logic [PeriodEntries-1:0][PeriodRecipW-1:0] period_table_t;
-  typedef logic [NumPhases:0][PhaseRecipW-1:0] phase_table_t;
 
   // Clocks per period as 2^20 / P at the middle of each entry, round(2^20 / (32 i + 16))
   function automatic period_table_t period_table();
@@ -58,20 +57,13 @@ module qd_transient_load
     return table_value;
   endfunction
 
-  // Reciprocal of the active phase count, round(2^15 / N)
-  function automatic phase_table_t phase_table();
-    phase_table_t table_value;
-    for (int n = 0; n <= NumPhases; n++) begin
-      table_value[n] = PhaseRecipW'(count_reciprocal(n, PhaseRecipShift));
-    end
-    return table_value;
-  endfunction
-
   // Only the entry of the period is needed
   logic unused_period;
   assign unused_period = ^period_i[PeriodShift-1:0];
   localparam period_table_t PeriodTable = period_table();
-  localparam phase_table_t PhaseTable = phase_table();
+
+  // Reciprocal of the active phase count, round(2^15 / N)
+  localparam count_recip_table_t PhaseTable = count_reciprocal_table(PhaseRecipShift);
 
   // Keep the newest untainted valley and peak of each phase, and count fresh samples
   iph_code_t   [NumPhases-1:0]             valley_q;
@@ -151,7 +143,7 @@ module qd_transient_load
       negative_b_q   <= '0;
     end else begin
       sum_q          <= SumW'(pair_q[0]) + SumW'(pair_q[1]) + SumW'(pair_q[2]);
-      phase_recip_q  <= PhaseTable[active_count_q];
+      phase_recip_q  <= PhaseRecipW'(PhaseTable[active_count_q]);
       period_recip_q <= PeriodTable[period_i[PeriodW-1:PeriodShift]];
       dead_q         <= (dead_rise_i > DeadFloor) ? dead_rise_i : DeadFloor;
       negative_b_q   <= negative_count_q;
