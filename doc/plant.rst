@@ -71,6 +71,12 @@ Low-side switch             1.8 mOhm
 Body diode                  0.7 V, both switches
 ==========================  ====================================================
 
+You can add a series resistance to any phase path with ``plant_set_series_resistance``, as a
+narrow trace, a poor solder joint or a sense resistor out of tolerance would on a board. It is 0
+after ``plant_init``, it does not heat with the winding, and it programs a current imbalance that
+balancing must remove. At 45 A and 25% duty in open loop, 0.75 mOhm on phase 2 and 1.5 mOhm on
+phase 5 lower those phases by 0.87 A and 1.72 A and raise each other phase by about 0.65 A.
+
 Saturating winding
 ~~~~~~~~~~~~~~~~~~
 
@@ -130,8 +136,8 @@ follow
 
     di_A/dt = (L_AA)^-1 (v_sw - v_out - R i)_A,  v_out = v_C + ESR (sum(i) - I_load)
 
-where R is the winding resistance (with its temperature coefficient) plus the resistance of the
-switch that conducts. The plant keeps the inverse of every principal block of L, one for each of
+where R is the winding resistance (with its temperature coefficient), the added series resistance
+of the phase and the resistance of the switch that conducts. The plant keeps the inverse of every principal block of L, one for each of
 the 64 conducting sets. The switch node of each phase follows its gates.
 
 ====================================  ===================================================
@@ -263,6 +269,9 @@ Function                                    Use
                                             the low side rises
 ``plant_min_on(k)``                         Shortest high-side pulse seen, in fine steps, or -1
 ``plant_shoot_through()``                   Intervals with both switches of a phase on
+``plant_set_series_resistance(k, ohms)``    Added series resistance of phase k, replacing its
+                                            earlier value. Phase -1 clears every phase
+``plant_series_resistance(k)``              Added series resistance of phase k (Ohm)
 ``plant_energy_in()``                       Energy taken from the source (J)
 ``plant_energy_out()``                      Energy delivered to the load (J)
 ==========================================  ===================================================
@@ -575,11 +584,15 @@ SciPy. Put every output under your own build folder.
 The self-test checks the ADC codes, the current change against the fine code of an edge, the body
 diode and open windings, diode conduction induced in an open winding, the saturating winding
 against the scaled matrix, an open winding with shorted turns beside five switching phases (it
-stays open and the other phases match a run with the winding healed), the stimulus profiles, the strobe and spike statistics, and an open-loop
+stays open and the other phases match a run with the winding healed), the stimulus profiles, the strobe and spike statistics, the added series resistance, and an open-loop
 run of six phases at 25% duty and 60 A with 6 and 10 fine steps of dead time. In that run the mean
 Vout matches the DC solution (11.9657 V), the phase ripple is within 0.5% of the analytic coupled
 value, and the energy from the source equals the load energy, the losses and the change in stored
-energy to within 2e-9 of the input. It passes 56 checks. ``plant_loopcheck`` runs the floating-point
+energy to within 2e-9 of the input. For the series resistance it runs six phases at 25% duty and
+45 A for 3 ms without and then with 0.75 mOhm on phase 2 and 1.5 mOhm on phase 5, and checks the
+change of every phase mean current against the DC prediction of each phase path (within 5% of the
+largest change, 12 mA seen). The prediction leaves out the body diode in the dead times, so the
+check also requires every phase current to stay above zero. It passes 61 checks. ``plant_loopcheck`` runs the floating-point
 bank 0 with the window error on the plant with one clock of dead time, checks the load step against
 the target and the settled duty against ``comp_response.py``, and passes 4 checks. With
 ``--open`` it passes its 2 checks at 10 A, 30 A and 45 A. With ``--steady`` (load, dead times in

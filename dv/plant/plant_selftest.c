@@ -592,6 +592,75 @@ static void test_open_loop(int options)
     check_near("shoot-through intervals", plant_shoot_through(), 0, 0);
 }
 
+/* Programmed imbalance from added series resistance */
+
+static void series_run(const double extra[NP], double mean[NP], double *vout_mean, double *lowest)
+{
+    pattern_t pat[NP];
+    for (int k = 0; k < NP; k++) {
+        pat[k].start = (long)k * 200 * FINE;
+        pat[k].hs_on = 3;
+        pat[k].on_time = PERIOD * FINE / 4;
+        pat[k].dead_rise = 6;
+        pat[k].dead_fall = 10;
+    }
+    plant_init(11, 0);
+    for (int k = 0; k < NP; k++) plant_set_series_resistance(k, extra[k]);
+    plant_set_load(45.0, 0.0);
+    plant_set_vout(11.5);
+    int hs_steps[NP], ls_steps[NP];
+    long clock = 0;
+    for (; clock < 1440000; clock++) drive_clock(pat, NP, clock, hs_steps, ls_steps);
+    double vsum = 0.0;
+    *lowest = plant_iph(0);
+    for (int k = 0; k < NP; k++) mean[k] = 0.0;
+    for (long n = 0; n < 40L * PERIOD; n++, clock++) {
+        double before[NP];
+        for (int k = 0; k < NP; k++) before[k] = plant_iph(k);
+        drive_clock(pat, NP, clock, hs_steps, ls_steps);
+        for (int k = 0; k < NP; k++) {
+            mean[k] += 0.5 * (before[k] + plant_iph(k)) / (40.0 * PERIOD);
+            if (plant_iph(k) < *lowest) *lowest = plant_iph(k);
+        }
+        vsum += plant_vout();
+    }
+    *vout_mean = vsum / (40.0 * PERIOD);
+}
+
+static void test_series(void)
+{
+    printf("Programmed imbalance: 0.75 mOhm added to phase 2, 1.5 mOhm to phase 5, 45 A at 25%% duty\n");
+    const double none[NP] = {0};
+    const double extra[NP] = {0, 0, 0.75e-3, 0, 0, 1.5e-3};
+    double base[NP], moved[NP], vout_base, vout_moved, low_base, low_moved;
+    printf("  settling 3 ms without, then with the added resistance\n");
+    series_run(none, base, &vout_base, &low_base);
+    series_run(extra, moved, &vout_moved, &low_moved);
+
+    /* A phase current below zero in a dead time flips its diode and moves its mean drive by up to
+       48.7 V times the dead time over the period, which the DC prediction below leaves out */
+    check(fmin(low_base, low_moved) > 0.0, "lowest phase current, both runs (A)", fmin(low_base, low_moved), 0.0);
+
+    /* Predict each change from the DC conductances, each phase path held at its own mean drive */
+    double worst = 0.0, largest = 0.0;
+    for (int k = 0; k < NP; k++) {
+        double d_hs = 0.25, d_ls = 1.0 - d_hs - 16.0 / (PERIOD * FINE);
+        double rt = par->dcr[k] + d_hs * par->r_hs + d_ls * par->r_ls;
+        double drive = vout_base + base[k] * rt;
+        double want = (drive - vout_moved) / (rt + extra[k]) - base[k];
+        double got = moved[k] - base[k];
+        printf("  phase %d: %.3f A to %.3f A, change %+.3f A, predicted %+.3f A\n", k, base[k], moved[k], got, want);
+        if (fabs(got - want) > worst) worst = fabs(got - want);
+        if (fabs(want) > largest) largest = fabs(want);
+    }
+    check(largest > 1.0, "largest predicted change of a phase (A)", largest, 1.0);
+    check(worst < 0.05 * largest, "phase current change vs DC prediction (A)", worst, 0.05 * largest);
+    check(plant_series_resistance(5) == 1.5e-3, "series resistance read back (Ohm)", plant_series_resistance(5),
+          1.5e-3);
+    plant_set_series_resistance(-1, 0.0);
+    check(plant_series_resistance(5) == 0.0, "series resistance cleared (Ohm)", plant_series_resistance(5), 0.0);
+}
+
 /* Parameter listing for comparison with the Python model */
 
 static void print_params(void)
@@ -625,6 +694,7 @@ int main(int argc, char **argv)
     test_open_shorted();
     test_stimulus();
     test_noise();
+    test_series();
 
     printf("Open loop, six phases at 25%% duty, 60 A\n");
     test_open_loop(0);

@@ -86,6 +86,7 @@ static struct {
 
     int wound_phase;
     double wound_factor;
+    double series[NP];
     ramp_t ov;
     double ov_ohms;
 
@@ -273,7 +274,8 @@ static void derivative(const state_t *x, double t, const int *mode, int active, 
     /* Form the winding voltages */
     for (int k = 0; k < NP; k++) {
         scale[k] = sat_scale(k, x->i[k]);
-        rhs[k] = (node_voltage(mode[k], x->i[k], vin) - vout - params.dcr[k] * heat * x->i[k]) * scale[k];
+        rhs[k] = (node_voltage(mode[k], x->i[k], vin) - vout - (params.dcr[k] * heat + st.series[k]) * x->i[k]) *
+                 scale[k];
         if (mode[k] == MODE_HS || mode[k] == MODE_DIODE_HS) iin += x->i[k];
     }
 
@@ -555,6 +557,21 @@ void plant_set_winding_fault(int phase, double factor)
     st.wound_factor = st.wound_phase >= 0 ? factor : 1.0;
 }
 
+void plant_set_series_resistance(int phase, double ohms)
+{
+    /* Clear every phase on a phase outside the array */
+    if (phase < 0 || phase >= NP) {
+        for (int k = 0; k < NP; k++) st.series[k] = 0.0;
+        return;
+    }
+    st.series[phase] = fmax(ohms, 0.0);
+}
+
+double plant_series_resistance(int phase)
+{
+    return (phase >= 0 && phase < NP) ? st.series[phase] : 0.0;
+}
+
 void plant_set_overvoltage(double volts, double ohms)
 {
     plant_overvoltage_ramp(volts, volts, 0.0, ohms);
@@ -660,7 +677,7 @@ void plant_step(int hs_mask, int ls_mask, int hs_fine, int ls_fine)
     double loss = 0.0;
     for (int k = 0; k < NP; k++) {
         double amps = st.x.i[k];
-        double r = params.dcr[k] * heat + (st.hs[k] ? params.r_hs : st.ls[k] ? params.r_ls : 0.0);
+        double r = params.dcr[k] * heat + st.series[k] + (st.hs[k] ? params.r_hs : st.ls[k] ? params.r_ls : 0.0);
         loss += amps * amps * r;
         if (!st.hs[k] && !st.ls[k]) loss += fabs(amps) * params.v_diode;
     }

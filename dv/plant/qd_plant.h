@@ -71,6 +71,10 @@ void plant_set_overvoltage(double volts, double ohms);
 void plant_overvoltage_ramp(double from_volts, double to_volts, double volts_per_us, double ohms);
 double plant_source_current(void);
 
+/* Added series resistance of one phase path, not heated; phase -1 clears every phase */
+void plant_set_series_resistance(int phase, double ohms);
+double plant_series_resistance(int phase);
+
 /* One clock of gate activity, fine codes packed four bits per phase */
 void plant_step(int hs_mask, int ls_mask, int hs_fine, int ls_fine);
 
