@@ -64,68 +64,76 @@ module qd_top
     output phase_mask_t                            drv_en_o
 );
 
-  logic                           rst_sync_n;
-  qd_cfg_t                        cfg;
-  logic                           cfg_commit;
-  logic                           sw_enable;
-  logic                           fault_clear;
-  logic                           crc_error;
-  timebase_t                      timebase;
-  phase_timing_t  [NumPhases-1:0] timing;
-  vout_sample_t                   vout_clean;
-  vout_sample_t                   vout_raw;
-  phase_current_t [NumPhases-1:0] phase_current;
-  cluster_sum_t                   cluster_sum;
-  cluster_codes_t                 cluster_codes;
-  aux_sample_t                    aux_sample;
-  adc_fault_t                     adc_fault;
-  sample_event_t                  sample_event;
-  due_tag_t                       due_tag;
-  duty_word_t                     common_duty;
-  duty_word_t                     scaled_duty;
-  logic                           input_limited;
-  vin_gain_t                      vin_gain;
-  logic                           comp_preload_out;
-  logic                           comp_bank;
-  preload_t                       preload;
-  gate_ctrl_t                     gate_ctrl;
-  trim_t          [NumPhases-1:0] trim;
-  phase_mask_t                    active_mask;
-  duty_t          [NumPhases-1:0] next_duty;
-  tag_t           [NumPhases-1:0] next_tag;
-  phase_mask_t                    next_write;
-  duty_t          [NumPhases-1:0] duty_in_use;
-  phase_mask_t                    missed;
-  phase_mask_t                    armed;
-  telem_t                         telem;
-  telem_clear_t                   telem_clear;
-  store_req_t                     matrix_load_req;
-  store_rsp_t                     matrix_load_rsp;
-  phase_ctrl_t                    phase_ctrl;
-  bank_load_t                     bank_load;
-  logic                           matrix_ready;
-  phase_mask_t                    matrix_late;
-  phase_mask_t                    missed_any;
-  store_rsp_t                     offset_load_rsp;
-  store_req_t                     offset_load_req;
-  offset_t        [NumPhases-1:0] offset;
-  slope_t         [NumPhases-1:0] offset_slope;
-  logic                           offset_ready;
-  logic                           en_sync;
-  phase_mask_t                    ocp_sync;
-  phase_mask_t                    zcd_sync;
-  logic                           ovp_sync;
-  logic                           inv_sync;
-  seq_ctrl_t                      seq_ctrl;
-  preload_t                       seq_preload;
-  phase_mask_t                    seq_diode_emulation;
-  fault_ctrl_t                    fault_ctrl;
-  fault_event_t                   fault_event;
-  transient_ctrl_t                transient;
-  preload_t                       transient_preload;
-  logic                           balance_pause;
-  phase_mask_t                    fault_kill_q;
-  logic                           fault_release;
+  logic                            rst_sync_n;
+  qd_cfg_t                         cfg;
+  logic                            cfg_commit;
+  logic                            sw_enable;
+  logic                            fault_clear;
+  logic                            crc_error;
+  timebase_t                       timebase;
+  phase_timing_t   [NumPhases-1:0] timing;
+  vout_sample_t                    vout_clean;
+  vout_sample_t                    vout_raw;
+  phase_current_t  [NumPhases-1:0] phase_current;
+  cluster_sum_t                    cluster_sum;
+  cluster_codes_t                  cluster_codes;
+  aux_sample_t                     aux_sample;
+  adc_fault_t                      adc_fault;
+  sample_event_t                   sample_event;
+  due_tag_t                        due_tag;
+  duty_word_t                      common_duty;
+  duty_word_t                      scaled_duty;
+  logic                            input_limited;
+  vin_gain_t                       vin_gain;
+  logic                            comp_preload_out;
+  logic                            comp_bank;
+  preload_t                        preload;
+  gate_ctrl_t                      gate_ctrl;
+  trim_t           [NumPhases-1:0] trim;
+  phase_mask_t                     active_mask;
+  duty_t           [NumPhases-1:0] next_duty;
+  tag_t            [NumPhases-1:0] next_tag;
+  phase_mask_t                     next_write;
+  duty_t           [NumPhases-1:0] duty_in_use;
+  phase_mask_t                     missed;
+  phase_mask_t                     armed;
+  telem_t                          telem;
+  telem_clear_t                    telem_clear;
+  store_req_t                      matrix_load_req;
+  store_rsp_t                      matrix_load_rsp;
+  phase_ctrl_t                     phase_ctrl;
+  bank_load_t                      bank_load;
+  logic                            matrix_ready;
+  phase_mask_t                     matrix_late;
+  phase_mask_t                     missed_any;
+  store_rsp_t                      offset_load_rsp;
+  store_req_t                      offset_load_req;
+  offset_t         [NumPhases-1:0] offset;
+  slope_t          [NumPhases-1:0] offset_slope;
+  logic                            offset_ready;
+  logic                            en_sync;
+  phase_mask_t                     ocp_sync;
+  phase_mask_t                     zcd_sync;
+  logic                            ovp_sync;
+  logic                            inv_sync;
+  seq_ctrl_t                       seq_ctrl;
+  preload_t                        seq_preload;
+  phase_mask_t                     seq_diode_emulation;
+  fault_ctrl_t                     fault_ctrl;
+  fault_event_t                    fault_event;
+  transient_ctrl_t                 transient;
+  preload_t                        transient_preload;
+  logic                            balance_pause;
+  phase_mask_t                     fault_kill_q;
+  logic                            fault_release;
+
+  // Diode-emulation duties
+  preload_t                        phase_preload;
+  phase_total_t                    phase_total;
+  phase_total_t                    phase_mean_total;
+  logic                            phase_sag;
+  logic                            phase_settled;
+  phase_total_t                    de_total;
 
   // Reset release
   qd_rst_sync u_rst_sync (
@@ -243,20 +251,21 @@ module qd_top
   end
 
   // Gate overrides
-  assign gate_ctrl.kill            = fault_ctrl.kill | {NumPhases{~seq_ctrl.run}};
-  assign gate_ctrl.cbc_limit       = ocp_sync;
-  assign gate_ctrl.force_on        = transient.force_on;
-  assign gate_ctrl.force_off       = transient.force_off;
+  assign gate_ctrl.kill = fault_ctrl.kill | {NumPhases{~seq_ctrl.run}};
+  assign gate_ctrl.cbc_limit = ocp_sync;
+  assign gate_ctrl.force_on = transient.force_on;
+  assign gate_ctrl.force_off = transient.force_off;
   assign gate_ctrl.diode_emulation = phase_ctrl.diode_emulation | seq_diode_emulation;
-  assign gate_ctrl.zero_cross      = zcd_sync;
-  assign gate_ctrl.rearm           = seq_ctrl.rearm | fault_release;
+  assign gate_ctrl.zero_cross = zcd_sync;
+  assign gate_ctrl.rearm = seq_ctrl.rearm | fault_release;
 
-  // Compensator preload, the sequencer's first
-  assign preload                   = seq_preload.valid ? seq_preload : transient_preload;
-  assign active_mask               = phase_ctrl.active;
+  // Compensator preload, the sequencer's first and the phase manager's last
+  assign preload                   = seq_preload.valid ? seq_preload :
+      (transient_preload.valid ? transient_preload : phase_preload);
+  assign active_mask = phase_ctrl.active;
 
   // Late matrix rows count as missed updates
-  assign missed_any                = missed | matrix_late;
+  assign missed_any = missed | matrix_late;
 
   // Registers
   qd_regs u_regs (
@@ -308,6 +317,7 @@ module qd_top
       .timing_i       (timing),
       .active_i       (active_mask),
       .duty_i         (common_duty),
+      .duty_preload_i (comp_preload_out),
       .vref_i         (seq_ctrl.vref),
       .vout_req_o     (vout_req_o),
       .vout_data_i    (vout_data_i),
@@ -333,10 +343,10 @@ module qd_top
 
   // Compensator
   qd_comp u_comp (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_sync_n),
-      .cfg_i         (cfg.comp),
-      .vref_i        (seq_ctrl.vref),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .cfg_i          (cfg.comp),
+      .vref_i         (seq_ctrl.vref),
       .duty_min_i     (cfg.dpwm.duty_min),
       .duty_max_i     (cfg.dpwm.duty_max),
       .vin_low_i      (cfg.fault.vin_uv_thr),
@@ -395,8 +405,32 @@ module qd_top
       .limit_i        (ocp_sync),
       .matrix_ready_i (matrix_ready),
       .offset_ready_i (offset_ready),
+      .de_total_i     (de_total),
+      .sag_i          (phase_sag),
+      .settled_i      (phase_settled),
       .ctrl_o         (phase_ctrl),
+      .total_o        (phase_total),
+      .mean_total_o   (phase_mean_total),
       .load_o         (bank_load)
+  );
+
+  // Duties at the entry to diode emulation and the return to continuous conduction
+  qd_phase_duty u_phase_duty (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_sync_n),
+      .active_i    (phase_ctrl.active),
+      .de_on_i     (phase_ctrl.de_on),
+      .total_i     (phase_total),
+      .mean_total_i(phase_mean_total),
+      .regulate_i  (seq_ctrl.regulate),
+      .hold_i      (transient.active),
+      .control_i   (common_duty),
+      .vref_i      (seq_ctrl.vref),
+      .sample_i    (vout_clean),
+      .de_total_o  (de_total),
+      .sag_o       (phase_sag),
+      .settled_o   (phase_settled),
+      .preload_o   (phase_preload)
   );
 
   // Current balancing
@@ -492,15 +526,18 @@ module qd_top
   // Unit outputs that only the testbench observers use
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_top;
-  assign unused_top = ^{comp_preload_out, next_duty, next_tag, next_write, duty_in_use, cfg};
+  assign unused_top = ^{next_duty, next_tag, next_write, duty_in_use, cfg};
   /* verilator lint_on UNUSEDSIGNAL */
 
   `QD_ASSERT_KNOWN(gates_known_a, {hs_o, ls_o}, clk_i, rst_sync_n)
   `QD_ASSERT(preloads_apart_a, !(seq_preload.valid && transient_preload.valid), clk_i, rst_sync_n)
+  `QD_ASSERT(phase_preload_alone_a,
+             !phase_preload.valid || !(seq_preload.valid || transient_preload.valid), clk_i,
+             rst_sync_n)
   `QD_ASSERT(gates_exclusive_a, (hs_o & ls_o) == '0, clk_i, rst_sync_n)
   `QD_ASSERT_NEXT(fault_kill_gates_low_a, fault_ctrl.kill != '0, ((hs_o | ls_o) & $past
                   (fault_ctrl.kill)) == '0, clk_i, rst_sync_n)
-  `QD_ASSERT_IMPL(seq_gates_off_a, !seq_ctrl.run && $past(!seq_ctrl.run), (hs_o | ls_o) == '0, clk_i,
-                  rst_sync_n)
+  `QD_ASSERT_IMPL(seq_gates_off_a, !seq_ctrl.run && $past(!seq_ctrl.run), (hs_o | ls_o) == '0,
+                  clk_i, rst_sync_n)
 
 endmodule
