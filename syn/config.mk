@@ -1,7 +1,7 @@
 # OpenROAD flow configuration for qd_top on ASAP7
 
 # Layout runs unit by unit
-# make synth takes qd_top whole (230,088 cells), more than five times the
+# make synth takes qd_top whole (230,780 cells), more than five times the
 # 40,000 cells that one layout may hold. make pnr therefore sets DESIGN_NAME to
 # one layout unit at a time with this file and constraint.sdc unchanged.
 # qd_dpwm (52,506) is over the limit itself and is laid out by its submodules,
@@ -45,6 +45,11 @@ export CORNER              = WC
 export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Repair hold to 20 ps rather than 0. Repair works on estimated parasitics,
+# and the extracted ones after routing can take a few picoseconds off a path
+# that it left at zero.
+export HOLD_SLACK_MARGIN   = 20
 
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.55
