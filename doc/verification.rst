@@ -40,8 +40,8 @@ offset_s1, s2   ``qd_offset`` unit bench, every output clock-exact against the m
 fault_sat       ``qd_fault_sat`` unit bench, the saturation condition clock-exact against the
                 model
 top_*           Top-level testbench below
-top_float_*     Closed loop at 10 A, 45 A and 60 A at 48 V, and at 45 A at 36 V and 60 V,
-                replayed with the compensator preloads and the Vin samples through the
+top_float_*     Closed loop at 10 A, 45 A and 60 A at 48 V, and at 10 A and 45 A at 36 V and
+                60 V, replayed with the compensator preloads and the Vin samples through the
                 floating-point compensator and feed-forward (``comp_response.py
                 --compare``), every latched duty in a 300 us window within 2 LSB
 ==============  ===========================================================================
@@ -363,10 +363,10 @@ parts of ``FIRST_PARTS`` had not started eight minutes into ``make test``, while
 ``top_latency``, ``top_missed`` and ``top_dead`` ran. The long top-level tests run in shards:
 ``top_loop`` in 5, ``top_fault`` in 4, ``top_fault_spike`` in 2, ``top_fault_long`` in 5,
 ``top_seq`` in 5, ``top_hiccup`` in 2, ``top_trn_step`` in 4, ``top_xient`` in 9, ``top_audit`` in
-3 and ``top_phase`` in 4, so every shard but those of ``top_fault`` holds one case. Shard i of n
-(``make run-top_NAME@i``, ``+SHARD=i/n``) takes every n-th case of the test from the i-th, leaves
-its own log, and the closing line counts the cases of every shard. ``make run-top_NAME`` still runs
-the whole test in one process.
+14 and ``top_phase`` in 4, so every shard but those of ``top_fault`` and the first of
+``top_xient`` holds one case. Shard i of n (``make run-top_NAME@i``, ``+SHARD=i/n``) takes every
+n-th case of the test from the i-th, leaves its own log, and the closing line counts the cases of
+every shard. ``make run-top_NAME`` still runs the whole test in one process.
 
 The testbench draws the plant seed of each case from the random sequence of the run, so a case that
 moved to the head of a shard with these counts meets another seed than before. Of those cases,
@@ -424,7 +424,8 @@ Part                              CPU time    Case
 ``top_fault_long@1``              342.4 s     ``fault_adc_steady``
 ``top_loop@3``                    326.2 s     ``loop_reference_step``
 ``top_fault_spike@1``             290.8 s     ``fault_spike_target``
-``top_balance``                   246.1 s     ``balance_natural``
+``top_balance@1``                 246.1 s     ``balance_natural``
+``top_balance@2``                 113.7 s     ``balance_programmed``
 ``top_loop@5``                    229.4 s     ``loop_constant_on_time``
 ``top_seq@1``                     227.0 s     ``seq_cold_start``
 ``top_loop@4``                    214.0 s     ``loop_load_step``
@@ -447,6 +448,16 @@ waiting on a change of their counts (below) and the whole mutant table in the mu
 last run took 2,051 s: package setup 15 s, builds 486 s, then ``make test`` 1,558 s beside the
 mutants 1,432 s, and coverage 7 s. That is inside the 45-minute limit and over the 30-minute
 aim. ``make test`` is the long pole, and within it the longest top-level parts.
+
+With the new top_audit shards, the 10 A float points, ``balance_programmed`` and the diode-emulation
+entry and exit, the next whole run took 2,593 s: package setup 20 s, builds 609 s, ``make test``
+1,976 s beside the mutants 1,654 s, and coverage 8 s, with a tally of 892 passed and 0 failed and
+the 14 listed cases failing as listed. The first three top-level mutant copies compiled side by
+side and cold (about 800 s each), and every later top-level copy found 139 to 141 of its 142
+objects in the cache. A run that held the other top-level rows back until the first (row 17)
+was done still saw rows 5, 6 and 7 compile nearly cold (12 to 40 of 143 objects from the
+cache), so that scheduling was taken back. Why these copies miss the objects of the main build
+and of each other is not known.
 
 The figures below come from single builds and runs on the same machine while a whole CI run and
 other builds shared it (27 runnable processes on eight cores), so only the CPU times compare. The
@@ -588,6 +599,10 @@ Proof             Unit    Engine     Kind        Result   Property
                                                           lost candidate
 ``phase:mask``    phase   abc pdr    unbounded   PASS     A joining phase was named in the last bank request, apart
                                                           from a transient add
+``phase:mask``    phase   abc pdr    unbounded   PASS     Diode emulation turns on only with a total above 0 two
+                                                          clocks before, at least ``PhaseDeRetry`` boundaries
+                                                          after it was last on and at least ``PhaseDeSteady - 1``
+                                                          boundaries after the active mask last changed
 ``phase:dwell``   phase   abc pdr    unbounded   PASS     A count change is decided only after at least
                                                           ``dwell_periods`` boundaries without a change or a
                                                           transient add
@@ -833,6 +848,13 @@ vin_hold            No sample enters while ``vin_hold_i`` is high, also when the
 input_limited       u held at its limit at 36 V (34,406 for a duty limit of 45,875) with the flag
                     set and the duty word at the clamp, the limit following Vin, and u leaving it
                     in the sample whose error changes sign
+limit_hold          With the regulate bank at Vin code 1150, u held at its upper limit (17,587) with
+                    the flag set for every sample of a window error that falls in steps from 60 to
+                    4 codes, u rising to a limit raised by ten Vin codes without falling, u leaving
+                    the limit within two samples of the error reaching the band, u neither
+                    following a limit raised by 150 codes nor falling in the first sample after it
+                    and the hold ended there, a preload below the limit taken exactly, and u held
+                    at its lower limit (4,599) while a negative error rises toward the band
 pin                 A pinned value is scaled in place of u while u keeps following the filter
 feed_random         3,000 samples with random Vin codes, rails, jumps, taint, hold, threshold, jump
                     limit, pin, duty limits, preloads and resets
@@ -1047,7 +1069,14 @@ hiccup_retry_latch     A fault that stays: three restarts, then the latch,     H
 The coupled-phase cases run with the offset observer, which runs the offset model beside
 ``qd_offset`` and compares every output in every clock, and with the matrix observer, which
 compares every trim step with the floating-point row of the plant's inductance matrix over
-2500 nH fed with the exact means of the same sample windows. The ripple is the peak-to-peak total inductor current of the
+2500 nH fed with the exact means of the same sample windows. In ``balance_programmed`` the
+observer also integrates every written row in floating point, with the share of the step and the
+removal of the set mean that the matrix document gives, from the trims in use at the start of a
+400 us window. At the end of the window the fixed-point and floating-point trims must agree within
+2 LSB, each taken from the mean of its set, because the compensator sets the common duty and the
+matrix document lets the fixed-point trims sum to anything within the number of phases. The
+0.125 A limit of the balanced currents is the figure of the matrix document (Choosing the gain).
+The ripple is the peak-to-peak total inductor current of the
 plant over each window of 1,200 clocks. ``dv/tb/tb_ripple_check.py`` then runs the brute-force
 sweep of ``offset_sweep.py`` at the duty and Vin that each case measured, and it also evaluates
 the plant model at the offsets that the block reached, as a check of the measurement.
@@ -1063,10 +1092,16 @@ shed_to_four_ripple      Optimizer on from even banks, 24 A, shed from six to   
 shed_to_five_ripple      The same for five phases                                Ripple target          top-ripple
 shed_to_three_ripple     The same for three phases                               Ripple target          top-ripple
 shed_to_four_ripple_40v  Four phases at 40 V input (30% duty)                    Ripple target          top-ripple
-balance_natural          Balancing on at 45 A with the design bank: phase        Coupled balancing,     top-balance
+balance_natural          Balancing on at 45 A with the design bank: phase        Coupled balancing,     top-balance@1
                          currents within 0.125 A of their mean, every trim       2 LSB
                          step within 2 LSB of the floating-point row, no late
                          row
+balance_programmed       0.75 mOhm added to phase 2 and 1.5 mOhm to phase 5 at   Coupled balancing,     top-balance@2
+                         45 A: at least 0.5 A from the mean with balancing       2 LSB
+                         off, within 0.125 A with the design bank, settled
+                         trims within 2 LSB of the floating-point integration,
+                         every step within its rounding bound, no late row or
+                         missed update
 phase_load_ramp          Phase management on, load 45 A to 3 A and back at       Phase management       top-phase
                          20 A/ms: every count from six to one and back, one
                          change per count each way, no missed update
@@ -1074,8 +1109,12 @@ diode_emulation_light    Diode emulation at 1.5 A: no phase current below       
                          zero by more than six clocks of its fall
 =======================  ======================================================  =====================  ==============
 
-The planned cases below are not written as cases of their own yet. ``top_trn_step`` covers part
-of both.
+The planned cases below are not written as cases of their own. ``xient_handback`` and the
+compensator checks of every load-step case compare the first word after each handback preload
+with the rewrite, and the words of a repeated code with the handback duty, which covers the second.
+Of the first, ``top_trn_step`` checks the 1% band within 30 us and one transient entry for the step
+and one for the release up to 100 us after the release, but not the end of force-on or the hold
+that follows it.
 
 ========================  ======================================================  =================
 Planned case              What it checks                                          Finding
@@ -1090,6 +1129,245 @@ handback_first_duty       The first duty after handback equals the handback duty
 The same-clock rules of the register document that need a fault event or a bank load (fault log
 push against pop and clear, store access against a load port) are not reachable until
 ``qd_fault``, ``qd_matrix`` and ``qd_offset`` exist, and the energy read rule is not covered yet.
+
+Test plan items and their cases
+-------------------------------
+
+The tables below set each item of the top-level test plan against the cases that do what it
+asks, judged from the code of each case and what it checks, not from its name. An item is full
+when its cases check every part of it and partial when a part is not checked, which the last
+column names. Cases marked (new) were added for parts that no case checked. They are described
+after the tables.
+
+Protection and sequencing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==============================  ===============================  =======  ===================================
+Item                            Cases                            Status   Not checked
+==============================  ===============================  =======  ===================================
+Every fault source with every   ``fault_<code>_<resp>`` (57      partial  The per-phase sources of the phases
+applicable response, with the   rows), ``fault_log_overflow``,            that the rows do not use (overcurrent
+log, ``fault_o``, interrupt     ``fault_crc_commit``,                     phase 0, saturation phase 1, current
+and status read back            ``audit_ocp_every_phase``,                ADC phase 3) trip only with the
+                                ``audit_adciph_every_phase``,             phase-off response. The rows read
+                                ``audit_sat_every_phase``,                the ``WARN`` and ``TRIP`` bits and
+                                ``audit_hiccup_readback``,                ``irq_o``, and the other interrupt
+                                ``audit_irq_sources`` (new)               bits are read only in the new cases
+Safe-state time on every trip,  Rows with a budget,              partial  The trips inside
+from the pin and from           ``fault_pin_to_gate``,                    ``fault_faulted_phase``,
+``vout_valid_i``, against 8     ``fault_ov_sampled_*``,                   ``phase_fault_excluded``,
+clocks                          ``xient_fault``,                          ``fault_saturation`` and the hiccup
+                                ``audit_xient_ov_sample``,                re-trips are not timed.
+                                ``audit_xient_uv_sample``,                ``fault_spike_target`` and
+                                ``audit_ocp_every_phase``,                ``fault_strobe_overvoltage`` time
+                                ``audit_hiccup_readback``,                the trip against 2 us only. The
+                                ``audit_soft_start_pin``,                 overcurrent timer starts after the
+                                ``audit_soft_start_sample``,              truncation has ended the pulse, so a
+                                ``audit_repeat_pin`` (new)                kill up to about 9 clocks late would
+                                                                          pass (see the known issues)
+Spike target with ``qd_fault``  ``fault_spike_target``,          full
+active, real overvoltage        ``fault_strobe_overvoltage``,
+within 2 us, strobe at the      ``fault_ov_sampled_ramp``,
+overvoltage                     ``_ignore``, ``_strobe``,
+                                ``_below``
+Prebias above and below the     ``seq_prebias_above``,           full
+target                          ``seq_prebias_below``
+Vin dip that holds the duty at  ``fault_vin_dip``, ``vin_dip``   full     The compensator document states
+its clamp                                                                 the recovery figures (Recovery after
+                                                                          an input dip) that both cases
+                                                                          check. Both cases fail (known
+                                                                          issues)
+Faulted phase in the coupled    ``fault_faulted_phase``          full
+array
+Soft start, soft stop,          ``seq_cold_start``,              full     Three of the cases fail (known
+tracking, margining and power   ``seq_track_margin``,                     issues)
+good with the expectation FSM   ``seq_stop_restart``
+Review findings on stuck        ``fault_adc_steady``,            full
+detection, kill release, the    ``hiccup_clamp_restart``,
+8-clock budget, the CRC commit  ``fault_pin_to_gate``,
+and the saturation check        ``fault_crc_commit``,
+                                ``fault_saturation``
+Zero missed updates in every    ``loop_finish``, called by       full     Before the new case, the commits
+fault-free case                 every fault-free closed-loop              of ``fault_crc_commit`` were made
+                                case, ``audit_commit_missed``             with no count of missed updates
+                                (new)
+==============================  ===============================  =======  ===================================
+
+Load transients
+~~~~~~~~~~~~~~~
+
+==============================  ===============================  =======  ===================================
+Item                            Cases                            Status   Not checked
+==============================  ===============================  =======  ===================================
+10 A to 50 A step at 100 A/us   ``trn_step_10_50``,              full
+at 48 V, 36 V and 60 V, and     ``trn_step_36v``,
+the release figure              ``trn_step_60v``,
+                                ``xient_vin_low``,
+                                ``xient_vin_high``
+Handback without a bump, and    Compensator checks of every      full     Before the new check, one entry per
+no second entry after a         load-step case,                           step was held only in
+handback in any step case       ``xient_handback``, one entry             ``xient_handback``
+                                per step (new check)
+Phase shed during a load step,  ``xient_shed``,                  full
+bank commit mid-transient       ``xient_commit``
+Repeated steps, a step in soft  ``xient_repeat``,                full     ``xient_repeat`` fails (known issue)
+start and a fault in a          ``xient_soft_start``,
+transient, with the safe state  ``xient_fault``,
+within 8 clocks                 ``audit_xient_ov_sample``,
+                                ``audit_xient_uv_sample``,
+                                ``audit_soft_start_pin``,
+                                ``audit_soft_start_sample``,
+                                ``audit_repeat_pin`` (new)
+Review findings on the          ``xient_handback``,              full
+handback bump and the late      ``xient_two_phases``
+phase add
+Zero missed updates             ``xient_finish``, ``trn_steps``  full
+==============================  ===============================  =======  ===================================
+
+Coupled phases
+~~~~~~~~~~~~~~
+
+==============================  ===============================  =======  ===================================
+Item                            Cases                            Status   Not checked
+==============================  ===============================  =======  ===================================
+Balancing from a programmed     ``balance_natural``,             full     The settled trims miss the 2 LSB
+imbalance, trims within 2 LSB   ``balance_programmed`` (new)              limit (known issue)
+of the floating-point matrix
+Load ramp through every phase   ``phase_load_ramp``,             full     The noise is on the current
+count, no chatter under ripple  ``audit_load_ramp_noise``                 conversions only
+and noise, banks of each set    (new)
+Diode emulation at light load   ``diode_emulation_light``        full     The case passes
+and the return to forced
+conduction
+Faulted phase excluded from     ``phase_fault_excluded``,        full     Before the new case, the Vout ADC
+every later mask, its set's     ``audit_fault_excluded_reset``            fault was set to warn and its
+banks loaded                    (new)                                     warnings were not counted
+Review findings on the ripple   ``make ripple-check``,           full     Some shed cases miss the ripple
+weighting and the late phase    ``shed_to_four_ripple``,                  target (known issues)
+add                             ``xient_two_phases``
+Zero missed updates with the    ``phase_load_ramp``,             full
+update points moving            ``balance_natural``, the shed
+                                cases of ``top_ripple``
+==============================  ===============================  =======  ===================================
+
+Models
+~~~~~~
+
+==============================  ===============================  =======  ===================================
+Item                            Cases                            Status   Not checked
+==============================  ===============================  =======  ===================================
+2 LSB on the duty word at 36,   ``top_float_*``, with            full     Before the new points, 10 A was run
+48 and 60 V and 10 and 45 A,    ``light_vin_low`` and                     at 48 V only
+and at 60 A                     ``light_vin_high`` (new)
+Slow Vin ramp with a noiseless  ``vin_ramp``                     full
+ADC
+Vin dip below the clamp at      ``vin_dip``                      partial  As for the Vin dip above
+45 A
+Vin ADC stuck at each rail      ``vin_rail_high``,               full     The cases hold Vout within 1%,
+                                ``vin_rail_low``                          inside the band of the step target
+Source steps in regulation and  ``vin_source_steps``,            full
+during a load step              ``vin_source_load_step``
+==============================  ===============================  =======  ===================================
+
+New cases
+~~~~~~~~~
+
+``balance_programmed`` runs in the second shard of ``top_balance`` (``make run-top_balance@2``)
+and is described with the coupled-phase cases above.
+
+The cases below were added to ``top_audit`` for the parts that no case checked. Each runs in a
+shard of its own (``make run-top_audit@4`` to ``@14``). Like the rows of the fault table, the
+per-phase, hiccup and interrupt cases hold the duty at a quarter with the duty limits.
+
+===========================  ======================================================================
+Case                         What it checks
+===========================  ======================================================================
+audit_ocp_every_phase        Overcurrent with the phase-off response on each of the six phases in
+                             turn: safe state within 8 clocks of the pin, exactly one event in
+                             100 us, ``LOG_ENTRY`` and ``LOG_TIME``, ``IRQ_STATUS`` ``TRIP``,
+                             ``PHASE_CHANGE`` and ``PGOOD_FALL``, ``irq_o``, ``fault_o`` and
+                             ``STATUS.FAULT`` low, ``STATUS.ALLOWED`` and ``STATUS.ACTIVE``
+                             without the phase, power good low while the phase-off holds, the
+                             phase held off and the others switching
+audit_adciph_every_phase     The same for missing conversions of each current ADC in turn, with
+                             ``IRQ_STATUS.ADC_FAULT``. The trip is timed from the first dropped
+                             conversion and has no budget
+audit_sat_every_phase        The same for the saturation check on each phase in turn, injected as
+                             the saturation row of the fault table does it (a coefficient of a
+                             quarter of the measured rise)
+audit_hiccup_readback        Fast overvoltage with the hiccup response: safe state within 8 clocks
+                             of the pin, the event and log, ``TRIP`` and ``PGOOD_FALL``,
+                             ``fault_o`` high from within 3 clocks of the trip clock, ``STATUS``
+                             with ``SEQ_STATE`` hiccup wait and power good low, the gates held, and
+                             ``fault_o`` low again within 3 clocks after the eighth master start
+                             after the trip clock (``FLT_HICCUP`` time 8), then the restart
+                             through soft start with no further event
+audit_irq_sources            Every response ignore: twelve dropped Vout conversions set
+                             ``ADC_FAULT``, a tainted run of 1,400 clocks sets ``TAINT_RUN`` and
+                             a CRC mismatch sets ``CRC_ERR`` and ``STATUS.CRC_ERR``, with no event,
+                             ``fault_o`` low and every phase switching. ``irq_o`` is low with only
+                             clear bits enabled and high with ``CRC_ERR`` enabled
+audit_soft_start_pin         A step from 5 A to 50 A 250 us into soft start, then the fast
+                             overvoltage pin 20 us later: safe state within 8 clocks of the pin,
+                             the event with its reset response, the log, ``TRIP``, ``fault_o``,
+                             the latched state and the gates held for 20 us
+audit_soft_start_sample      The same with a run of Vout codes 100 above the reset ``FLT_OV``
+                             threshold, timed from the faulting sample's ``vout_valid_i``
+audit_repeat_pin             Steps to 50 A, 10 A and 50 A 10 us apart at 48 V, then the fast
+                             overvoltage pin 1 us into the third: no event before the pin, safe
+                             state within 8 clocks, latched, the transient ended
+audit_load_ramp_noise        ``phase_load_ramp`` with 2 LSB rms of Gaussian noise on every current
+                             conversion: every count from six to one and back, five changes each
+                             way, one reversal, the banks of each new set in use
+audit_commit_missed          Twelve back-to-back commits with CRC checking on in closed loop at
+                             45 A: no event, no ``CRC_ERR`` or ``MISSED_UPDATE`` interrupt, and
+                             the checks of every closed-loop case, zero missed updates among them
+audit_fault_excluded_reset   ``phase_fault_excluded`` with the Vout ADC fault at its reset
+                             response instead of warn, and no Vout ADC fault event allowed
+===========================  ======================================================================
+
+The new cases and the changed load-step and float cases were run on seed 1 with their make
+targets (``make run-top_audit@N``, ``make run-top_trn_step@N``, ``make run-top_xient@N`` and
+``make run-top_float_light_vin_low``, ``_high``), two at a time on a shared machine.
+
+===========================  =====================================================================  ======
+Case                         Figure                                                                 Result
+===========================  =====================================================================  ======
+audit_ocp_every_phase        safe state 33 to 47 fine steps after the pin on the six phases, one    pass
+                             event each
+audit_adciph_every_phase     each phase off 424 clocks after its first dropped conversion, one      pass
+                             event each
+audit_sat_every_phase        each phase off 1,309 to 2,310 clocks after the coefficient of a        pass
+                             quarter of its rise was loaded, one event each
+audit_hiccup_readback        safe state 68 fine steps after the pin, ``fault_o`` high from the      pass
+                             clock after the trip clock to the clock after the eighth master
+                             start, restart in soft start
+audit_irq_sources            ``ADC_FAULT``, ``TAINT_RUN`` and ``CRC_ERR`` set with no event         pass
+audit_soft_start_pin         Vout 1.27 V 20 us after the step, safe state 84 fine steps after the   pass
+                             pin
+audit_soft_start_sample      safe state 92 fine steps after the faulting sample's valid             pass
+audit_repeat_pin             entries for the first two steps, the unit idle at the third, safe      pass
+                             state 88 fine steps after the pin
+audit_load_ramp_noise        five count changes each way, one reversal, banks in use after 10 of    pass
+                             10 changes, Vout 11.855 to 12.120 V, 0 missed updates
+audit_commit_missed          no fault event, 0 missed of 6,078 update points                        pass
+audit_fault_excluded_reset   phase-off of phase 4, counts 1 to 5, eight changes, banks in use       pass
+                             after 8 of 8, no Vout ADC fault event
+trn_step_10_50, _36v,        one entry for each step and each release, two in all up to 100 us      pass
+_60v, _40v_slow_adc          after the release
+xient_vin_low, _vin_high,    one entry per step in each window and one per step in all, 100 us      pass
+_handback, _shed, _commit,   after the last step
+_two_phases
+float_light_vin_low          36 V, 10 A: 720 latched duties within 0.454 LSB                        pass
+float_light_vin_high         60 V, 10 A: 720 latched duties within 0.170 LSB                        pass
+===========================  =====================================================================  ======
+
+``phase_load_ramp``, which now calls the same ramp as ``audit_load_ramp_noise`` with no noise, was
+run again with ``make run-top_phase@1`` and passes with five changes each way, one reversal and the
+banks in use after 10 of 10 changes. ``phase_fault_excluded``, which now calls the same task as
+``audit_fault_excluded_reset`` with the warn response, was run again with
+``make run-top_phase@3`` and passes with the same figures and no Vout ADC event. The shards
+``top_audit@1`` to ``@3``, ``top_xient@5`` to ``@7`` and the rest of ``top_phase`` were not run.
 
 Load transients
 ---------------
@@ -1154,13 +1432,17 @@ xient_two_phases  Phase management sheds to two phases at 10 A, and the step to 
 ================  ==========================================================================
 
 Every case except ``xient_fault`` also checks zero missed updates, no fault event and the gate
-invariants.
+invariants. Every step of ``xient_vin_low``, ``xient_vin_high``, ``xient_handback``,
+``xient_shed``, ``xient_commit`` and ``xient_two_phases`` must give exactly one transient entry
+in its 60 us window (``CNT_TRANSIENT``), and 100 us after the last step the entries at the port
+of ``qd_transient`` must number one per step, so that no handback is followed by a second entry.
 
 The cases of ``top_trn_step`` (``make run-top_trn_step``, or ``+TEST=trn_step``) make the same
 start with the power-good delay of 400 periods, ramp the load from 5 A to 10 A at 0.1 A/us, let it
 settle for 400 us and then step to 50 A and back to 10 A at 100 A/us. ``trn_step_40v_slow_adc``
 moves the source from 48 V to 40 V at 5 A and sets the Vout conversion latency to 40 clocks. These
-cases hold both the step and the release to 360 mV and 30 us.
+cases hold both the step and the release to 360 mV and 30 us, and each to exactly one transient
+entry, counted from the step up to 100 us after the release.
 
 Every case of both tests was run once on seed 1 in ``make test`` of ``bash .ci/run``, in the
 shards of the Makefile. The deviation is in mV and the settling time is the time to stay within
@@ -1351,6 +1633,8 @@ marked with the reset lead were taken before that change. The coupled-phase suit
 one at a time with their make targets or the binary and ``+CASE``, on seeds 1 and 2 for the unit
 benches, on a machine shared with other builds. The top-level wall times were taken at a load
 average near 50 on eight cores and are several times what the same cases take on an idle machine.
+``diode_emulation_light`` ran later under ``make run-top_phase@2``, with the hold count of the
+Vout span rule and its restart at a preload, at a load average near 15.
 
 =======================  ==========================================================  ======  =========
 Case                     Figure                                                      Result  Wall time
@@ -1391,15 +1675,23 @@ balance_natural          Window means: 0.345 A largest distance from the mean wi
                          from them; trims -332 to 345; 960 steps, up to 1.45
                          LSB from the floating-point row, none outside the
                          bound; largest sum of the set 6 LSB; 0 late rows
+balance_programmed       0.75 mOhm on phase 2 and 1.5 mOhm on phase 5: 2.062 A       fail    136 s
+                         largest distance from the mean with balancing off
+                         (plant 5.438 to 8.383 A), 0.101 A with it on; 960
+                         steps, up to 1.42 LSB from the floating-point row, none
+                         outside the bound; settled trims 6.85 LSB from the
+                         floating-point integration over the 400 us window
+                         (limit 2 LSB), the trims moving by up to 507 LSB in
+                         it; 0 late rows, 0 missed updates
 phase_load_ramp          SMP_LEAD.IPH_LEAD 12: six to one phase between 35.8 A and   pass    254 s
                          3.2 A, back to six at 39.0 A, one change per count each
                          way, Vout 11.862 to 12.120 V, 0 missed updates
-diode_emulation_light    SMP_LEAD.IPH_LEAD 12: lowest phase current -0.062 A (limit  fail    749 s
-                         -0.075 A); diode emulation from 2.5 A on two phases at
-                         duty 16072, Vout up to 13.12 V, 12.21 to 12.99 V in the
-                         window; on the return to 10 A the duty climbs from 2236,
-                         Vout falls to 10.66 V and an undervoltage hiccup
-                         collapses it to 0.66 V
+diode_emulation_light    SMP_LEAD.IPH_LEAD 12: entry on one phase at 1.5 A with u    pass    189 s
+                         7819, steps to 8422, 9052 and 8395; lowest phase current
+                         -0.059 A (limit -0.075 A), Vout 11.9985 to 12.0386 V;
+                         on the ramp to 10 A the sag exit at 4.25 A preloads u
+                         from 9154 to 16067, then two phases at 10 A, Vout
+                         11.768 to 12.052 V, no fault event
 =======================  ==========================================================  ======  =========
 
 The three closed-loop cases regulate Vout and fail only the 2 LSB duty target. The compensator

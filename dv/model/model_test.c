@@ -208,14 +208,15 @@ static void test_stuck(void) {
   qd_sample_cfg_t cfg = default_sample_cfg();
   qd_vout_result_t result;
   int n;
+  int pass;
 
   printf("stuck and taint runs\n");
 
   /* steady code with a steady duty never trips */
   qd_sample_reset(&state);
-  qd_sample_duty(&state, 20000);
+  qd_sample_duty(&state, 20000, 0);
   for (n = 0; n < 10000; n++) {
-    qd_sample_duty(&state, 20000 + (n % 3));
+    qd_sample_duty(&state, 20000 + (n % 3), 0);
     result = qd_sample_vout(&state, &cfg, 1, 3000, 0, 6);
   }
   CHECK_EQ("steady code no stuck", result.vout_stuck, 0);
@@ -223,33 +224,53 @@ static void test_stuck(void) {
   /* duty moves past the span at the fourth sample, but the code must hold for 32 */
   result = qd_sample_vout(&state, &cfg, 1, 2999, 0, 6);
   for (n = 1; n <= 32; n++) {
-    qd_sample_duty(&state, 20000 + 100 * n);
+    qd_sample_duty(&state, 20000 + 100 * n, 0);
     result = qd_sample_vout(&state, &cfg, 1, 2999, 0, 6);
     if (n == 31) CHECK_EQ("span passed, 31 held", result.vout_stuck, 0);
   }
   CHECK_EQ("span passed, 32 held", result.vout_stuck, 1);
-  qd_sample_duty(&state, 20000);
+  qd_sample_duty(&state, 20000, 0);
   result = qd_sample_vout(&state, &cfg, 1, 3001, 0, 6);
   CHECK_EQ("code change clears", result.vout_stuck, 0);
 
   /* a swing of twice the span that returns to its start is no travel one way */
   for (n = 1; n <= 64; n++) {
-    qd_sample_duty(&state, 20000 + ((n % 8) < 4 ? 200 : -200));
+    qd_sample_duty(&state, 20000 + ((n % 8) < 4 ? 200 : -200), 0);
     result = qd_sample_vout(&state, &cfg, 1, 3001, 0, 6);
   }
   CHECK_EQ("swing both ways", result.vout_stuck, 0);
-  qd_sample_duty(&state, 19000);
+  qd_sample_duty(&state, 19000, 0);
   result = qd_sample_vout(&state, &cfg, 1, 3001, 0, 6);
   CHECK_EQ("fall past the span", result.vout_stuck, 1);
 
   /* a hold count of 0 leaves the span alone */
   cfg.vout_stuck_run = 0;
-  qd_sample_duty(&state, 20000);
+  qd_sample_duty(&state, 20000, 0);
   result = qd_sample_vout(&state, &cfg, 1, 3002, 0, 6);
-  qd_sample_duty(&state, 20300);
+  qd_sample_duty(&state, 20300, 0);
   result = qd_sample_vout(&state, &cfg, 1, 3002, 0, 6);
   CHECK_EQ("run 0, first held code", result.vout_stuck, 1);
   cfg.vout_stuck_run = 4;
+
+  /* a preload jump is no travel, and the held count runs on across it */
+  for (pass = 0; pass < 2; pass++) {
+    qd_sample_reset(&state);
+    qd_sample_duty(&state, 9000, 0);
+    qd_sample_vout(&state, &cfg, 1, 2900, 0, 6);
+    for (n = 1; n <= 40; n++) {
+      qd_sample_duty(&state, 9000 + (n % 3), 0);
+      qd_sample_vout(&state, &cfg, 1, 2900, 0, 6);
+    }
+    qd_sample_duty(&state, 16000, pass);
+    result = qd_sample_vout(&state, &cfg, 1, 2900, 0, 6);
+    CHECK_EQ(pass ? "preload jump" : "jump without a preload", result.vout_stuck, !pass);
+    qd_sample_duty(&state, 16256, 0);
+    result = qd_sample_vout(&state, &cfg, 1, 2900, 0, 6);
+    CHECK_EQ(pass ? "span from the preload" : "still tripped", result.vout_stuck, !pass);
+    qd_sample_duty(&state, 16257, 0);
+    result = qd_sample_vout(&state, &cfg, 1, 2900, 0, 6);
+    CHECK_EQ("past the span from the preload", result.vout_stuck, 1);
+  }
 
   /* rail run of 16 untainted codes, with tainted samples in between */
   qd_sample_reset(&state);
@@ -264,16 +285,16 @@ static void test_stuck(void) {
   /* no duty word yet: the tracking stays empty and never trips */
   qd_sample_reset(&state);
   result = qd_sample_vout(&state, &cfg, 1, 3000, 0, 6);
-  qd_sample_duty(&state, 20000);
+  qd_sample_duty(&state, 20000, 0);
   for (n = 0; n < 5; n++) {
-    qd_sample_duty(&state, 20000 + n);
+    qd_sample_duty(&state, 20000 + n, 0);
     result = qd_sample_vout(&state, &cfg, 1, 3000, 0, 6);
   }
   CHECK_EQ("first word starts the tracking", result.vout_stuck, 0);
 
   /* a span of 0 disables the rule */
   cfg.vout_stuck_span = 0;
-  qd_sample_duty(&state, 60000);
+  qd_sample_duty(&state, 60000, 0);
   result = qd_sample_vout(&state, &cfg, 1, 3000, 0, 6);
   CHECK_EQ("span 0 disabled", result.vout_stuck, 0);
   cfg.vout_stuck_span = 256;
@@ -298,6 +319,15 @@ static void test_stuck(void) {
   CHECK_EQ("taint 9 warns", result.taint_run, 1);
   result = qd_sample_vout(&state, &cfg, 1, 100, 0, 6);
   CHECK_EQ("untainted clears warn", result.taint_run, 0);
+
+  /* an unaligned grid neither counts nor clears the taint run */
+  for (n = 0; n < 8; n++) result = qd_sample_vout(&state, &cfg, 1, 0, 1, 6);
+  qd_sample_unaligned(&state, 1);
+  for (n = 0; n < 12; n++) result = qd_sample_vout(&state, &cfg, 1, 0, 1, 6);
+  CHECK_EQ("unaligned taint no warn", result.taint_run, 0);
+  qd_sample_unaligned(&state, 0);
+  result = qd_sample_vout(&state, &cfg, 1, 0, 1, 6);
+  CHECK_EQ("aligned taint continues the run", result.taint_run, 1);
 }
 
 static void test_duty(void) {
@@ -1117,6 +1147,29 @@ static void test_comp(void) {
            2621440000LL);
   CHECK_EQ("history crossed above max", qd_comp_history((30000LL << 20) + 1, 40000, 30000),
            1966080000LL);
+
+  /* limit hold: a held state keeps u while the error points past the limit, and only then */
+  memset(&core, 0, sizeof(core));
+  core.hold = QD_COMP_HOLD_HIGH;
+  core.hold_duty = 17587;
+  CHECK_EQ("hold raises a dip", qd_comp_hold_acc(&core, (17468LL << 20) + 5, 192), 17587LL << 20);
+  CHECK_EQ("hold keeps a rise", qd_comp_hold_acc(&core, (17588LL << 20) + 1, 192),
+           (17588LL << 20) + 1);
+  CHECK_EQ("hold ends at zero error", qd_comp_hold_acc(&core, 17468LL << 20, 0), 17468LL << 20);
+  CHECK_EQ("hold at the upper limit", qd_comp_hold_next(17587, 0, 17587), QD_COMP_HOLD_HIGH);
+  CHECK_EQ("hold within the margin", qd_comp_hold_next(17331, 0, 17587), QD_COMP_HOLD_HIGH);
+  CHECK_EQ("no hold below the margin", qd_comp_hold_next(17330, 0, 17587), QD_COMP_HOLD_NONE);
+  CHECK_EQ("hold at the lower limit", qd_comp_hold_next(4855, 4599, 17587), QD_COMP_HOLD_LOW);
+  CHECK_EQ("no hold above the lower margin", qd_comp_hold_next(4856, 4599, 17587),
+           QD_COMP_HOLD_NONE);
+  CHECK_EQ("upper limit first", qd_comp_hold_next(3000, 3000, 3000), QD_COMP_HOLD_HIGH);
+  CHECK_EQ("no hold at a lower limit of 0", qd_comp_hold_next(0, 0, 17587), QD_COMP_HOLD_NONE);
+  core.hold = QD_COMP_HOLD_LOW;
+  core.hold_duty = 4599;
+  CHECK_EQ("low hold lowers a rise", qd_comp_hold_acc(&core, (4599LL << 20) + 1, -1), 4599LL << 20);
+  CHECK_EQ("low hold keeps a fall", qd_comp_hold_acc(&core, 4000LL << 20, -1), 4000LL << 20);
+  CHECK_EQ("low hold ignores a positive error", qd_comp_hold_acc(&core, 5000LL << 20, 1),
+           5000LL << 20);
 
   /* H saturates: b1 * E1 = 2^40 */
   memset(&core, 0, sizeof(core));

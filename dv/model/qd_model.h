@@ -116,6 +116,7 @@ typedef struct {
   int band_low;
   int band_high;
   int taint_count;
+  int grid_unaligned;
 
   /* totals */
   long long count_reject;
@@ -126,10 +127,14 @@ typedef struct {
 void qd_sample_reset(qd_sample_t *state);
 
 /* Common duty word sampled by the unit, in clock order with the samples */
-void qd_sample_duty(qd_sample_t *state, int duty);
+void qd_sample_duty(qd_sample_t *state, int duty, int preload);
 
 /* Reference and margin of the Vout stuck rule, as seen in clock 0 of the next sample */
 void qd_sample_band(qd_sample_t *state, int vref, int margin);
+
+/* Grid alignment of the next Vout sample's request; a tainted sample of an unaligned grid
+   leaves the taint run as it is */
+void qd_sample_unaligned(qd_sample_t *state, int unaligned);
 
 /* One Vout sample; received is 0 for a missing conversion */
 qd_vout_result_t qd_sample_vout(qd_sample_t *state, const qd_sample_cfg_t *cfg, int received,
@@ -380,13 +385,21 @@ typedef struct {
   int64_t a[3];
 } qd_comp_bank_t;
 
-/* Filter state: histories (newest first), precomputed sum and active bank; the output
-   history holds duties with 16 fraction bits */
+/* Limit hold of the filter state */
+#define QD_COMP_HOLD_NONE 0
+#define QD_COMP_HOLD_HIGH 1
+#define QD_COMP_HOLD_LOW 2
+#define QD_COMP_HOLD_MARGIN 256
+
+/* Filter state: histories (newest first), precomputed sum, active bank, and the limit hold with
+   its held value of u; the output history holds duties with 16 fraction bits */
 typedef struct {
   int64_t error[3];
   int64_t output[3];
   int64_t sum;
   int bank;
+  int hold;
+  int64_t hold_duty;
 } qd_comp_core_t;
 
 /* Error window: the codes of the accepted samples before the newest one, newest first.
@@ -411,6 +424,9 @@ int64_t qd_comp_unclamped(const qd_comp_core_t *core, int64_t b0, int64_t error)
 int64_t qd_comp_clamp(int64_t y, int64_t duty_min, int64_t duty_max);
 int64_t qd_comp_history(int64_t acc, int64_t duty_min, int64_t duty_max);
 int64_t qd_comp_history_clamp(int64_t output, int64_t duty_min, int64_t duty_max);
+/* Accumulator after the limit hold of the state, and the hold that a sample leaves */
+int64_t qd_comp_hold_acc(const qd_comp_core_t *core, int64_t acc, int64_t error);
+int qd_comp_hold_next(int64_t u, int64_t duty_min, int64_t duty_max);
 int64_t qd_comp_pole_term(int64_t a, int64_t output);
 int64_t qd_comp_precompute(const qd_comp_core_t *core, const int64_t coef[6]);
 void qd_comp_rewrite(qd_comp_core_t *core, const int64_t b[4], const int64_t coef[6],
@@ -524,6 +540,7 @@ typedef struct {
   int64_t flight_y;
   int64_t flight_u;
   int64_t flight_history;
+  int flight_hold;
   int flight_tag;
   int flight_preload;
 
@@ -897,11 +914,12 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in);
 void qd_dpi_sample_reset(int instance);
 void qd_dpi_sample_config(int instance, int slew_limit, int escape_run, int taint_warn_run,
                           int rail_run, int vout_stuck_span, int vout_stuck_run);
-void qd_dpi_sample_duty(int instance, int duty);
+void qd_dpi_sample_duty(int instance, int duty, int preload);
 void qd_dpi_sample_band(int instance, int vref, int margin);
 /* Returns code | substituted << 12 | missing << 13 | periodic << 14 | kind << 16 */
 int qd_dpi_sample_vout(int instance, int received, int code, int tainted, int active_count);
 void qd_dpi_sample_dropped(int instance);
+void qd_dpi_sample_unaligned(int instance, int unaligned);
 int qd_dpi_sample_vout_stuck(int instance);
 int qd_dpi_sample_taint_run(int instance);
 int qd_dpi_grid_offset(int period, int point);

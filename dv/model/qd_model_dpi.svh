@@ -16,7 +16,8 @@ import "DPI-C" function void qd_dpi_sample_config(
 );
 import "DPI-C" function void qd_dpi_sample_duty(
   input int unit_index,
-  input int duty
+  input int duty,
+  input int preload
 );
 import "DPI-C" function void qd_dpi_sample_band(
   input int unit_index,
@@ -31,6 +32,7 @@ import "DPI-C" function int qd_dpi_sample_vout(
   input int active_count
 );
 import "DPI-C" function void qd_dpi_sample_dropped(input int unit_index);
+import "DPI-C" function void qd_dpi_sample_unaligned(input int unit_index, input int unaligned);
 import "DPI-C" function int qd_dpi_sample_vout_stuck(input int unit_index);
 import "DPI-C" function int qd_dpi_sample_taint_run(input int unit_index);
 import "DPI-C" function int qd_dpi_grid_offset(

@@ -522,12 +522,16 @@ class VinFilter:
         return min(max(value, low), VIN_TOP)
 
 
+# Distance of u from a limit within which a sample keeps the limit hold
+HOLD_MARGIN = 256
+
+
 class FloatCompensator:
     """The compensator of doc/comp.rst with the filter in floating point.
 
     The window error and its dead band are integer measurements and are formed exactly, and so is
     the bumpless rewrite of a preload, which sets the history to a whole duty. The filter, its
-    clamp and the clamped output history are floating point, with no rounding.
+    clamp, the limit hold and the clamped output history are floating point, with no rounding.
     """
 
     def __init__(self, bank):
@@ -539,6 +543,8 @@ class FloatCompensator:
         self.window = []
         self.e_hist = [0.0] * 3
         self.u_hist = [0.0] * 3
+        self.hold = 'none'
+        self.hold_duty = 0.0
 
     def output(self, code, vref, duty_min, duty_max):
         """Control value u of one accepted sample from the present state, clamped to the limits
@@ -548,6 +554,12 @@ class FloatCompensator:
         err = float(window_error(vref, [code] + self.window))
         self.window = [code] + self.window[:WINDOW - 2]
         u = self.b[0] * err + sum(self.b[j + 1] * self.e_hist[j] - self.a[j + 1] * self.u_hist[j] for j in range(3))
+
+        # Keep the held value while the error still points past its limit
+        if self.hold == 'high' and err > 0 and u < self.hold_duty:
+            u = self.hold_duty
+        elif self.hold == 'low' and err < 0 and u > self.hold_duty:
+            u = self.hold_duty
         if u > duty_max:
             u = float(duty_max)
         elif u < duty_min:
@@ -556,7 +568,15 @@ class FloatCompensator:
 
     def shift(self, u, err, u_min, u_max):
         """Shift the histories. The older outputs are clamped to the limits of the new one, as
-        the output history holds only values within the present limits of u."""
+        the output history holds only values within the present limits of u. A sample within
+        HOLD_MARGIN of a limit leaves the state holding its u, except at a lower limit of 0."""
+        if u + HOLD_MARGIN >= u_max:
+            self.hold = 'high'
+        elif u_min > 0 and u <= u_min + HOLD_MARGIN:
+            self.hold = 'low'
+        else:
+            self.hold = 'none'
+        self.hold_duty = u
         older = [u_max if value > u_max else u_min if value < u_min else value
                  for value in self.u_hist[:2]]
         self.e_hist = [err] + self.e_hist[:2]
@@ -569,6 +589,7 @@ class FloatCompensator:
         history = max(-(1 << 17), min((1 << 17) - 1, duty - whole))
         self.e_hist = [err] * 3
         self.u_hist = [float(history)] * 3
+        self.hold = 'none'
 
 
 # Clocks from a sample's accept to its duty word, and the rewrite run of a preload. A preload

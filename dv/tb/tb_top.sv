@@ -175,23 +175,24 @@ module tb_top;
   );
 
   bind qd_sample tb_top_obs_sample u_obs_sample (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_sample_i (cfg_sample_i),
-      .cfg_dpwm_i   (cfg_dpwm_i),
-      .timebase_i   (timebase_i),
-      .timing_i     (timing_i),
-      .active_i     (active_i),
-      .duty_i       (duty_i),
-      .vref_i       (vref_i),
-      .vout_req_o   (vout_req_o),
-      .vout_data_i  (vout_data_i),
-      .vout_valid_i (vout_valid_i),
-      .inv_strobe_i (inv_strobe_i),
-      .vout_sample_o(vout_sample_o),
-      .vout_raw_o   (vout_raw_o),
-      .adc_fault_o  (adc_fault_o),
-      .due_tag_o    (due_tag_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_sample_i  (cfg_sample_i),
+      .cfg_dpwm_i    (cfg_dpwm_i),
+      .timebase_i    (timebase_i),
+      .timing_i      (timing_i),
+      .active_i      (active_i),
+      .duty_i        (duty_i),
+      .duty_preload_i(duty_preload_i),
+      .vref_i        (vref_i),
+      .vout_req_o    (vout_req_o),
+      .vout_data_i   (vout_data_i),
+      .vout_valid_i  (vout_valid_i),
+      .inv_strobe_i  (inv_strobe_i),
+      .vout_sample_o (vout_sample_o),
+      .vout_raw_o    (vout_raw_o),
+      .adc_fault_o   (adc_fault_o),
+      .due_tag_o     (due_tag_o)
   );
 
   // Sequencer expectation FSM beside the design

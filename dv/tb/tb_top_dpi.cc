@@ -67,6 +67,7 @@ void tb_plant_edge(double clocks) { plant_strobe_burst(clocks * 1e9 / PLANT_CLOC
 // Fault injection in the plant
 void tb_plant_saturation(int phase) { plant_set_saturation(phase); }
 void tb_plant_winding_fault(int phase, double factor) { plant_set_winding_fault(phase, factor); }
+void tb_plant_series(int phase, double ohms) { plant_set_series_resistance(phase, ohms); }
 void tb_plant_overvoltage(double volts, double ohms) { plant_set_overvoltage(volts, ohms); }
 void tb_plant_overvoltage_ramp(double from, double to, double volts_per_us, double ohms) {
   plant_overvoltage_ramp(from, to, volts_per_us, ohms);

@@ -78,6 +78,66 @@ module tb_top_obs_matrix
     bound = (spread + 0.5) * scale + 0.5;
   endfunction
 
+  // Integrate one written row in floating point: every trim of the set loses the set mean and
+  // gains a share of the step, and the row's own trim also loses the whole step
+  function automatic void float_integrate(int phase, int mask);
+    real step;
+    real bound;
+    real mean;
+    int  count;
+    float_step(phase, step, bound);
+    mean  = 0.0;
+    count = 0;
+    for (int j = 0; j < NumPhases; j++) begin
+      if (mask >> j & 1) begin
+        mean += matrix_float_trim[j];
+        count++;
+      end
+    end
+    mean = mean / real'(count);
+    for (int j = 0; j < NumPhases; j++) begin
+      if (mask >> j & 1) begin
+        matrix_float_trim[j] += step / real'(count) - mean;
+        if (j == phase) matrix_float_trim[j] -= step;
+        if (matrix_float_trim[j] > real'(matrix_limit)) matrix_float_trim[j] = real'(matrix_limit);
+        if (matrix_float_trim[j] < -real'(matrix_limit)) matrix_float_trim[j] = -real'(matrix_limit);
+      end
+    end
+    matrix_float_rows++;
+  endfunction
+
+  // Largest distance between the fixed-point and floating-point trims of a set, each taken from
+  // its own set mean
+  function automatic real float_distance(int mask);
+    real fixed_mean;
+    real float_mean;
+    real worst;
+    int  count;
+    fixed_mean = 0.0;
+    float_mean = 0.0;
+    count = 0;
+    for (int j = 0; j < NumPhases; j++) begin
+      if (mask >> j & 1) begin
+        fixed_mean += real'(trim_o[j]);
+        float_mean += matrix_float_trim[j];
+        count++;
+      end
+    end
+    if (count == 0) return 0.0;
+    fixed_mean = fixed_mean / real'(count);
+    float_mean = float_mean / real'(count);
+    worst = 0.0;
+    for (int j = 0; j < NumPhases; j++) begin
+      if (mask >> j & 1) begin
+        real distance;
+        distance = (real'(trim_o[j]) - fixed_mean) - (matrix_float_trim[j] - float_mean);
+        if (distance < 0.0) distance = -distance;
+        if (distance > worst) worst = distance;
+      end
+    end
+    return worst;
+  endfunction
+
   // Window of every clean before-sample of each phase from the sample after its last peak
   // through its next peak, as real means
   real window_total[NumPhases];
@@ -138,6 +198,18 @@ module tb_top_obs_matrix
           if (total < -count || total > count) matrix_sum_outside++;
           if (total > matrix_sum_worst) matrix_sum_worst = total;
           if (-total > matrix_sum_worst) matrix_sum_worst = -total;
+        end
+
+        // Mirror the written row in floating point
+        if (matrix_float_watch) begin
+          if (active_i == phase_mask_t'(written_mask) && cfg_i.enable && !pause_i) begin
+            real distance;
+            float_integrate(written_phase, written_mask);
+            distance = float_distance(written_mask);
+            if (distance > matrix_float_worst) matrix_float_worst = distance;
+          end else begin
+            matrix_float_skipped++;
+          end
         end
       end
       written_q = row_write_i;

@@ -42,6 +42,12 @@ package tb_top_phase_pkg;
   real         matrix_window_mean_sum[NumPhases];
   real         matrix_midpoint_sum[NumPhases];
   longint      matrix_mean_count[NumPhases];
+  // Floating-point integration of the matrix rows, fed with the snapshots of the written rows
+  bit          matrix_float_watch = 1'b0;
+  real         matrix_float_trim[NumPhases];
+  longint      matrix_float_rows = 0;
+  longint      matrix_float_skipped = 0;
+  real         matrix_float_worst = 0.0;
 endpackage
 
 module tb_top_obs_offset

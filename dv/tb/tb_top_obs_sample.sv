@@ -12,6 +12,7 @@ module tb_top_obs_sample
     input phase_timing_t [5:0] timing_i,
     input phase_mask_t         active_i,
     input duty_word_t          duty_i,
+    input logic                duty_preload_i,
     input ref_t                vref_i,
     input logic                vout_req_o,
     input vout_code_t          vout_data_i,
@@ -256,7 +257,7 @@ module tb_top_obs_sample
       end
 
       // Feed the duty words and the stuck band after the decision of this clock
-      if (duty_i.valid) qd_dpi_sample_duty(Instance, int'(duty_i.duty));
+      if (duty_i.valid) qd_dpi_sample_duty(Instance, int'(duty_i.duty), int'(duty_preload_i));
       band_vref   = int'(vref_i);
       band_margin = int'(cfg_sample_i.vout_margin);
 

@@ -4,11 +4,33 @@ task automatic test_audit();
   run_case("audit_xient_ov_sample");
   run_case("audit_xient_uv_sample");
   run_case("audit_reset_adc");
+  run_case("audit_ocp_every_phase");
+  run_case("audit_hiccup_readback");
+  run_case("audit_irq_sources");
+  run_case("audit_soft_start_pin");
+  run_case("audit_soft_start_sample");
+  run_case("audit_repeat_pin");
+  run_case("audit_adciph_every_phase");
+  run_case("audit_load_ramp_noise");
+  run_case("audit_sat_every_phase");
+  run_case("audit_commit_missed");
+  run_case("audit_fault_excluded_reset");
 endtask
 
 `TB_CASE_PROCESS(audit_xient_ov_sample)
 `TB_CASE_PROCESS(audit_xient_uv_sample)
 `TB_CASE_PROCESS(audit_reset_adc)
+`TB_CASE_PROCESS(audit_ocp_every_phase)
+`TB_CASE_PROCESS(audit_hiccup_readback)
+`TB_CASE_PROCESS(audit_irq_sources)
+`TB_CASE_PROCESS(audit_soft_start_pin)
+`TB_CASE_PROCESS(audit_soft_start_sample)
+`TB_CASE_PROCESS(audit_repeat_pin)
+`TB_CASE_PROCESS(audit_adciph_every_phase)
+`TB_CASE_PROCESS(audit_load_ramp_noise)
+`TB_CASE_PROCESS(audit_sat_every_phase)
+`TB_CASE_PROCESS(audit_commit_missed)
+`TB_CASE_PROCESS(audit_fault_excluded_reset)
 
 task automatic audit_xient_ov_sample();
   audit_xient_sample_fault("audit_xient_ov_sample", FaultOv);
@@ -314,4 +336,561 @@ task automatic audit_reset_adc();
         "Vout outside 1% after reset");
   loop_finish(1'b0, 1'b1);
   case_end();
+endtask
+
+// Interrupt bits that only these cases read
+localparam int IrqPgoodFall = 5;
+localparam int IrqTaintRun = 7;
+localparam int IrqPhaseChange = 10;
+
+// Master starts and fault_o edges, by the clock in which they are seen
+bit     audit_watch = 1'b0;
+longint audit_starts[$];
+longint audit_fault_rises[$];
+longint audit_fault_falls[$];
+longint audit_start_seen = -1;
+logic   audit_fault_q = 1'b0;
+
+always @(negedge clk) begin
+  if (audit_watch) begin
+    if (regs_master_start_at != audit_start_seen) audit_starts.push_back(regs_master_start_at);
+    if (fault === 1'b1 && audit_fault_q !== 1'b1) audit_fault_rises.push_back(cycle);
+    if (fault !== 1'b1 && audit_fault_q === 1'b1) audit_fault_falls.push_back(cycle);
+  end
+  audit_start_seen = regs_master_start_at;
+  audit_fault_q = fault;
+end
+
+function automatic void audit_watch_start();
+  audit_starts.delete();
+  audit_fault_rises.delete();
+  audit_fault_falls.delete();
+  audit_watch = 1'b1;
+endfunction
+
+// Wait for power good of a fault_start converter
+task automatic audit_wait_pgood();
+  longint limit;
+  limit = cycle + 200 * ClocksPerUs;
+  while (pgood !== 1'b1 && cycle < limit) clocks(1);
+  check_eq(pgood, 1, "power good before the injection");
+endtask
+
+// Check the oldest log entry and its timestamp against the first event
+task automatic audit_log_check(fault_code_e code, int phase, fault_resp_e response);
+  log_entry_t entries [$];
+  int         overflow;
+  log_drain(entries, overflow);
+  check_eq(overflow, 0, "LOG_STATUS.OVERFLOW");
+  check_eq(entries.size(), 1, "log entries of one trip");
+  if (entries.size() >= 1) begin
+    check_eq(entries[0].entry, log_word(code, phase, response), "LOG_ENTRY of the trip");
+    if (fault_events.size() >= 1)
+      check_eq(entries[0].time_stamp, fault_events[0].starts - starts_at_reset,
+               "LOG_TIME, master starts before the push");
+  end
+endtask
+
+// Check the first event of a case
+function automatic void audit_event_check(fault_code_e code, int phase, fault_resp_e response);
+  foreach (fault_events[i])
+    $display("  event %0d: %s phase %0d %s in clock %0d", i, fault_events[i].code.name(),
+             fault_events[i].phase, fault_events[i].response.name(), fault_events[i].at);
+  check(fault_events.size() >= 1, "no fault event");
+  if (fault_events.size() >= 1)
+    check(fault_events[0].code == code && fault_events[0].phase == phase &&
+            fault_events[0].response == response, $sformatf(
+          "event %s phase %0d %s, expected %s phase %0d %s",
+          fault_events[0].code.name(),
+          fault_events[0].phase,
+          fault_events[0].response.name(),
+          code.name(),
+          phase,
+          response.name()
+          ));
+endfunction
+
+// Cycle-by-cycle overcurrent with the phase-off response, on every phase in turn
+task automatic audit_ocp_every_phase();
+  longint             pin_fine;
+  longint             safe_fine;
+  int                 gates_high;
+  logic        [ 5:0] phase_bit;
+  logic        [ 5:0] others;
+  logic        [31:0] data;
+  status_t            status;
+  bit                 ok;
+  case_begin("audit_ocp_every_phase");
+  for (int k = 0; k < 6; k++) begin
+    phase_bit = 6'(1) << k;
+    others = ~phase_bit;
+    $display("  phase %0d: start with the phase-off response", k);
+    fault_start();
+    response_table[FaultOcp] = RespPhaseOff;
+    write_responses();
+    commit_and_wait("overcurrent phase-off");
+    audit_wait_pgood();
+    fault_baseline();
+
+    // Trip and time the safe state from the last pin rise
+    ocp_pulses(k, int'(flt_ocp_word[11:8]), $urandom_range(15, 0), pin_fine);
+    check(pin_fine >= 0, $sformatf("phase %0d did not switch for the pin", k));
+    safe_wait(phase_bit, pin_fine, 64, safe_fine, gates_high);
+    safe_report($sformatf("phase %0d from the pin", k), pin_fine, safe_fine, gates_high, 0, 1'b1);
+
+    // Read back after 100 us, so that any later event is seen too
+    clocks(100 * ClocksPerUs);
+    audit_event_check(FaultOcp, k, RespPhaseOff);
+    check_eq(fault_events.size(), 1, "fault events after one phase-off");
+    audit_log_check(FaultOcp, k, RespPhaseOff);
+    apb.read(AddrIrqStatus, data);
+    check_eq(data[IrqTrip], 1, "IRQ_STATUS.TRIP");
+    check_eq(data[IrqWarn], 0, "IRQ_STATUS.WARN");
+    check_eq(data[IrqPhaseChange], 1, "IRQ_STATUS.PHASE_CHANGE");
+    check_eq(data[IrqPgoodFall], 1, "IRQ_STATUS.PGOOD_FALL");
+    check_eq(irq, 1, "irq_o with every interrupt enabled");
+    status_read(status);
+    check_eq(fault, 0, "fault_o after a phase-off");
+    check_eq(status.fault, 0, "STATUS.FAULT after a phase-off");
+    check_eq(status.allowed, others, "STATUS.ALLOWED");
+    check_eq(status.active, others, "STATUS.ACTIVE");
+    check_eq(status.pgood, 0, "STATUS.PGOOD while the phase-off holds");
+    check_eq(pgood, 0, "pgood_o while the phase-off holds");
+    check(status.state == SeqRegulate, $sformatf("state %s after a phase-off, expected SeqRegulate",
+                                                 status.state.name()));
+    if (safe_fine >= 0) check_held(phase_bit, safe_fine, $sformatf("phase-off of phase %0d", k));
+    wait_pulses(others, 3, 20 * ClocksPerUs, ok);
+    check(ok, "phases without a kill stopped switching");
+  end
+  case_end();
+endtask
+
+// Everything that a hiccup shows at the pins and registers, from the trip to the restart
+task automatic audit_hiccup_readback();
+  longint             pin_fine;
+  longint             safe_fine;
+  longint             limit;
+  longint             trip;
+  longint             last_start;
+  int                 gates_high;
+  int                 hiccup_time;
+  int                 counted;
+  logic        [31:0] data;
+  status_t            status;
+  bit                 ok;
+  case_begin("audit_hiccup_readback");
+  hiccup_time = int'(flt_hiccup_word[15:0]);
+  fault_start();
+  response_table[FaultOvpFast] = RespHiccup;
+  write_responses();
+  commit_and_wait("fast overvoltage hiccup");
+  audit_wait_pgood();
+  fault_baseline();
+  audit_watch_start();
+
+  // Trip from the pin
+  ovp_pin($urandom_range(15, 0), pin_fine);
+  fork
+    begin
+      clocks(40);
+      u_comparators.ovp_force = 1'b0;
+    end
+  join_none
+  safe_wait(6'h3F, pin_fine, 64, safe_fine, gates_high);
+  safe_report("hiccup from the pin", pin_fine, safe_fine, gates_high, 0, 1'b1);
+  clocks(40);
+
+  // Read back in the wait
+  audit_event_check(FaultOvpFast, 0, RespHiccup);
+  audit_log_check(FaultOvpFast, 0, RespHiccup);
+  apb.read(AddrIrqStatus, data);
+  check_eq(data[IrqTrip], 1, "IRQ_STATUS.TRIP");
+  check_eq(data[IrqWarn], 0, "IRQ_STATUS.WARN");
+  check_eq(data[IrqPgoodFall], 1, "IRQ_STATUS.PGOOD_FALL");
+  check_eq(irq, 1, "irq_o with every interrupt enabled");
+  status_read(status);
+  check_eq(fault, 1, "fault_o in the hiccup wait");
+  check_eq(status.fault, 1, "STATUS.FAULT in the hiccup wait");
+  check_eq(status.pgood, 0, "STATUS.PGOOD in the hiccup wait");
+  check_eq(pgood, 0, "pgood_o in the hiccup wait");
+  check_eq(status.allowed, 6'h3F, "STATUS.ALLOWED in the hiccup wait");
+  check(status.state == SeqHiccupWait, $sformatf("state %s, expected SeqHiccupWait",
+                                                 status.state.name()));
+  if (safe_fine >= 0) check_held(6'h3F, safe_fine, "hiccup wait");
+
+  // The wait ends one clock after the hiccup_time-th master start after the trip clock
+  limit = cycle + longint'(hiccup_time + 4) * 1250;
+  while (fault === 1'b1 && cycle < limit) clocks(1);
+
+  // Let the edge monitor record the clock of the fall
+  clocks(3);
+  trip = fault_events.size() > 0 ? fault_events[0].at - 2 : -1;
+  last_start = -1;
+  counted = 0;
+  foreach (audit_starts[i])
+  if (audit_starts[i] > trip && counted < hiccup_time) begin
+    counted++;
+    last_start = audit_starts[i];
+  end
+  $display("  trip clock %0d, fault_o rose in clock %0d and fell in clock %0d, master start %0d of the wait in clock %0d",
+           trip, audit_fault_rises.size() > 0 ? audit_fault_rises[0] : -1,
+           audit_fault_falls.size() > 0 ? audit_fault_falls[0] : -1, counted, last_start);
+  check_eq(audit_fault_rises.size(), 1, "rises of fault_o");
+  check_eq(audit_fault_falls.size(), 1, "falls of fault_o");
+  if (audit_fault_rises.size() > 0)
+    check(audit_fault_rises[0] > trip && audit_fault_rises[0] <= trip + 3, $sformatf(
+          "fault_o rose %0d clocks after the trip clock", audit_fault_rises[0] - trip));
+  check_eq(counted, hiccup_time, "master starts seen in the wait");
+  if (audit_fault_falls.size() > 0 && counted == hiccup_time)
+    check(audit_fault_falls[0] > last_start && audit_fault_falls[0] <= last_start + 3, $sformatf(
+          "fault_o fell %0d clocks after master start %0d of the wait",
+          audit_fault_falls[0] - last_start,
+          hiccup_time
+          ));
+  audit_watch = 1'b0;
+
+  // Restart through soft start
+  wait_pulses(6'h3F, 3, 400 * ClocksPerUs, ok);
+  check(ok, "no restart after the hiccup wait");
+  status_read(status);
+  $display("  after the wait: state %s, fault_o %b, %0d events", status.state.name(), fault,
+           fault_events.size());
+  check(status.state inside {SeqSoftStart, SeqRegulate}, $sformatf(
+        "state %s after the restart", status.state.name()));
+  check_eq(status.fault, 0, "STATUS.FAULT after the restart");
+  check_eq(fault, 0, "fault_o after the restart");
+  check_eq(fault_events.size(), 1, "fault events besides the trip");
+  case_end();
+endtask
+
+// Interrupt bits that come from their sources and not from the response table: every
+// response is ignore, and no event, fault_o or kill may follow
+task automatic audit_irq_sources();
+  logic    [31:0] data;
+  logic    [31:0] status_word;
+  logic    [31:0] clear_bits;
+  status_t        status;
+  bit             ok;
+  case_begin("audit_irq_sources");
+  fault_start();
+  audit_wait_pgood();
+  fault_baseline();
+
+  // Twelve Vout conversions dropped
+  $display("  twelve Vout conversions dropped");
+  u_vout_adc.inject_drop(12);
+  clocks(4 * 1250);
+  u_vout_adc.inject_drop(0);
+  apb.read(AddrIrqStatus, data);
+  check_eq(data[IrqAdcFault], 1, "IRQ_STATUS.ADC_FAULT after missing Vout conversions");
+  check_eq(data[IrqTaintRun], 0, "IRQ_STATUS.TAINT_RUN after missing Vout conversions");
+  check_eq(data[IrqCrcErr], 0, "IRQ_STATUS.CRC_ERR after missing Vout conversions");
+
+  // A long tainted run
+  $display("  every conversion tainted for 1,400 clocks");
+  apb.write(AddrIrqStatusW1c, IrqAll);
+  u_inverter.spike_permille = 1000;
+  clocks(14 * 100);
+  u_inverter.spike_permille = 0;
+  clocks(100);
+  apb.read(AddrIrqStatus, data);
+  check_eq(data[IrqTaintRun], 1, "IRQ_STATUS.TAINT_RUN after a tainted run");
+  check_eq(data[IrqCrcErr], 0, "IRQ_STATUS.CRC_ERR after a tainted run");
+
+  // A CRC mismatch: CRC_EXPECT stays 0
+  $display("  CRC checking on with CRC_EXPECT 0");
+  apb.write(AddrIrqStatusW1c, IrqAll);
+  apb.write(AddrCtrl, ctrl_keep | CtrlCrcEn);
+  clocks(400);
+  apb.read(AddrIrqStatus, data);
+  apb.read(AddrStatus, status_word);
+  check_eq(data[IrqCrcErr], 1, "IRQ_STATUS.CRC_ERR after a mismatch");
+  check_eq(status_word[3], 1, "STATUS.CRC_ERR after a mismatch");
+
+  // Nothing else may have followed from the ignore responses
+  check_eq(fault_events.size(), 0, "fault events with every response ignore");
+  check_eq(fault, 0, "fault_o with every response ignore");
+  status_read(status);
+  check_eq(status.fault, 0, "STATUS.FAULT with every response ignore");
+  check_eq(status.allowed, 6'h3F, "STATUS.ALLOWED with every response ignore");
+  wait_pulses(6'h3F, 3, 20 * ClocksPerUs, ok);
+  check(ok, "phases stopped switching with every response ignore");
+
+  // irq_o follows IRQ_ENABLE. With no event, WARN, TRIP and LOG_OVERFLOW stay clear.
+  clear_bits = (32'(1) << IrqWarn) | (32'(1) << IrqTrip) | (32'(1) << 8);
+  apb.write(AddrIrqEnable, clear_bits);
+  clocks(3);
+  apb.read(AddrIrqStatus, data);
+  $display("  IRQ_STATUS 0x%03h with enable 0x%03h", data, clear_bits);
+  check_eq(data & clear_bits, 0, "WARN, TRIP and LOG_OVERFLOW with no event");
+  check_eq(irq, 0, "irq_o with only clear bits enabled");
+  apb.write(AddrIrqEnable, 32'(1) << IrqCrcErr);
+  clocks(3);
+  check_eq(irq, 1, "irq_o with CRC_ERR enabled");
+  apb.write(AddrIrqEnable, IrqAll);
+  apb.write(AddrCtrl, ctrl_keep);
+  case_end();
+endtask
+
+// A fault after a load step in soft start, from the fast comparator pin or from a run of Vout
+// samples above the overvoltage threshold
+task automatic audit_soft_start_fault(string name, bit sample);
+  bit                 reached;
+  longint             reference_fine;
+  longint             faulting_valid;
+  longint             safe_fine;
+  longint             limit;
+  int                 gates_high;
+  int                 code;
+  int                 run_length;
+  logic        [31:0] ov_word;
+  logic        [31:0] data;
+  fault_code_e        source;
+  fault_resp_e        applied;
+  status_t            status;
+  case_begin(name);
+  $display("  enable at 48 V and %.0f A from 0 V", XientLoadStart);
+  xient_enable(48.0, XientLoadStart);
+  wait_state(SeqSoftStart, 200 * ClocksPerUs, reached);
+  clocks(250 * ClocksPerUs);
+  tb_plant_load(XientLoadHigh, XientStepSlew);
+  clocks(20 * ClocksPerUs);
+  status_read(status);
+  $display("  20 us after a step to %.0f A in soft start: state %s, Vout %.4f V, %0d events",
+           XientLoadHigh, status.state.name(), vout_volts, fault_events.size());
+  check(status.state == SeqSoftStart, $sformatf("state %s at the injection, expected SeqSoftStart",
+                                                status.state.name()));
+  check_eq(fault_events.size(), 0, "fault events before the injection");
+  fault_baseline();
+  source = sample ? FaultOv : FaultOvpFast;
+  applied = applied_response(source, response_table[source], 0, int'(flt_hiccup_word[19:16]));
+  check(applied inside {RespHiccup, RespLatch}, "reset response of the source does not kill");
+
+  // Inject
+  if (sample) begin
+    ov_word = config_words[config_index("FLT_OV")].reset;
+    code = int'(ov_word[11:0]) + 100;
+    run_length = int'(ov_word[15:12]);
+    $display("  %s: code %0d for %0d untainted samples, response %s", source.name(), code,
+             run_length, applied.name());
+    audit_code_run(code, 1'b1, run_length, faulting_valid);
+    check(faulting_valid >= 0, "no run of untainted samples completed");
+    reference_fine = faulting_valid * FineSteps;
+  end else begin
+    $display("  %s pin, response %s", source.name(), applied.name());
+    ovp_pin($urandom_range(15, 0), reference_fine);
+    fork
+      begin
+        clocks(40);
+        u_comparators.ovp_force = 1'b0;
+      end
+    join_none
+  end
+  safe_wait(6'h3F, reference_fine, 64, safe_fine, gates_high);
+  safe_report($sformatf("%s after a step in soft start", source.name()), reference_fine,
+              safe_fine, gates_high, 0, 1'b1);
+  check(gates_high > 0, "no gate was on to be turned off");
+
+  // Event, log, interrupt, fault_o and status
+  limit = cycle + 200;
+  while (fault_events.size() == 0 && cycle < limit) clocks(1);
+  clocks(40);
+  audit_event_check(source, 0, applied);
+  audit_log_check(source, 0, applied);
+  apb.read(AddrIrqStatus, data);
+  check_eq(data[IrqTrip], 1, "IRQ_STATUS.TRIP");
+  check_eq(irq, 1, "irq_o with every interrupt enabled");
+  status_read(status);
+  check_eq(status.fault, 1, "STATUS.FAULT");
+  check_eq(fault, 1, "fault_o");
+  check_eq(pgood, 0, "pgood_o after the trip");
+  if (applied == RespLatch)
+    check(status.state == SeqLatched, $sformatf("state %s, expected SeqLatched",
+                                                status.state.name()));
+  else
+    check(status.state == SeqHiccupWait, $sformatf("state %s, expected SeqHiccupWait",
+                                                   status.state.name()));
+  clocks(20 * ClocksPerUs);
+  if (safe_fine >= 0) check_held(6'h3F, safe_fine, "20 us after the trip");
+  xient_pgood_watch = 1'b0;
+  case_end();
+endtask
+
+task automatic audit_soft_start_pin();
+  audit_soft_start_fault("audit_soft_start_pin", 1'b0);
+endtask
+
+task automatic audit_soft_start_sample();
+  audit_soft_start_fault("audit_soft_start_sample", 1'b1);
+endtask
+
+// Fast overvoltage pin 1 us into the third of three load steps 10 us apart, faster than the
+// output recovers
+task automatic audit_repeat_pin();
+  bit                 ok;
+  longint             pin_fine;
+  longint             safe_fine;
+  longint             limit;
+  longint             first_step;
+  int                 gates_high;
+  logic        [31:0] data;
+  status_t            status;
+  case_begin("audit_repeat_pin");
+  xient_start_up(48.0, ok);
+  if (ok) begin
+    check(response_table[FaultOvpFast] == RespLatch, "fast overvoltage response is not latch");
+    fault_baseline();
+    xient_comp_check = 1'b0;
+    first_step = cycle;
+    tb_plant_load(XientLoadHigh, XientStepSlew);
+    clocks(10 * ClocksPerUs);
+    tb_plant_load(XientLoadLow, XientStepSlew);
+    clocks(10 * ClocksPerUs);
+    tb_plant_load(XientLoadHigh, XientStepSlew);
+    clocks(ClocksPerUs);
+    $display("  1 us into the third step: Vout %.4f V, transient %s, %0d events", vout_volts,
+             xient_active_q ? "active" : "idle", fault_events.size());
+    foreach (xient_entries[i])
+    if (xient_entries[i] >= first_step)
+      $display("    entry in clock %0d, %0d clocks after the first step", xient_entries[i],
+               xient_entries[i] - first_step);
+    check_eq(fault_events.size(), 0, "fault events before the pin");
+
+    // Pin and safe state
+    ovp_pin($urandom_range(15, 0), pin_fine);
+    safe_wait(6'h3F, pin_fine, 64, safe_fine, gates_high);
+    safe_report("fast overvoltage in repeated steps", pin_fine, safe_fine, gates_high, 0, 1'b1);
+    check(gates_high > 0, "no gate was on to be turned off");
+    clocks(20);
+    u_comparators.ovp_force = 1'b0;
+    check(u_dut.u_transient.ctrl_o.active !== 1'b1,
+          "transient still active 20 clocks after the trip");
+    limit = cycle + 100;
+    while (fault_events.size() == 0 && cycle < limit) clocks(1);
+    clocks(40);
+    audit_event_check(FaultOvpFast, 0, RespLatch);
+    audit_log_check(FaultOvpFast, 0, RespLatch);
+    apb.read(AddrIrqStatus, data);
+    check_eq(data[IrqTrip], 1, "IRQ_STATUS.TRIP");
+    status_read(status);
+    check_eq(fault, 1, "fault_o latched");
+    check_eq(status.fault, 1, "STATUS.FAULT latched");
+    check_eq(pgood, 0, "pgood_o after the trip");
+    check(status.state == SeqLatched, $sformatf("state %s, expected SeqLatched",
+                                                status.state.name()));
+    tb_plant_load(0.0, 0.0);
+    clocks(20 * ClocksPerUs);
+    if (safe_fine >= 0) check_held(6'h3F, safe_fine, "latch after 20 us");
+  end
+  xient_pgood_watch = 1'b0;
+  case_end();
+endtask
+
+// A per-phase source with the phase-off response, on every phase in turn, injected as the
+// fault table does it
+task automatic audit_every_phase(string name, fault_code_e code);
+  fault_row_t         row;
+  longint             reference_fine;
+  longint             safe_fine;
+  longint             limit;
+  int                 gates_high;
+  bit                 budget;
+  logic        [ 5:0] phase_bit;
+  logic        [ 5:0] others;
+  logic        [31:0] data;
+  status_t            status;
+  bit                 ok;
+  case_begin(name);
+  for (int k = 0; k < 6; k++) begin
+    phase_bit = 6'(1) << k;
+    others = ~phase_bit;
+    $display("  phase %0d: start with the phase-off response of %s", k, code.name());
+    fault_start();
+    response_table[code] = RespPhaseOff;
+    write_responses();
+    commit_and_wait("phase-off response");
+    audit_wait_pgood();
+    fault_baseline();
+
+    // Inject and wait for the trip
+    row = '{code, k, RespPhaseOff};
+    fault_inject(row, reference_fine, budget);
+    limit = cycle + trip_window(code);
+    while (fault_events.size() == 0 && cycle < limit) clocks(1);
+    safe_wait(phase_bit, reference_fine, trip_window(code), safe_fine, gates_high);
+    safe_report($sformatf("phase %0d from the injection", k), reference_fine, safe_fine,
+                gates_high, 0, 1'b0);
+    if (code == FaultAdcIph) iph_drop(k, 0);
+
+    // Read back after 100 us
+    clocks(100 * ClocksPerUs);
+    audit_event_check(code, k, RespPhaseOff);
+    check_eq(fault_events.size(), 1, "fault events after one phase-off");
+    audit_log_check(code, k, RespPhaseOff);
+    apb.read(AddrIrqStatus, data);
+    check_eq(data[IrqTrip], 1, "IRQ_STATUS.TRIP");
+    check_eq(data[IrqPhaseChange], 1, "IRQ_STATUS.PHASE_CHANGE");
+    if (code == FaultAdcIph) check_eq(data[IrqAdcFault], 1, "IRQ_STATUS.ADC_FAULT");
+    check_eq(irq, 1, "irq_o with every interrupt enabled");
+    status_read(status);
+    check_eq(fault, 0, "fault_o after a phase-off");
+    check_eq(status.fault, 0, "STATUS.FAULT after a phase-off");
+    check_eq(status.allowed, others, "STATUS.ALLOWED");
+    check_eq(status.active, others, "STATUS.ACTIVE");
+    check_eq(pgood, 0, "pgood_o while the phase-off holds");
+    if (safe_fine >= 0) check_held(phase_bit, safe_fine, $sformatf("phase-off of phase %0d", k));
+    wait_pulses(others, 3, 20 * ClocksPerUs, ok);
+    check(ok, "phases without a kill stopped switching");
+  end
+  case_end();
+endtask
+
+task automatic audit_adciph_every_phase();
+  audit_every_phase("audit_adciph_every_phase", FaultAdcIph);
+endtask
+
+task automatic audit_sat_every_phase();
+  audit_every_phase("audit_sat_every_phase", FaultSat);
+endtask
+
+// The load ramp through every phase count with 2 LSB rms of noise on every current conversion:
+// still five count changes each way and one reversal
+task automatic audit_load_ramp_noise();
+  phase_ramp_counts("audit_load_ramp_noise", 2.0);
+endtask
+
+// Twelve back-to-back commits with CRC checking on in closed loop: no event and, as in every
+// fault-free case, no missed update
+task automatic audit_commit_missed();
+  logic [31:0] data;
+  case_begin("audit_commit_missed");
+  loop_start(LoadNominal);
+  apb.write(AddrIrqEnable, IrqAll);
+  clocks(settle_us * ClocksPerUs);
+  fault_baseline();
+  write_crc_expect(config_crc(shadow_words));
+  commit_and_wait("CRC of the set", CtrlCrcEn);
+  ctrl_keep = CtrlEn | CtrlCrcEn;
+  for (int n = 0; n < 12; n++) begin
+    write_config(config_index("TLM_CTRL"), 32'(4 + n % 3));
+    write_crc_expect(config_crc(shadow_words));
+    commit_and_wait($sformatf("commit %0d with CRC checking", n));
+  end
+  clocks(400);
+  $display("  12 commits with CRC checking: %0d fault events, %0d update points, %0d missed",
+           fault_events.size(), dpwm_updates, dpwm_missed);
+  check_eq(fault_events.size(), 0, "fault events over back-to-back commits");
+  apb.read(AddrIrqStatus, data);
+  check_eq(data[IrqCrcErr], 0, "IRQ_STATUS.CRC_ERR over back-to-back commits");
+  check_eq(data[IrqMissedUpdate], 0, "IRQ_STATUS.MISSED_UPDATE over back-to-back commits");
+  loop_finish();
+  ctrl_keep = CtrlEn;
+  apb.write(AddrCtrl, ctrl_keep);
+  case_end();
+endtask
+
+// phase_fault_excluded with the Vout ADC fault at its reset response: the stuck rule must not
+// trip on the regulated output after the phase-off
+task automatic audit_fault_excluded_reset();
+  phase_fault_excluded_run("audit_fault_excluded_reset", 1'b0);
 endtask

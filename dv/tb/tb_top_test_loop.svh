@@ -483,6 +483,14 @@ task automatic float_point(string point, output real vin, output real load);
       vin  = 60.0;
       load = LoadNominal;
     end
+    "light_vin_low": begin
+      vin  = 36.0;
+      load = 10.0;
+    end
+    "light_vin_high": begin
+      vin  = 60.0;
+      load = 10.0;
+    end
     default: begin
       vin  = 0.0;
       load = 0.0;

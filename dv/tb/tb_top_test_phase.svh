@@ -2,6 +2,11 @@
 
 import tb_top_phase_pkg::*;
 
+import "DPI-C" function void tb_plant_series(
+  input int  phase,
+  input real ohms
+);
+
 bind qd_offset tb_top_obs_offset u_obs_offset (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -548,11 +553,111 @@ task automatic balance_natural();
   case_end();
 endtask
 
+// Programmed imbalance: series resistance added to two phase paths, as a poor solder joint or a
+// narrow trace would add on a board
+localparam real SeriesPhase2Ohms = 0.75e-3;
+localparam real SeriesPhase5Ohms = 1.5e-3;
+localparam real ImbalanceLeast = 0.5;
+localparam real BalanceLimit = 0.125;
+localparam real SettledTrimLimit = 2.0;
+
+task automatic balance_programmed();
+  real imbalance_off;
+  real imbalance_on;
+  real distance;
+  real fixed_mean;
+  real float_mean;
+  case_begin("balance_programmed");
+  coupled_start(LoadNominal);
+  check(matrix_observers == 1, $sformatf("matrix observers bound: %0d", matrix_observers));
+
+  // Program the imbalance and measure it with balancing off
+  tb_plant_series(2, SeriesPhase2Ohms);
+  tb_plant_series(5, SeriesPhase5Ohms);
+  $display("  added series resistance: phase 2 %.2f mOhm, phase 5 %.2f mOhm", SeriesPhase2Ohms * 1e3,
+           SeriesPhase5Ohms * 1e3);
+  clocks(settle_us * ClocksPerUs);
+  phase_imbalance(200 * ClocksPerUs, "balancing off", imbalance_off);
+
+  // Design bank of six phases, then balancing on
+  matrix_bank_write(63);
+  write_config(config_index("MTX_CTRL"), 32'(BalanceGain) << 16 | 32'(BalanceShift) << 4 | 32'h1);
+  commit_and_wait("balancing on");
+  for (int i = 0; i < 4; i++) begin
+    clocks(200 * ClocksPerUs);
+    $display("  %0d us balancing: trims %0d, %0d, %0d, %0d, %0d, %0d duty LSB", 200 * (i + 1),
+             matrix_trim[0], matrix_trim[1], matrix_trim[2], matrix_trim[3], matrix_trim[4],
+             matrix_trim[5]);
+  end
+
+  // Steady state, with the floating-point integration started from the trims in use
+  matrix_steps = 0;
+  matrix_step_worst = 0.0;
+  matrix_outside = 0;
+  matrix_excess = 0.0;
+  matrix_sum_outside = 0;
+  matrix_sum_worst = 0;
+  foreach (matrix_drift[k]) matrix_drift[k] = 0.0;
+  foreach (matrix_float_trim[k]) matrix_float_trim[k] = real'(matrix_trim[k]);
+  matrix_float_rows = 0;
+  matrix_float_skipped = 0;
+  matrix_float_worst = 0.0;
+  matrix_float_watch = 1'b1;
+  phase_imbalance(400 * ClocksPerUs, "balancing on", imbalance_on);
+  matrix_float_watch = 1'b0;
+
+  // Compare the settled trims, each taken from the mean of its own set
+  fixed_mean = 0.0;
+  float_mean = 0.0;
+  foreach (matrix_trim[k]) begin
+    fixed_mean += real'(matrix_trim[k]) / 6.0;
+    float_mean += matrix_float_trim[k] / 6.0;
+  end
+  distance = 0.0;
+  foreach (matrix_trim[k]) begin
+    real difference;
+    difference = (real'(matrix_trim[k]) - fixed_mean) - (matrix_float_trim[k] - float_mean);
+    if (difference < 0.0) difference = -difference;
+    if (difference > distance) distance = difference;
+  end
+  $display("  settled trims %0d, %0d, %0d, %0d, %0d, %0d duty LSB", matrix_trim[0], matrix_trim[1],
+           matrix_trim[2], matrix_trim[3], matrix_trim[4], matrix_trim[5]);
+  $display("  floating-point trims %.2f, %.2f, %.2f, %.2f, %.2f, %.2f duty LSB after %0d rows (%0d not mirrored)",
+           matrix_float_trim[0], matrix_float_trim[1], matrix_float_trim[2], matrix_float_trim[3],
+           matrix_float_trim[4], matrix_float_trim[5], matrix_float_rows, matrix_float_skipped);
+  $display("  settled trims from the floating-point integration: %.2f LSB at the end, %.2f LSB at the worst row",
+           distance, matrix_float_worst);
+  $display("  %0d trim steps against the floating-point rows: largest difference %.2f LSB, %0d outside the rounding bound",
+           matrix_steps, matrix_step_worst, matrix_outside);
+
+  check(imbalance_off >= ImbalanceLeast, $sformatf(
+        "programmed imbalance %.3f A from the mean with balancing off (at least %.3f A)",
+        imbalance_off, ImbalanceLeast));
+  check(imbalance_on <= BalanceLimit, $sformatf(
+        "phase currents %.3f A from their mean with balancing on (limit %.3f A)", imbalance_on,
+        BalanceLimit));
+  check(matrix_float_rows > 0, "no row integrated in floating point");
+  check_eq(matrix_float_skipped, 0, "written rows outside the active set or while disabled");
+  check(distance <= SettledTrimLimit, $sformatf(
+        "settled trims %.2f LSB from the floating-point integration (limit %.1f LSB)", distance,
+        SettledTrimLimit));
+  check(matrix_outside == 0, $sformatf(
+        "%0d trim steps outside the rounding bound of the floating-point row, by up to %.2f LSB",
+        matrix_outside, matrix_excess));
+  check(matrix_sum_outside == 0, $sformatf(
+        "%0d rows left the trims of their set off the zero-sum range", matrix_sum_outside));
+  check_eq(matrix_late, 0, "late matrix rows");
+  loop_finish();
+  case_end();
+endtask
+
 task automatic test_balance();
   run_case("balance_natural");
+  run_case("balance_programmed");
 endtask
 
 `TB_CASE_PROCESS(balance_natural)
+`TB_CASE_PROCESS(balance_programmed)
 
 // Load ramp down and up through every phase count with phase management on
 localparam int HalfCodesPerAmp = 32;
@@ -610,12 +715,21 @@ always @(posedge clk) begin
 end
 
 task automatic phase_load_ramp();
+  phase_ramp_counts("phase_load_ramp", 0.0);
+endtask
+
+// Ramp through every phase count, with Gaussian noise of a given rms on every current conversion
+task automatic phase_ramp_counts(string name, real iph_noise_lsb);
   real vout_low;
   real vout_high;
   int  down_changes;
   int  down_reversals;
-  case_begin("phase_load_ramp");
+  case_begin(name);
   coupled_start(LoadNominal);
+  if (iph_noise_lsb > 0.0) begin
+    $display("  current conversions with %.1f LSB rms of noise", iph_noise_lsb);
+    iph_adc_setup(10, iph_noise_lsb);
+  end
   clocks(settle_us * ClocksPerUs);
 
   // Thresholds 6, 14, 22, 30 and 38 A with 3 A of hysteresis, 16 periods of dwell
@@ -666,17 +780,23 @@ endtask
 
 // Load ramp with phase 4 removed by a phase-off: it never returns, and every new set is loaded
 task automatic phase_fault_excluded();
+  phase_fault_excluded_run("phase_fault_excluded", 1'b1);
+endtask
+
+// Load ramp after a phase-off, with the Vout ADC fault at its reset response or only warning
+task automatic phase_fault_excluded_run(string name, bit vout_adc_warn);
   status_t status;
   int      down_changes;
-  case_begin("phase_fault_excluded");
+  case_begin(name);
   coupled_start(LoadNominal);
   clocks(settle_us * ClocksPerUs);
 
-  // Phase-off on overcurrent. The Vout stuck rule only warns here, because it trips on a
-  // regulated output whose duty moves after a phase is lost (a known issue of its own).
+  // Phase-off on overcurrent. phase_fault_excluded lets the Vout stuck rule only warn, as it did
+  // when that rule tripped after a phase was lost, and audit_fault_excluded_reset keeps its reset
+  // response.
   reset_responses();
   response_table[FaultOcp] = RespPhaseOff;
-  response_table[FaultAdcVout] = RespWarn;
+  if (vout_adc_warn) response_table[FaultAdcVout] = RespWarn;
   write_responses();
   write_config(config_index("PH_ADD12"), pair_word(6.0, 14.0));
   write_config(config_index("PH_ADD34"), pair_word(22.0, 30.0));
@@ -729,6 +849,12 @@ task automatic phase_fault_excluded();
   check_eq(offset_active, 6'h2F, "mask at full load without phase 4");
   check_eq(fault, 0, "fault_o after a phase-off");
   check_eq(u_gates.overlaps, 0, "gate overlaps");
+  $display("  %0d fault events, %0d of them Vout ADC faults", fault_events.size(),
+           events_of('{FaultAdcVout}));
+  foreach (fault_events[i])
+    $display("  event %0d: %s phase %0d %s in clock %0d", i, fault_events[i].code.name(),
+             fault_events[i].phase, fault_events[i].response.name(), fault_events[i].at);
+  if (!vout_adc_warn) check_eq(events_of('{FaultAdcVout}), 0, "Vout ADC fault events");
   case_end();
 endtask
 
@@ -886,6 +1012,42 @@ always @(posedge clk) begin
       de_trace_clock = 0;
     end
   end
+end
+
+// Report every mode or mask change and every compensator preload while the case runs, and with
+// +DE_TRACE_US=n a line every n us as well
+int          de_event_period = 0;
+int          de_event_clock = 0;
+logic        de_event_on_q = 1'b0;
+phase_mask_t de_event_active_q = '0;
+
+function automatic string de_event_state();
+  return $sformatf("load %.2f A, Vout %.3f V, active %b, de %0b, u %0d, duty %0d, T %0d, mean T %0d, de total %0d, settled %0b, sag %0b, iph %.2f %.2f %.2f %.2f %.2f %.2f A",
+                   tb_plant_iload(), vout_volts, u_dut.phase_ctrl.active, u_dut.phase_ctrl.de_on,
+                   u_dut.common_duty.duty, u_dut.scaled_duty.duty, u_dut.phase_total,
+                   u_dut.phase_mean_total, u_dut.de_total, u_dut.phase_settled, u_dut.phase_sag,
+                   iph_amps[0], iph_amps[1], iph_amps[2], iph_amps[3],
+                   iph_amps[4], iph_amps[5]);
+endfunction
+
+initial void'($value$plusargs("DE_TRACE_US=%d", de_event_period));
+
+always @(posedge clk) begin
+  if (de_trace) begin
+    if (u_dut.phase_ctrl.de_on != de_event_on_q || u_dut.phase_ctrl.active != de_event_active_q)
+      $display("  [%.2f us] mode change: %s", real'(cycle) / ClocksPerUs, de_event_state());
+    if (u_dut.preload.valid)
+      $display("  [%.2f us] preload u %0d error %0d (seq %0b, transient %0b, phase %0b): %s",
+               real'(cycle) / ClocksPerUs, u_dut.preload.duty, int'($signed(u_dut.preload.error)),
+               u_dut.seq_preload.valid, u_dut.transient_preload.valid,
+               u_dut.phase_preload.valid, de_event_state());
+    if (de_event_period > 0 && ++de_event_clock >= de_event_period * ClocksPerUs) begin
+      $display("  [%.2f us] %s", real'(cycle) / ClocksPerUs, de_event_state());
+      de_event_clock = 0;
+    end
+  end
+  de_event_on_q = u_dut.phase_ctrl.de_on;
+  de_event_active_q = u_dut.phase_ctrl.active;
 end
 
 always @(posedge clk) begin

@@ -4,14 +4,17 @@
 longint band_last_out = 0;
 bit     band_watch = 1'b0;
 longint transient_entries = 0;
+longint trn_entries_total = 0;
 logic   transient_q = 1'b0;
 int     handback_duty = -1;
 
 always @(posedge clk) begin
   if (band_watch && (vout_volts < VoutTarget * 0.99 || vout_volts > VoutTarget * 1.01))
     band_last_out = cycle;
-  if (rst_n && u_dut.u_transient.ctrl_o.active === 1'b1 && transient_q !== 1'b1)
+  if (rst_n && u_dut.u_transient.ctrl_o.active === 1'b1 && transient_q !== 1'b1) begin
     transient_entries++;
+    trn_entries_total++;
+  end
   if (band_watch && u_dut.u_transient.preload_o.valid === 1'b1)
     handback_duty = int'(u_dut.u_transient.preload_o.duty);
   transient_q <= u_dut.u_transient.ctrl_o.active;
@@ -121,17 +124,26 @@ task automatic trn_measure_step(real load, string what);
                                       1000.0 * deviation));
   check(settle_us <= 30.0, $sformatf("%s: %.1f us to settle within 1%%", what, settle_us));
   if (!$test$plusargs("TRN_OFF"))
-    check(transient_entries > 0, $sformatf("%s: the transient response never entered", what));
+    check_eq(transient_entries, 1, $sformatf("%s: transient entries", what));
 endtask
 
 // Step up and release at one input voltage
 task automatic trn_steps(real vin, int vout_latency, real vin_after = 0.0);
-  real volts;
+  real    volts;
+  longint entries_before;
   volts = (vin_after > 0.0) ? vin_after : vin;
   trn_start(vin, vout_latency, vin_after);
+  entries_before = trn_entries_total;
   trn_measure_step(TrnHighLoad, $sformatf("10 A to 50 A at %.0f V", volts));
   clocks(100 * ClocksPerUs);
   trn_measure_step(TrnLowLoad, $sformatf("50 A to 10 A at %.0f V", volts));
+
+  // No handback may be followed by a second entry
+  clocks(100 * ClocksPerUs);
+  $display("  %0d transient entries for the step and the release",
+           trn_entries_total - entries_before);
+  if (!$test$plusargs("TRN_OFF"))
+    check_eq(trn_entries_total - entries_before, 2, "transient entries from the step on");
   foreach (fault_events[i])
     $display("  event %0d: %s phase %0d %s in clock %0d", i, fault_events[i].code.name(),
              fault_events[i].phase, fault_events[i].response.name(), fault_events[i].at);

@@ -145,6 +145,8 @@ longint      xient_reference_checks = 0;
 longint      xient_reference_errors = 0;
 bit          xient_reference_pending = 1'b0;
 int          xient_handback_register = 16384;
+int          xient_steps_made = 0;
+int          xient_entries_at_first = 0;
 longint      xient_sample_at                 [$];
 longint      xient_enable_at = 0;
 
@@ -414,6 +416,7 @@ task automatic xient_enable(real vin, real load);
   xient_pgood_early = 0;
   xient_pgood_watch = 1'b1;
   xient_bank_in_transient = 0;
+  xient_steps_made = 0;
   xient_enable_at = cycle;
   apb.write(AddrCtrl, CtrlEn);
   ctrl_keep = CtrlEn;
@@ -476,6 +479,8 @@ task automatic xient_step(real load, string what, bit limits, output real deviat
   longint stepped;
   longint count_before;
   longint count_after;
+  if (xient_steps_made == 0) xient_entries_at_first = xient_entries.size();
+  xient_steps_made++;
   xient_count(count_before);
   xient_vout_min = 1.0e9;
   xient_vout_max = -1.0e9;
@@ -499,7 +504,7 @@ task automatic xient_step(real load, string what, bit limits, output real deviat
     check(settle_us <= XientSettleLimitUs, $sformatf(
           "%s: %.1f us to stay within 1%%", what, settle_us));
   end
-  check(entries > 0, $sformatf("%s: CNT_TRANSIENT did not count an entry", what));
+  check_eq(entries, 1, $sformatf("%s: transient entries counted in CNT_TRANSIENT", what));
 endtask
 
 // Compensator checks of the handbacks so far
@@ -512,8 +517,16 @@ function automatic void xient_comp_report();
   check(xient_words.size() > 0, "no word of a preloaded sample seen");
 endfunction
 
-// Fault-free end of a case, with the missed updates
+// Fault-free end of a case, with the missed updates. After load steps, wait 100 us more and
+// check that no handback was followed by a second entry.
 task automatic xient_finish();
+  if (xient_steps_made > 0) begin
+    clocks(100 * ClocksPerUs);
+    $display("  %0d transient entries at the port for %0d load steps",
+             xient_entries.size() - xient_entries_at_first, xient_steps_made);
+    check_eq(xient_entries.size() - xient_entries_at_first, xient_steps_made,
+             "transient entries at the port since the first step, one per step");
+  end
   foreach (fault_events[i])
     $display(
         "  event %0d: %s phase %0d %s in clock %0d",
