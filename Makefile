@@ -90,7 +90,7 @@ TESTS := model plant loopcheck loopsteady comp_s1 comp_s2 sample_s1 sample_s3 dp
   top_fault top_fault_spike top_fault_long top_seq top_hiccup \
   matrix_s1 matrix_s2 matrix_loop offset_s1 offset_s2 fault_sat top_ripple top_balance top_phase top_xient top_audit \
   top_vin \
-  $(addprefix top_float_,light nominal full vin_low vin_high)
+  $(addprefix top_float_,light nominal full vin_low vin_high light_vin_low light_vin_high)
 KNOWN := dv/known_issues.txt
 TALLY = $(PYTHON) scripts/tally.py $(KNOWN)
 # Optimization levels of every Verilator build. They come from these alone, as a -O in the C flags
@@ -131,8 +131,9 @@ top_seq_SHARDS := 5
 top_hiccup_SHARDS := 2
 top_trn_step_SHARDS := 4
 top_xient_SHARDS := 9
-top_audit_SHARDS := 3
+top_audit_SHARDS := 14
 top_phase_SHARDS := 4
+top_balance_SHARDS := 2
 top_vin_SHARDS := 3
 top_ripple_SHARDS := 5
 SHARD_NUMBERS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
@@ -144,10 +145,11 @@ SHARD_PARTS = $(filter-out $(TESTS),$(TEST_PARTS))
 # make test. The others follow in the order of TESTS.
 FIRST_PARTS := top_phase@3 top_phase@2 top_fault_long@1 top_loop@3 top_fault_long@5 \
   top_fault_long@2 top_loop@1 top_loop@2 top_loop@4 top_loop@5 top_fault_spike@1 top_fault_long@3 \
-  top_fault_long@4 top_balance top_seq@1 top_ripple@1 top_ripple@2 top_ripple@3 top_ripple@4 \
-  top_ripple@5 macro_regs top_hiccup@1 top_reset top_spike top_xient@5 \
+  top_fault_long@4 top_balance@1 top_balance@2 top_seq@1 top_ripple@1 top_ripple@2 top_ripple@3 top_ripple@4 \
+  top_ripple@5 macro_regs top_audit@14 top_audit@11 top_hiccup@1 top_reset top_spike top_xient@5 \
   top_xient@1 top_xient@2 top_xient@3 top_xient@4 top_xient@6 top_xient@7 top_xient@8 top_xient@9 \
-  top_phase@1 top_float_nominal top_float_vin_low top_float_vin_high top_float_light top_float_full
+  top_phase@1 top_float_nominal top_float_vin_low top_float_vin_high top_float_light top_float_full \
+  top_float_light_vin_low top_float_light_vin_high
 RUN_ORDER = $(filter $(TEST_PARTS),$(FIRST_PARTS)) $(filter-out $(FIRST_PARTS),$(SHARD_PARTS)) \
   $(filter-out $(FIRST_PARTS),$(filter $(TESTS),$(TEST_PARTS)))
 

@@ -62,7 +62,9 @@ Review of the plan
        so that the next output equals the preload duty at that error.
      - Comp unit bench, preload cases (first output equals the preload duty). At the top level
        the compensator observer checks every preload and the duty words after it against the
-       model in ``top_trn_step``.
+       model in ``top_trn_step``, and ``xient_handback`` checks the first word after each
+       handback against the rewrite. Every load-step case of ``top_trn_step`` and ``top_xient``
+       checks one transient entry per step, up to 100 us after its last step.
    * - 6
      - A hiccup release at a clock that is not a period boundary starts a short pulse, then a full
        pulse at a stale clamp duty into a discharged output.
@@ -86,7 +88,9 @@ Review of the plan
        budget (overcurrent pin, overvoltage and undervoltage samples), at most 128 fine steps.
        During a transient: ``xient_fault`` (fast overvoltage pin 48 clocks into a forced drive)
        and ``audit_xient_ov_sample`` and ``audit_xient_uv_sample`` (sample faults, counted from
-       the faulting sample's valid).
+       the faulting sample's valid). After a load step in soft start, ``audit_soft_start_pin``
+       and ``audit_soft_start_sample``, and in load steps 10 us apart, ``audit_repeat_pin``. The
+       overcurrent pin with the phase-off response on every phase, ``audit_ocp_every_phase``.
    * - 8
      - Phases added for a load step wait for bank loads and two boundaries, about 4.8 us against a
        0.4 us load ramp.
@@ -258,12 +262,17 @@ proofs and the review of the code.
        the few held samples at the turning point of an undershoot and a swing of u both ways do
        not count. A rule that needs the duty at a clamp was tried and dropped, because an
        overcurrent trips before the duty winds up when the converter is stuck. A code frozen
-       inside the band is found only when the reference moves.
+       inside the band is found only when the reference moves. The first duty word after a
+       compensator preload starts the span again. A preload such as the exit from diode
+       emulation moves u by about 6,900 LSB in one sample, which would count as travel if the
+       code had already held for the hold count.
      - ``fault_faulted_phase`` and ``fault_vin_dip`` (no stuck trip while Vout is regulated,
        and ``fault_vin_dip`` still fails for another cause in the known issues),
        ``fault_adc_steady`` (code frozen under a reference step of 100 codes, found 36.41 us after the step), sample
-       unit bench ``stuck`` (edge of the band and one code past it) and ``stuck_hold`` (a code
-       that steps every 24 samples while u climbs is not stuck, one that steps every 48 is).
+       unit bench ``stuck`` (edge of the band and one code past it), ``stuck_hold`` (a code
+       that steps every 24 samples while u climbs is not stuck, one that steps every 48 is),
+       ``stuck_preload`` (preload jumps are no travel, a creep past the span after one is) and
+       ``diode_emulation_light`` (no stuck trip at the exit preload).
    * - 24
      - At light load the soft start in diode emulation lifts a prebias above the target, and it
        ends at a duty far below Vout over Vin, so leaving diode emulation sinks current and trips
@@ -433,13 +442,15 @@ the input feed-forward of the compensator.
        and forces pulses past the clamp, hands back at the clamp and enters again, which can end
        in an overcurrent fault.
      - high
-     - ``qd_comp`` flags the loop as input-limited while u sits at its upper limit, and
+     - ``qd_comp`` flags the loop as input-limited while u sits at its upper limit and holds u
+       there while the error still asks for more (compensator document, Limit hold), and
        ``qd_transient`` neither enters on an undershoot nor forces pulses while the flag is set.
      - ``vin_dip`` in ``top_vin``: 48 V to 16.5 V and back at 45 A, no transient entry, the flag
        clears within 20 us and Vout is within 1% within 100 us of Vin's return. Unit bench
-       ``input_limited`` passes. ``vin_dip`` fails: the duty word now reaches its clamp with the
-       flag set, but the unit enters once early in the fall, while the Vin in use still lags,
-       and an undervoltage hiccup follows at the bottom of the dip (known issue).
+       ``input_limited`` and ``limit_hold`` pass. ``vin_dip`` fails: u is held at its limit
+       through the dip and Vout falls only to 11.0 V, but the unit enters once early in the fall,
+       while the Vin in use still lags, and an overcurrent hiccup follows early in the return of
+       Vin, while the duty stays at its clamp until the Vin in use catches up (known issue).
    * - 38
      - The Vin converter sticks at 4095 while Vin is 48 V. The rail codes pass the filter, the
        ratio falls to about 0.6 and the duty drops like a 40% line step, and the hold then keeps

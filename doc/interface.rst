@@ -673,9 +673,9 @@ at 16 mV per code, because the input feed-forward of ``qd_comp`` takes code
 3000 as the nominal 48 V. ``FLT_VIN.UV_THR`` is also the lower limit of the Vin
 value that the feed-forward uses.
 
-``TRN_HANDBACK.DUTY``, the preloads and every value that ``qd_seq`` and
-``qd_transient`` pass to the compensator are given in u, the duty at the
-nominal input. ``PWM_DUTY_LIM`` limits the duty word that reaches the phases.
+``TRN_HANDBACK.DUTY``, the preloads and every value that ``qd_seq``,
+``qd_transient`` and ``qd_phase_duty`` pass to the compensator are given in u,
+the duty at the nominal input. ``PWM_DUTY_LIM`` limits the duty word that reaches the phases.
 
 Commit
 ^^^^^^

@@ -360,11 +360,15 @@ converter needs (for example ``PWM_DUTY_LIM`` with both fields at a quarter, 10 
 lift the output past the reference, and soft start then never ends. Set such limits after the
 state has reached ``SeqRegulate``.
 
-A start into a load near full load is not covered. The prebias is measured with no inductor
-current, and the preload of that output carries no current for the load, so the compensator has
-to build the whole load current in the first periods. In ``make run-top_seq`` (case
-``seq_start_full_load``, 60 A constant current from 12 V) the phases reached the 18 A
-cycle-by-cycle limit and the start ended latched after three hiccups.
+A start into a load near full load is not covered. The channels start one by one at their own
+update points, and each builds its share of the load current in its first pulses. The channels
+that start first keep a larger share, and the split lasts as long as balancing is off. A start at
+45 A from 12 V (case ``loop_steady`` of ``make run-top_loop`` with
+``PLUSARGS="+CASE=loop_steady +SEQ_TRACE_FROM=0 +SEQ_TRACE_TO=40000"``) left phases 3 and 4, the
+first to start, with peaks of 15.1 A and 15.4 A against 11.9 A to 12.6 A on the others, 48 us
+into regulation. At 60 A (case ``seq_start_full_load`` of ``make run-top_seq``, constant current
+from 12 V) these phases stay at the 18 A cycle-by-cycle limit for the overcurrent run, and the
+start ends latched after three hiccups.
 
 Overshoot in soft start
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -457,7 +461,7 @@ the top-level testbench, u then moves by at most 4.33 LSB per sample, 52 LSB per
 which is 15.2 V/ms at 48 V in. A step P above about 2,400 outruns the loop, and a smaller one
 leaves the output about P / 7 codes behind the reference. When the gates turn off, the load
 discharges what is left. In ``make run-top_seq`` (case ``seq_cold_start``, P of 3840, 24 V/ms at
-5 A) the output fell at 15.2 V/ms and was still at 4.41 V when ``run`` fell.
+5 A) the output fell at 15.2 V/ms and was still at 4.39 V when ``run`` fell.
 
 If the enable returns during soft stop, the state goes back to ``SeqSoftStart`` and level ramps
 up again from where it is. There is no prebias measurement and no preload, because the channels

@@ -50,8 +50,10 @@ the known-issues list below names them.
   present input through one interpolated reciprocal table of the newest clean Vin sample,
   carried forward by its trend. Rail codes and implausible jumps are rejected, and the value
   holds while the Vin converter is faulted. The duty clamps are
-  carried back to u, and an input-limited flag keeps the transient unit from entering on an
-  undershoot that the clamp causes.
+  carried back to u, u is held at its upper limit while the error still asks for more, and an
+  input-limited flag keeps the transient unit from entering on an undershoot that the clamp
+  causes. At 16.5 V in, all 240 duty words over 50 us sit exactly at the clamp
+  (`hiccup_clamp_restart`, `make run-top_hiccup`).
 - Six-channel DPWM with trailing, leading and dual-edge modulation, dead times, minimum on and off
   times, spread-spectrum dither and 1/16-clock edge placement. Offset and period changes are
   volt-second neutral over the changed period and the one after it.
@@ -114,14 +116,14 @@ requirements.
 | No missed update in fault-free tests | 0 in every fault-free top-level case | `make test` (top_*) |
 | 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | Vout 11.986 to 12.011 V (largest deviation 0.12%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
 | Real 15% overvoltage during spikes trips within 2 us | fast comparator: safe state 0.014 us after a 15 V source is connected, also with an inverter strobe at the same time (`fault_spike_target`). Raw-sample rule alone, with the fast comparator out of reach and Vout rising through 13.8 V behind a 1 V/us source: safe state 0.409 us after the crossing, 0.562 us with inverter edges at the crossing, and no trip with Vout held at 13.60 to 13.73 V for 50 us (`fault_ov_sampled_*`) | `make run-top_fault_spike` |
-| Steady-state duty within 2 LSB of the floating-point model | with the input feed-forward, every duty word latched over 120 master periods within 0.568 LSB (48 V, 10 A), 0.559 LSB (48 V, 45 A), 0.551 LSB (36 V, 45 A) and 0.739 LSB (60 V, 45 A) of the floating-point compensator and feed-forward fed with the same samples, Vin samples and preloads, and within 0.360 LSB at 48 V and 60 A, which the case reaches by a load ramp from 45 A | `make test` (top_float_*) |
+| Steady-state duty within 2 LSB of the floating-point model | with the input feed-forward, every duty word latched over 120 master periods within 0.568 LSB (48 V, 10 A), 0.559 LSB (48 V, 45 A), 0.551 LSB (36 V, 45 A), 0.739 LSB (60 V, 45 A), 0.454 LSB (36 V, 10 A) and 0.170 LSB (60 V, 10 A) of the floating-point compensator and feed-forward fed with the same samples, Vin samples and preloads, and within 0.360 LSB at 48 V and 60 A, which the case reaches by a load ramp from 45 A | `make test` (top_float_*) |
 | 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 114.5 mV at 36 V, 116.1 mV at 60 V and 119.1 mV at 40 V with the slowest Vout conversion (after a source step from 48 V, with the extrapolating Vin filter), and 102.1 mV at 48 V from two active phases (`xient_two_phases`), Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 211.0 mV and 21.6 us at 36 V, 187.1 mV and 23.4 us at 60 V, 134.0 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 38.3 us at 60 V (`xient_vin_high`), the reasons being given in the transient document under Release recovery | `make test` (top_trn_step, top_xient) |
-| Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps | `make test` (top_fault) |
+| Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps. After a load step in soft start 84 fine steps from the pin and 92 from the faulting sample's valid, 88 from the pin in load steps 10 us apart | `make test` (top_fault, top_audit) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 2.676 A, 1.123 times the minimum (1.055 times with dither, met). Four phases at 40 V 1.040 times, 1.107 times with dither (missed), three phases 1.003 times. Five phases 1.179 times and 1.800 times with dither (missed). On the tree of the descent and DPWM changes alone the same cases gave 1.073, 1.055, 1.072, 1.087, 1.774 and 1.367 times | `make run-top_ripple` (last `.ci/run`) |
-| Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.2% (4,770 of 4,859), branches 97.1% (8,706 of 8,964), 29 of 29 cover points hit | `make coverage` after `make test` |
+| Coverage: 90% of the RTL's lines and branches, every cover point | lines 97.7% (4,990 of 5,108), branches 97.0% (8,924 of 9,198), 32 of 32 cover points hit | `make coverage` after `make test` |
 | Every mutant row killed or proved equal, at most two waived | 31 killed, 3 proved equal by `make mutant-equiv`, 1 waived (row 32), 0 survived of 35 rows | `make mutants` (last `.ci/run`) |
-| 480 MHz at the slow ASAP7 corner | 230,085 cells with the units kept, 35,311.2 um2 with the three bank macros; setup slack +487.5 ps at the slow corner and +1,110.9 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -19.7 ps and -61.5 ps, not meaningful before the clock tree). `qd_matrix` rounds its step a clock ahead of the shift (478.8 ps before, 597.9 ps after). `qd_transient` (487.5 ps) registers the Vin gain of `qd_comp` since this run and has not been synthesized again. Per-unit table and worst path per unit in `doc/synthesis.rst` | `make synth` |
-| Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | Fails for `qd_phase` with its registered decision: after the clock tree, hold repair stops at the buffer limit with -33.0 ps of hold slack left, before routing. Before the decision was registered it passed: 3,535 cells, 0 routing violations, setup +74.8 ps (slow) and +651.2 ps (fast), hold +16.8 ps and +3.1 ps. The other units were not laid out | `make pnr PNR_UNIT=phase` |
+| 480 MHz at the slow ASAP7 corner | 230,777 cells with the units kept, 35,399.5 um2 with the three bank macros; setup slack +580.4 ps at the slow corner and +1,091.8 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -18.9 ps and -28.3 ps, not meaningful before the clock tree). The run includes the rounding stage of `qd_matrix` (478.8 ps before, 597.9 ps after) and the registered Vin gain of `qd_transient` (487.5 ps before, 734.0 ps after). Per-unit table and worst path per unit in `doc/synthesis.rst` | `make synth` |
+| Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | Passes for three of the four units run and fails for `qd_fault`. `qd_phase`: 3,183 cells, 353.4 um2, 3,252 of 3,252 nets routed, 0 routing violations, setup +82.3 ps (slow) and +635.4 ps (fast), hold +40.4 ps and +16.2 ps. `qd_dpwm_timebase`: 1,630 cells, 177.0 um2, 1,503 of 1,503 nets routed, 0 routing violations, setup +874.7 ps and +1,165.9 ps, hold +31.2 ps and +14.3 ps. `qd_seq`: 8,084 cells, 968.3 um2, 8,227 of 8,227 nets routed, 0 routing violations, setup +328.9 ps and +910.7 ps, hold +39.3 ps and +14.4 ps. `qd_fault` (10,847 cells after synthesis) stops in clock tree synthesis, where hold repair reaches its buffer limit after 2,586 buffers with the worst hold slack at +15.3 ps against the 20 ps margin, so it is not routed. The layout of `qd_comp` was stopped during global routing and has no result. The other nine layout units were not laid out | `make pnr PNR_UNIT=phase`, `make pnr PNR_UNIT=dpwm_timebase`, `make pnr PNR_UNIT=seq`, `make pnr PNR_UNIT=fault` |
 
 ## Known issues
 
@@ -140,28 +142,34 @@ Missed targets:
   and then with every active phase above it. Both departures from the architecture's one-phase
   descent are written up in the offset optimizer document, "Trial budget", and have not had the
   review that the requirements ask for a change of the architecture.
-- A run of `.ci/run` on a clean clone with the whole mutant table takes 2,051 s on eight cores
-  (builds 486 s, then `make test` 1,558 s beside the mutants 1,432 s; stage times at the end of
-  its log and in the verification document), inside the 45-minute limit but over the 30-minute
-  aim. The first top-level mutant copies compile cold (about 590 s each) and only the later ones
-  find their objects in the compiler cache; the cause is not known.
+- A run of `.ci/run` on a clean clone with the whole mutant table took 2,593 s on eight cores
+  (builds 609 s, then `make test` 1,976 s beside the mutants 1,654 s, coverage 8 s; stage times
+  at the end of its log), inside the 45-minute limit but over the 30-minute aim. Its tally was
+  892 passed and 0 failed, with the 14 listed cases failing as listed. The first three top-level mutant
+  copies compiled cold side by side (about 800 s each) while the later ones found 139 of 142
+  objects in the compiler cache. Holding the other top-level rows back until the first was done
+  was tried in the next run and did not help (rows 5, 6 and 7 still took 12 to 40 of 143 objects
+  from the cache after row 17), so it was taken back; the cause is not known.
 - An offset or period change is volt-second neutral over two periods, not one: the period that
   starts at the changed boundary carries the duty times the actual length of the changed period
   plus the nominal one, because a period's on-time is fixed at its update point, before the plan
   that places the changed boundary. The phase is off by the duty times the change for one period
   before it is made up. The largest change of a phase's mean current over the ten periods after a
   1/64-period step fell from 0.900 A to 0.384 A (`offset_step_current`, see the DPWM document).
-- The layout of `qd_phase` passed before its decision was registered in two stages, with
-  +74.8 ps of slow-corner setup slack after routing. With the registered decision it stops after
-  the clock tree: hold repair reaches its buffer limit with -33.0 ps of hold slack left
-  (`make pnr PNR_UNIT=phase`, see the synthesis document).
+
+- The layout of `qd_fault` stops in clock tree synthesis (`make pnr PNR_UNIT=fault`). Hold
+  repair found 1,081 endpoints below the 20 ps margin, -28.8 ps at the worst, and reached its
+  buffer limit (`RSZ-0060`) after 2,586 buffers with +15.3 ps left. Most of the endpoints it names
+  are flop-to-flop copies in the saturation check (`u_sat.stage_on_q`). No fix has been tried.
 
 Open cases, all kept in `dv/known_issues.txt`:
 
 - Input feed-forward (`top_vin`): in a dip from 48 V to 16.5 V in 20 us at 45 A the duty word
-  reaches its clamp with the input-limited flag set, but the transient unit enters once early in
-  the fall, while the Vin in use still lags by about one master period, and an undervoltage
-  hiccup follows at the bottom of the dip (`vin_dip`). The 36 V to 60 V ramp (`vin_ramp`), the
+  reaches its clamp with the input-limited flag set and u is held at its limit through the dip,
+  so Vout falls only to 11.0 V. The transient unit still enters once early in the fall, while the
+  Vin in use lags by about one master period, and an overcurrent hiccup follows 10.9 us into the
+  return of Vin, because the duty stays at its clamp until the Vin in use catches up and the phase
+  peaks already touch the 18 A limit in the dip (`vin_dip`). The 36 V to 60 V ramp (`vin_ramp`), the
   source steps in regulation (`vin_source_steps`, 65.1 mV for 48 V to 40 V and 142.7 mV and
   9.7 us for 40 V to 60 V) and during load steps (`vin_source_load_step`, 134.1 mV and 2.0 us for
   the release with the source to 60 V) pass, and so does the Vin converter stuck at a rail
@@ -175,24 +183,26 @@ Open cases, all kept in `dv/known_issues.txt`:
   releases of `xient_handback` from 38.3 and 43.3 us to 20.8 and 13.4 us, but `loop_load_step`
   and `fault_ov_sampled_below`, which pass with the banks in use, failed with them, and
   `seq_track_margin` then tripped overcurrent as tracking ramped back up. They are not in the
-  generated files, which still come from the script before the feed-forward. The soft stop of
+  generated files, which still come from the script before the feed-forward. A further search
+  with limits on the rise of u after a source ramp, on its drift at the error limit and on the
+  overshoot after a small load step fixed those two cases, but each of the seven banks run (40 or
+  48 kHz, slowest pole 79 to 134 us) failed at least one of `vin_ramp`, `vin_source_load_step`,
+  `trn_step_40v_slow_adc`, `loop_load_step` and `fault_ov_sampled_below`, so none was adopted.
+  The overcurrent of `seq_track_margin` comes from the tracking reference, which steps once per
+  master period: the b products turn each step into a kick of u on one sample, and phase 1
+  peaks at 18.2 A with the banks in use too. Slewing the tracking reference per sample was not
+  tried. The soft stop of
   `seq_cold_start` runs in continuous conduction and reaches off with no fault, but leaves Vout
-  at 4.41 V, because at its saturated error the regulate bank moves the duty by at most
-  15.2 V/ms, behind a 24 V/ms reference (`doc/seq.rst`, Soft stop). `seq_stop_restart` logs one
-  Vout taint-run warning as the channels start, because the idle Vout grid rests at position 1,
-  inside the turn-on window of the phase at offset 0. Parking it at the configured position fixes
-  that case, and with the fault cases holding their duty only after soft start the undervoltage
-  rows of `top_fault` pass too, but it changes the start of every closed-loop case, and with it
-  `vin_ramp` (215.2 LSB against 188) and `fault_ov_sampled_below` (Vout 13.813 V, over the
-  sampled threshold) failed, so it was taken back again. The single-word clamp check of
-  `hiccup_clamp_restart` fails, because the filter output dips below its upper limit by its answer
-  to each fall of the error (over 50 us, 26 of 240 words at the clamp, the lowest 45,655), while
-  the window checks beside it pass (largest word exactly the clamp, every input-limited word at
-  the clamp). The older output history is now held inside the limits of each sample as well, so a
-  step of the limit no longer pulls u further below it. A start into a 60 A constant-current load from a 12 V output, which the load discharges
-  before the first pulse, runs the phases into the 18 A cycle-by-cycle limit until the fault
-  latches (`seq_start_full_load`). The floating-point comparison at 60 A therefore starts at
-  45 A and ramps the load.
+  at 4.39 V, because at its saturated error the regulate bank moves the duty by at most
+  15.2 V/ms, behind a 24 V/ms reference (`doc/seq.rst`, Soft stop). `seq_stop_restart` passes:
+  the tainted samples of the first periods after a start, while the Vout grid has not yet seen
+  every running channel, no longer count toward the taint-run warning (`doc/sample.rst`, Grid
+  alignment), and the grid itself and every other start are unchanged. A start into a 60 A constant-current load from a 12 V output, which the load discharges
+  before the first pulse, runs phases 3 and 4 into the 18 A cycle-by-cycle limit until the fault
+  latches (`seq_start_full_load`). The phases that start first keep a larger share of the load
+  current, and balancing, which is off at its reset value and paused in soft start, does not even
+  it out. The same split is seen at 45 A, about 3 A above the other phases (`doc/seq.rst`, Soft
+  start). The floating-point comparison at 60 A therefore starts at 45 A and ramps the load.
 - Load transients: `qd_transient` re-arms only inside its exit window, so of five steps 10 us
   apart the third is left to the compensator, and overcurrent hiccups follow (`xient_repeat`).
   The release handback before it leaves the current 27 A under the load and pins the duty for
@@ -201,23 +211,28 @@ Open cases, all kept in `dv/known_issues.txt`:
   `+TRN_OFF`), as the transient document explains under Release recovery.
   The expectation FSM now agrees with the restart ramp starts of that case.
 - Protection: in `fault_vin_dip` the duty word reaches its clamp 17.7 us into the fall to
-  16.5 V, but Vout falls to 9.835 V and is not back within 1% within 100 us.
-- Diode emulation at light load engages with no negative current beyond the comparator delay,
-  but it starts at the continuous-conduction duty, which the compensator lowers by only about
-  14 LSB per us, so Vout rises to 13.12 V and then falls only at the load current. On the return
-  to 10 A an undervoltage hiccup drops Vout to 0.66 V (`diode_emulation_light`).
+  16.5 V and Vout falls only to 10.960 V, but an overcurrent latch follows 9.9 us into the return
+  of Vin, for the reason given for `vin_dip`.
 - The loop checks that compare each duty with the plant's exact operating point (`loop_steady`,
   the largest-duty check of `loopsteady` and the settled duty of `loopcheck`) sit up to 14.35 LSB
   away, because the dead band lets the loop rest anywhere within half a code. They compare with a
   point the design is not meant to reach. `loop_settled`, `loop_reference_step` and the settled
   checks of `loopcheck` and `loopsteady` judge the band instead and pass, and the 2 LSB target is
   measured against the floating-point compensator.
+- Balancing: with 0.75 mOhm added to phase 2 and 1.5 mOhm to phase 5 at 45 A, balancing brings
+  the phase means from 2.062 A to 0.101 A off their mean (limit 0.125 A), but the trims never
+  settle. They move by up to 507 LSB within 400 us and end 6.85 LSB from a floating-point
+  integration of the same rows (limit 2 LSB, `balance_programmed`). With balancing on, the highest
+  phase current rises to 15.4 to 17.1 A, against the 18 A cycle-by-cycle limit, in this case and in
+  `balance_natural`, which passes because it checks neither.
 
 Not done:
 
-- The layout of every unit but `qd_phase` has not been run (`make pnr`). `qd_dpwm` is past the
-  40,000-cell limit and is laid out by its submodules; `qd_offset` is now laid out whole. The
-  netlist has not been simulated (one top-level test and the Icarus start from X).
+- The layout of every unit but `qd_phase`, `qd_seq`, `qd_fault` and `qd_dpwm_timebase` has not been run (`make pnr`).
+  The run of `qd_comp` was stopped during global routing.
+  `qd_dpwm` is past the 40,000-cell limit and is laid out by its submodules; `qd_offset` is now
+  laid out whole. The netlist has not been simulated (one top-level test and the Icarus start
+  from X).
 - Row 32 of the mutant table is waived: it changes the sequencer's preload error only at the one
   value -131071, which no case reaches, and `qd_seq` has no unit bench. Every other row of the
   35 is killed (31) or proved equal to the design by `make mutant-equiv` (rows 11, 16 and 30) in
