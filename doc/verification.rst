@@ -1145,26 +1145,35 @@ Protection and sequencing
 ==============================  ===============================  =======  ===================================
 Item                            Cases                            Status   Not checked
 ==============================  ===============================  =======  ===================================
-Every fault source with every   ``fault_<code>_<resp>`` (57      partial  The per-phase sources of the phases
-applicable response, with the   rows), ``fault_log_overflow``,            that the rows do not use (overcurrent
-log, ``fault_o``, interrupt     ``fault_crc_commit``,                     phase 0, saturation phase 1, current
-and status read back            ``audit_ocp_every_phase``,                ADC phase 3) trip only with the
-                                ``audit_adciph_every_phase``,             phase-off response. The rows read
-                                ``audit_sat_every_phase``,                the ``WARN`` and ``TRIP`` bits and
-                                ``audit_hiccup_readback``,                ``irq_o``, and the other interrupt
-                                ``audit_irq_sources`` (new)               bits are read only in the new cases
+Every fault source with every   ``fault_<code>_<resp>`` (57      full     The ``audit_resp`` rows do not
+applicable response, with the   rows), ``fault_log_overflow``,            follow a hiccup past its wait (the
+log, ``fault_o``, interrupt     ``fault_crc_commit``,                     ``fault_<code>_hiccup`` rows do), and
+and status read back            ``audit_ocp_every_phase``,                they leave ``COMMIT_DONE`` unread.
+                                ``audit_adciph_every_phase``,             ``ADC_FAULT`` is read only on the ADC
+                                ``audit_sat_every_phase``,                sources, and ``PGOOD_FALL`` and
+                                ``audit_hiccup_readback``,                ``STATUS.PGOOD`` of ignore and warn
+                                ``audit_irq_sources``,                    are not read on the sources that
+                                ``audit_resp_<code>_<resp>``              move the Vout codes (overvoltage,
+                                (60 rows, new)                            undervoltage, Vout ADC, taint run)
 Safe-state time on every trip,  Rows with a budget,              partial  The trips inside
 from the pin and from           ``fault_pin_to_gate``,                    ``fault_faulted_phase``,
 ``vout_valid_i``, against 8     ``fault_ov_sampled_*``,                   ``phase_fault_excluded``,
 clocks                          ``xient_fault``,                          ``fault_saturation`` and the hiccup
-                                ``audit_xient_ov_sample``,                re-trips are not timed.
-                                ``audit_xient_uv_sample``,                ``fault_spike_target`` and
-                                ``audit_ocp_every_phase``,                ``fault_strobe_overvoltage`` time
-                                ``audit_hiccup_readback``,                the trip against 2 us only. The
-                                ``audit_soft_start_pin``,                 overcurrent timer starts after the
-                                ``audit_soft_start_sample``,              truncation has ended the pulse, so a
-                                ``audit_repeat_pin`` (new)                kill up to about 9 clocks late would
-                                                                          pass (see the known issues)
+                                ``audit_xient_ov_sample``,                re-trips are not timed. The sources
+                                ``audit_xient_uv_sample``,                without a pin or a Vout sample have
+                                ``audit_ocp_every_phase``,                no budget at the ports, and their
+                                ``audit_hiccup_readback``,                ``audit_resp`` rows check only that
+                                ``audit_soft_start_pin``,                 the gates are low by the event
+                                ``audit_soft_start_sample``,              clock. The overcurrent rows of
+                                ``audit_repeat_pin``, the                 ``top_fault`` and
+                                overcurrent, fast overvoltage,            ``audit_ocp_every_phase`` keep their
+                                overvoltage and undervoltage              timer, which starts after the
+                                rows of ``audit_resp``,                   truncation has ended the pulse, and
+                                ``audit_plant_ocp``,                      the ``audit_resp_ocp`` rows time the
+                                ``audit_plant_ovp``,                      kill instead. The comparator models
+                                ``audit_plant_ovp_strobe``                change only at clock edges, so a
+                                (new)                                     closed-loop pin is always at fine
+                                                                          step 0
 Spike target with ``qd_fault``  ``fault_spike_target``,          full
 active, real overvoltage        ``fault_strobe_overvoltage``,
 within 2 us, strobe at the      ``fault_ov_sampled_ramp``,
@@ -1368,6 +1377,108 @@ banks in use after 10 of 10 changes. ``phase_fault_excluded``, which now calls t
 ``audit_fault_excluded_reset`` with the warn response, was run again with
 ``make run-top_phase@3`` and passes with the same figures and no Vout ADC event. The shards
 ``top_audit@1`` to ``@3``, ``top_xient@5`` to ``@7`` and the rest of ``top_phase`` were not run.
+
+Response table and closed-loop trips
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases below were added to ``top_audit`` for three parts that the cases above leave open: the
+time of the overcurrent kill itself, the effect of every response on the phases that did not
+fault, and the safe-state time of trips that the plant drives in closed loop. They are called
+after the cases above, one case per row, so the shards share them. To run one row, give its name
+with the row process, for example
+``make run-top_audit PLUSARGS="+CASE=resp_row_case +ROW=audit_resp_ocp_phaseoff_p0"``.
+
+These cases read ``hs_o``, ``ls_o`` and both fine codes at the ports into a history of 4,096
+clocks. The safe state is reached at the last fall of a gate of the affected phases after which
+every one of their gates stays low. A gate that is high in clock c and low in clock c + 1 falls at
+fine time 16 (c + 1) plus the code it holds in clock c, which is the frozen code of a kill. From
+then on every killed gate is watched until the end of the row, or until ``fault_o`` falls at the
+end of a hiccup wait.
+
+After a truncation the low side waits for its scheduled turn-on, the scheduled high-side fall
+plus the fall dead time, so an overcurrent phase has no gate on when its kill is due, and a late
+kill cannot be seen on it. The overcurrent rows therefore set ``PWM_DEAD.FALL`` to 16 and raise
+every pin of the run four clocks before the scheduled fall of the high side, which they take from
+the last pulse that ended on its own. The truncation then ends the pulse one clock early, and the
+low side turns on in clock 5 after the pin, so the kill of clock 6 has a gate to turn off. Every
+timed row checks that a killed gate is on in the clock before the kill is due.
+
+The phases that a response leaves alone are compared clock by clock with the same clock one period
+(1,200 clocks) earlier, from the injection to 300 clocks after the event. The duty limits hold the
+duty at a quarter, so the gates repeat exactly, which each row checks over one period before the
+injection. The event clock is taken from ``irq_o`` with only ``WARN`` and ``TRIP`` enabled, two
+clocks after the event. ``LOG_TIME`` is checked against the master starts of the timebase rule in
+the DPWM document (the first in the third clock after the one in which ``rst_ni`` rises, then
+one every 1,200 clocks), and each row checks that the register observer sees a master start on
+that grid.
+
+=============================  ====================================================================
+Case                           What it checks
+=============================  ====================================================================
+audit_resp_<code>_<resp>       One row per fault source and per response that applies to it (60
+                               rows): ignore, warn, hiccup and latch on every source, phase-off on
+                               the per-phase sources, and overcurrent phase-off on each of the six
+                               phases. The other per-phase rows rotate the phase (``_p<k>``). Each
+                               row checks the safe state of the killed phases and that they stay
+                               off, the other phases unchanged, the rise of ``irq_o``, every
+                               ``IRQ_STATUS`` bit that the response or the source sets, ``irq_o``
+                               with every bit enabled, exactly one log entry with its code, phase,
+                               response and ``LOG_TIME``, ``STATUS`` (``FAULT``, ``SEQ_STATE``,
+                               ``ACTIVE``, ``ALLOWED``, ``PGOOD`` and ``CRC_ERR``) and the rises and
+                               falls of ``fault_o``. The rows with a pin or a Vout sample are timed
+                               against 8 clocks and against the clocks of the safe-state tables
+                               (gates low in clock 6 after an overcurrent pin, clock 5 after the
+                               fast overvoltage pin or the faulting sample's valid, ``irq_o`` two
+                               clocks after the event). The other killing rows check that the
+                               killed gates are low by the event clock
+audit_plant_ocp                Closed loop at 45 A, then the load steps to 130 A at 100 A/us, above
+                               the six 18 A limits together. The first log entry must be
+                               ``FaultOcp`` with the hiccup response, and the safe state of every
+                               phase is timed from the comparator rise of that phase that the
+                               trip follows (``irq_o`` 8 clocks after it)
+audit_plant_ovp                Closed loop at 45 A with ``FLT_OV.OV_THR`` at 4095, then the
+                               overvoltage source of ``fault_spike_target``. The safe state is
+                               timed from the rise of ``ovp_cmp_i``, the pin must not fall before
+                               the trip, and the latch holds for 10 us
+audit_plant_ovp_strobe         The same with the strobe held high by inverter edges every 3 clocks
+                               and the taint-run warning ignored. The clocks that the strobe blanks
+                               follow the fast overvoltage rule of the fault document, must reach
+                               ``FLT_OVP.STROBE_LIMIT`` and are added to the budget as a programmed
+                               extension
+=============================  ====================================================================
+
+The raw-sample trip that the plant drives in closed loop was already timed from the faulting
+sample's ``vout_valid_i`` against 8 clocks by ``fault_ov_sampled_ramp``, ``_ignore``, ``_strobe``
+and ``_below`` (``make run-top_fault_spike``), so no new case repeats it.
+
+The cases were run with ``make run-top_audit@1`` to ``@14`` on seed 1, two at a time on the shared
+machine. Each shard runs four or five of them after its own case from the tables above, and they
+add 11 to 26 s of wall time to a shard, against 2 to 324 s for that case, so no shard becomes
+much longer than the others (``top_audit@11`` and ``@14`` stay the longest, at about 300 s).
+
+=============================  ====================================================================  ======
+Case                           Figure                                                                Result
+=============================  ====================================================================  ======
+audit_resp_<code>_<resp>       All 60 rows. Overcurrent phase-off on the six phases: the low side    pass
+                               on in clock 5 and off in clock 6, safe state 82 to 96 fine steps
+                               after the pin. Overcurrent hiccup and latch 85 and 83 fine steps,
+                               fast overvoltage 65 to 67 fine steps after the pin, overvoltage and
+                               undervoltage 80 fine steps after the faulting valid. ``irq_o``
+                               exactly 8 clocks after an overcurrent pin and 7 after the other
+                               references, the killed gates of the 20 other killing rows low in
+                               the event clock, no clock of the other phases changed in 306 to
+                               26,483 compared clocks, one log entry with the predicted
+                               ``LOG_TIME``
+audit_plant_ocp                Phase 2 trips first, 11 us after the step, with the hiccup            pass
+                               response. Its comparator rose 8 clocks before ``irq_o``, safe state
+                               111 fine steps (6.94 clocks) after it, 5 gates on when the kill was
+                               due
+audit_plant_ovp                Comparator 7 clocks before ``irq_o``, safe state 85 fine steps        pass
+                               (5.31 clocks) after it, latched
+audit_plant_ovp_strobe         4 clocks blanked (``STROBE_LIMIT``), comparator 11 clocks before      pass
+                               ``irq_o``, safe state 149 fine steps (9.31 clocks) after it against
+                               the 12 clocks of the extended budget
+=============================  ====================================================================  ======
 
 Load transients
 ---------------

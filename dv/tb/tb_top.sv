@@ -265,7 +265,7 @@ module tb_top;
   // alone, so a case can hold the Vin conversion at a rail while temperature reads on.
   real vout_level;
   real aux_level;
-  real iph_level  [6];
+  real iph_level[6];
   real vin_level_force = -1.0;
 
   always_comb begin
@@ -516,6 +516,7 @@ module tb_top;
   `include "tb_top_test_phase.svh"
   `include "tb_top_test_xient.svh"
   `include "tb_top_test_audit.svh"
+  `include "tb_top_test_response.svh"
   `include "tb_top_test_vin.svh"
 `endif
 

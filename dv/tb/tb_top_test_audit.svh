@@ -15,6 +15,7 @@ task automatic test_audit();
   run_case("audit_sat_every_phase");
   run_case("audit_commit_missed");
   run_case("audit_fault_excluded_reset");
+  test_audit_response();
 endtask
 
 `TB_CASE_PROCESS(audit_xient_ov_sample)
@@ -345,9 +346,9 @@ localparam int IrqPhaseChange = 10;
 
 // Master starts and fault_o edges, by the clock in which they are seen
 bit     audit_watch = 1'b0;
-longint audit_starts[$];
-longint audit_fault_rises[$];
-longint audit_fault_falls[$];
+longint audit_starts          [$];
+longint audit_fault_rises     [$];
+longint audit_fault_falls     [$];
 longint audit_start_seen = -1;
 logic   audit_fault_q = 1'b0;
 
@@ -378,7 +379,7 @@ endtask
 
 // Check the oldest log entry and its timestamp against the first event
 task automatic audit_log_check(fault_code_e code, int phase, fault_resp_e response);
-  log_entry_t entries [$];
+  log_entry_t entries  [$];
   int         overflow;
   log_drain(entries, overflow);
   check_eq(overflow, 0, "LOG_STATUS.OVERFLOW");
@@ -394,32 +395,40 @@ endtask
 // Check the first event of a case
 function automatic void audit_event_check(fault_code_e code, int phase, fault_resp_e response);
   foreach (fault_events[i])
-    $display("  event %0d: %s phase %0d %s in clock %0d", i, fault_events[i].code.name(),
-             fault_events[i].phase, fault_events[i].response.name(), fault_events[i].at);
+  $display(
+      "  event %0d: %s phase %0d %s in clock %0d",
+      i,
+      fault_events[i].code.name(),
+      fault_events[i].phase,
+      fault_events[i].response.name(),
+      fault_events[i].at
+  );
   check(fault_events.size() >= 1, "no fault event");
   if (fault_events.size() >= 1)
-    check(fault_events[0].code == code && fault_events[0].phase == phase &&
-            fault_events[0].response == response, $sformatf(
-          "event %s phase %0d %s, expected %s phase %0d %s",
-          fault_events[0].code.name(),
-          fault_events[0].phase,
-          fault_events[0].response.name(),
-          code.name(),
-          phase,
-          response.name()
-          ));
+    check(
+        fault_events[0].code == code && fault_events[0].phase == phase &&
+            fault_events[0].response == response,
+        $sformatf(
+        "event %s phase %0d %s, expected %s phase %0d %s",
+        fault_events[0].code.name(),
+        fault_events[0].phase,
+        fault_events[0].response.name(),
+        code.name(),
+        phase,
+        response.name()
+        ));
 endfunction
 
 // Cycle-by-cycle overcurrent with the phase-off response, on every phase in turn
 task automatic audit_ocp_every_phase();
-  longint             pin_fine;
-  longint             safe_fine;
-  int                 gates_high;
-  logic        [ 5:0] phase_bit;
-  logic        [ 5:0] others;
-  logic        [31:0] data;
-  status_t            status;
-  bit                 ok;
+  longint         pin_fine;
+  longint         safe_fine;
+  int             gates_high;
+  logic    [ 5:0] phase_bit;
+  logic    [ 5:0] others;
+  logic    [31:0] data;
+  status_t        status;
+  bit             ok;
   case_begin("audit_ocp_every_phase");
   for (int k = 0; k < 6; k++) begin
     phase_bit = 6'(1) << k;
@@ -456,8 +465,8 @@ task automatic audit_ocp_every_phase();
     check_eq(status.active, others, "STATUS.ACTIVE");
     check_eq(status.pgood, 0, "STATUS.PGOOD while the phase-off holds");
     check_eq(pgood, 0, "pgood_o while the phase-off holds");
-    check(status.state == SeqRegulate, $sformatf("state %s after a phase-off, expected SeqRegulate",
-                                                 status.state.name()));
+    check(status.state == SeqRegulate, $sformatf(
+          "state %s after a phase-off, expected SeqRegulate", status.state.name()));
     if (safe_fine >= 0) check_held(phase_bit, safe_fine, $sformatf("phase-off of phase %0d", k));
     wait_pulses(others, 3, 20 * ClocksPerUs, ok);
     check(ok, "phases without a kill stopped switching");
@@ -467,17 +476,17 @@ endtask
 
 // Everything that a hiccup shows at the pins and registers, from the trip to the restart
 task automatic audit_hiccup_readback();
-  longint             pin_fine;
-  longint             safe_fine;
-  longint             limit;
-  longint             trip;
-  longint             last_start;
-  int                 gates_high;
-  int                 hiccup_time;
-  int                 counted;
-  logic        [31:0] data;
-  status_t            status;
-  bit                 ok;
+  longint         pin_fine;
+  longint         safe_fine;
+  longint         limit;
+  longint         trip;
+  longint         last_start;
+  int             gates_high;
+  int             hiccup_time;
+  int             counted;
+  logic    [31:0] data;
+  status_t        status;
+  bit             ok;
   case_begin("audit_hiccup_readback");
   hiccup_time = int'(flt_hiccup_word[15:0]);
   fault_start();
@@ -514,8 +523,8 @@ task automatic audit_hiccup_readback();
   check_eq(status.pgood, 0, "STATUS.PGOOD in the hiccup wait");
   check_eq(pgood, 0, "pgood_o in the hiccup wait");
   check_eq(status.allowed, 6'h3F, "STATUS.ALLOWED in the hiccup wait");
-  check(status.state == SeqHiccupWait, $sformatf("state %s, expected SeqHiccupWait",
-                                                 status.state.name()));
+  check(status.state == SeqHiccupWait, $sformatf(
+        "state %s, expected SeqHiccupWait", status.state.name()));
   if (safe_fine >= 0) check_held(6'h3F, safe_fine, "hiccup wait");
 
   // The wait ends one clock after the hiccup_time-th master start after the trip clock
@@ -528,13 +537,14 @@ task automatic audit_hiccup_readback();
   last_start = -1;
   counted = 0;
   foreach (audit_starts[i])
-  if (audit_starts[i] > trip && counted < hiccup_time) begin
-    counted++;
-    last_start = audit_starts[i];
-  end
-  $display("  trip clock %0d, fault_o rose in clock %0d and fell in clock %0d, master start %0d of the wait in clock %0d",
-           trip, audit_fault_rises.size() > 0 ? audit_fault_rises[0] : -1,
-           audit_fault_falls.size() > 0 ? audit_fault_falls[0] : -1, counted, last_start);
+    if (audit_starts[i] > trip && counted < hiccup_time) begin
+      counted++;
+      last_start = audit_starts[i];
+    end
+  $display(
+      "  trip clock %0d, fault_o rose in clock %0d and fell in clock %0d, master start %0d of the wait in clock %0d",
+      trip, audit_fault_rises.size() > 0 ? audit_fault_rises[0] : -1,
+      audit_fault_falls.size() > 0 ? audit_fault_falls[0] : -1, counted, last_start);
   check_eq(audit_fault_rises.size(), 1, "rises of fault_o");
   check_eq(audit_fault_falls.size(), 1, "falls of fault_o");
   if (audit_fault_rises.size() > 0)
@@ -658,11 +668,11 @@ task automatic audit_soft_start_fault(string name, bit sample);
   status_read(status);
   $display("  20 us after a step to %.0f A in soft start: state %s, Vout %.4f V, %0d events",
            XientLoadHigh, status.state.name(), vout_volts, fault_events.size());
-  check(status.state == SeqSoftStart, $sformatf("state %s at the injection, expected SeqSoftStart",
-                                                status.state.name()));
+  check(status.state == SeqSoftStart, $sformatf(
+        "state %s at the injection, expected SeqSoftStart", status.state.name()));
   check_eq(fault_events.size(), 0, "fault events before the injection");
   fault_baseline();
-  source = sample ? FaultOv : FaultOvpFast;
+  source  = sample ? FaultOv : FaultOvpFast;
   applied = applied_response(source, response_table[source], 0, int'(flt_hiccup_word[19:16]));
   check(applied inside {RespHiccup, RespLatch}, "reset response of the source does not kill");
 
@@ -687,8 +697,8 @@ task automatic audit_soft_start_fault(string name, bit sample);
     join_none
   end
   safe_wait(6'h3F, reference_fine, 64, safe_fine, gates_high);
-  safe_report($sformatf("%s after a step in soft start", source.name()), reference_fine,
-              safe_fine, gates_high, 0, 1'b1);
+  safe_report($sformatf("%s after a step in soft start", source.name()), reference_fine, safe_fine,
+              gates_high, 0, 1'b1);
   check(gates_high > 0, "no gate was on to be turned off");
 
   // Event, log, interrupt, fault_o and status
@@ -705,11 +715,11 @@ task automatic audit_soft_start_fault(string name, bit sample);
   check_eq(fault, 1, "fault_o");
   check_eq(pgood, 0, "pgood_o after the trip");
   if (applied == RespLatch)
-    check(status.state == SeqLatched, $sformatf("state %s, expected SeqLatched",
-                                                status.state.name()));
+    check(status.state == SeqLatched, $sformatf("state %s, expected SeqLatched", status.state.name()
+          ));
   else
-    check(status.state == SeqHiccupWait, $sformatf("state %s, expected SeqHiccupWait",
-                                                   status.state.name()));
+    check(status.state == SeqHiccupWait, $sformatf(
+          "state %s, expected SeqHiccupWait", status.state.name()));
   clocks(20 * ClocksPerUs);
   if (safe_fine >= 0) check_held(6'h3F, safe_fine, "20 us after the trip");
   xient_pgood_watch = 1'b0;
@@ -727,14 +737,14 @@ endtask
 // Fast overvoltage pin 1 us into the third of three load steps 10 us apart, faster than the
 // output recovers
 task automatic audit_repeat_pin();
-  bit                 ok;
-  longint             pin_fine;
-  longint             safe_fine;
-  longint             limit;
-  longint             first_step;
-  int                 gates_high;
-  logic        [31:0] data;
-  status_t            status;
+  bit             ok;
+  longint         pin_fine;
+  longint         safe_fine;
+  longint         limit;
+  longint         first_step;
+  int             gates_high;
+  logic    [31:0] data;
+  status_t        status;
   case_begin("audit_repeat_pin");
   xient_start_up(48.0, ok);
   if (ok) begin
@@ -752,8 +762,11 @@ task automatic audit_repeat_pin();
              xient_active_q ? "active" : "idle", fault_events.size());
     foreach (xient_entries[i])
     if (xient_entries[i] >= first_step)
-      $display("    entry in clock %0d, %0d clocks after the first step", xient_entries[i],
-               xient_entries[i] - first_step);
+      $display(
+          "    entry in clock %0d, %0d clocks after the first step",
+          xient_entries[i],
+          xient_entries[i] - first_step
+      );
     check_eq(fault_events.size(), 0, "fault events before the pin");
 
     // Pin and safe state
@@ -776,8 +789,8 @@ task automatic audit_repeat_pin();
     check_eq(fault, 1, "fault_o latched");
     check_eq(status.fault, 1, "STATUS.FAULT latched");
     check_eq(pgood, 0, "pgood_o after the trip");
-    check(status.state == SeqLatched, $sformatf("state %s, expected SeqLatched",
-                                                status.state.name()));
+    check(status.state == SeqLatched, $sformatf("state %s, expected SeqLatched", status.state.name()
+          ));
     tb_plant_load(0.0, 0.0);
     clocks(20 * ClocksPerUs);
     if (safe_fine >= 0) check_held(6'h3F, safe_fine, "latch after 20 us");
@@ -789,17 +802,17 @@ endtask
 // A per-phase source with the phase-off response, on every phase in turn, injected as the
 // fault table does it
 task automatic audit_every_phase(string name, fault_code_e code);
-  fault_row_t         row;
-  longint             reference_fine;
-  longint             safe_fine;
-  longint             limit;
-  int                 gates_high;
-  bit                 budget;
-  logic        [ 5:0] phase_bit;
-  logic        [ 5:0] others;
-  logic        [31:0] data;
-  status_t            status;
-  bit                 ok;
+  fault_row_t        row;
+  longint            reference_fine;
+  longint            safe_fine;
+  longint            limit;
+  int                gates_high;
+  bit                budget;
+  logic       [ 5:0] phase_bit;
+  logic       [ 5:0] others;
+  logic       [31:0] data;
+  status_t           status;
+  bit                ok;
   case_begin(name);
   for (int k = 0; k < 6; k++) begin
     phase_bit = 6'(1) << k;
@@ -818,8 +831,8 @@ task automatic audit_every_phase(string name, fault_code_e code);
     limit = cycle + trip_window(code);
     while (fault_events.size() == 0 && cycle < limit) clocks(1);
     safe_wait(phase_bit, reference_fine, trip_window(code), safe_fine, gates_high);
-    safe_report($sformatf("phase %0d from the injection", k), reference_fine, safe_fine,
-                gates_high, 0, 1'b0);
+    safe_report($sformatf("phase %0d from the injection", k), reference_fine, safe_fine, gates_high,
+                0, 1'b0);
     if (code == FaultAdcIph) iph_drop(k, 0);
 
     // Read back after 100 us
