@@ -36,6 +36,7 @@ Port                  Dir  Type or width       Description
                                                ``vin_jump``, ``bank0`` and ``bank1``, but not
                                                ``vref``)
 ``vref_i``            in   ``ref_t``           Reference, Vout codes with 8 fraction bits
+``follow_i``          in   1                   Feeds reference moves forward into u
 ``duty_min_i``        in   ``duty_t``          Lower duty clamp (``cfg.dpwm.duty_min``)
 ``duty_max_i``        in   ``duty_t``          Upper duty clamp (``cfg.dpwm.duty_max``)
 ``vin_low_i``         in   ``aux_code_t``      Input undervoltage threshold
@@ -56,8 +57,8 @@ Port                  Dir  Type or width       Description
 ``bank_o``            out  1                   Active coefficient bank
 ====================  ===  ==================  ====================================================
 
-``qd_top`` connects ``vref_i`` to the reference of the sequencer and ``scaled_duty_o`` to
-``qd_dpwm``. The users that watch the loop (the stuck-span rule of ``qd_sample``, ``qd_seq`` and
+``qd_top`` connects ``vref_i`` and ``follow_i`` to the reference and the follow flag of the
+sequencer and ``scaled_duty_o`` to ``qd_dpwm``. The users that watch the loop (the stuck-span rule of ``qd_sample``, ``qd_seq`` and
 the handback of ``qd_transient``) take ``duty_o``, because u does not move with Vin.
 Every output is driven from a register. ``vin_gain_o`` is 65536 in reset and every other output
 is 0. The duty and tag of ``duty_o`` and ``scaled_duty_o`` hold their last values between valid
@@ -128,13 +129,16 @@ anti-windup. Note that ``y`` and ``U`` are clamped separately, so ``a`` just abo
 ``u_max * 2^20`` gives ``u = u_max`` from the rounding and ``U = u_max * 2^16`` from the
 clamp. With ``u_min <= u_max`` the whole part of ``U`` is always ``u`` or ``u - 1``.
 
-When the history shifts, the two values that move down are clamped to the same ``u_min`` and
-``u_max``, upper limit first::
+When the history shifts, every value is moved by the reference step ``F`` of the sample (0
+unless the reference is fed forward, see Reference feed-forward) and clamped to the same ``u_min``
+and ``u_max``, upper limit first::
 
-    U3 = clamp(U2),  U2 = clamp(U1),  U1 = U
+    U3 = clamp(U2 + F),  U2 = clamp(U1 + F),  U1 = clamp(U + F)
     clamp(V) = u_max * 2^16  if V > u_max * 2^16
                u_min * 2^16  else if V < u_min * 2^16
                V             otherwise
+
+With ``F = 0`` and ``u_min <= u_max``, ``U`` already lies within the limits, so ``U1 = U``.
 
 The output history therefore holds only values within the limits of the newest sample, which is
 what the stage could apply. This matters when Vin falls and ``u_max`` drops in one sample. Older
@@ -463,10 +467,11 @@ c - 31 to c - 1 (``MinSampleSpacing`` is 32). A sample that is not accepted is d
 no output and changes nothing, and an assertion flags it. The grid of ``qd_sample`` never comes
 closer than 55 clocks, so no sample is dropped in operation.
 
-``sample_i.code`` and b0 of the active bank are sampled in clock c, and ``vref_i`` in clock
-c - 1. The reference is taken one clock early because it enters the part of the error that is
+``sample_i.code`` and b0 of the active bank are sampled in clock c, and ``vref_i`` and
+``follow_i`` in clock c - 1. The reference is taken one clock early because it enters the part of the error that is
 formed before the sample arrives. This holds also when clock c - 1 is in reset, so a sample in
-the first clock after reset uses the reference of the last clock of reset. ``u_min`` and
+the first clock after reset uses the reference of the last clock of reset, with a follow flag of
+0. ``u_min`` and
 ``u_max`` are read in clock c + 5. ``duty_o.valid`` is high in clock c + 7 (``ControlLatency``)
 and ``scaled_duty_o.valid`` in clock c + 10 (``CompLatency``). Both carry the tag of the
 sample.
@@ -509,8 +514,9 @@ the first of these rules that applies.
 2. With a swap due, the unit rewrites the state with ``D = u`` and ``e_r = e`` of this sample,
    so the filter continues from its last output, and sets the hold from the sample.
 3. With ``freeze_i`` low, the histories shift (``E3 = E2``, ``E2 = E1``, ``E1 = e``, and
-   likewise the output history with the history value ``U`` of this sample and the clamp of
-   Arithmetic), the hold is set from the sample, and ``H`` is recomputed.
+   likewise the output history with the history value ``U`` of this sample, moved by the
+   reference step and clamped as in Arithmetic), the hold is set from the sample, and ``H`` is
+   recomputed.
 4. With ``freeze_i`` high, nothing changes.
 
 A held swap stays due and is applied at the first commit at which ``hold_swap_i`` and
@@ -546,6 +552,44 @@ Both hold at every error when ``|b0 + b1 + b2 + b3|`` is at most ``2^19`` and
 meet with a wide margin. A bank that violates the integrator condition is still rewritten by the
 same formulas, but that output then differs from ``D``. The coefficient script must produce
 banks that meet it.
+
+Reference feed-forward
+----------------------
+
+u is the duty at the nominal input, so a move of the output voltage by one Vout code needs a
+move of u by ``65536 * 4 mV / 48 V``, about 5.46 LSB, at every input voltage. While ``follow_i``
+is high, every move of the reference is added to the output history, so it reaches u at once and
+the integrator does not have to build it up. This matters for the banks in use, whose zeros nearly
+cancel the integrator and leave a slow tail after every reference move, and for a fast soft stop,
+in which the error saturates and u falls only at the rate of the integral path. The sequencer
+raises ``follow_i`` in regulation and soft stop.
+
+The reference of a sample is taken into u as::
+
+    R(vref) = floor(vref * 22370 / 2^4)
+
+22370 is ``round(2^26 / 3000)`` (``VinNominalRecip`` of ``qd_pkg``), the same reciprocal of the
+nominal Vin code that gives the preload duty of the sequencer, so ``R`` is the duty of the
+reference at the nominal input with the 16 fraction bits of the output history. The unit keeps
+the value ``Rc`` and the follow flag of the last committed sample. Each sample takes ``vref_i``
+and ``follow_i`` of clock c - 1, as the error does, and its step is::
+
+    F = R(vref) - Rc   if follow_i of this sample and of the last committed sample are both 1
+        0              otherwise
+
+At a commit under rule 3 every output history value is moved by ``F`` and clamped (see
+Arithmetic), and ``H`` is recomputed from the moved history as usual, so the state stays exactly
+the one that the formulas give. At every commit, under any rule, ``Rc`` takes ``R(vref)`` and
+the flag takes ``follow_i`` of the sample. A step is therefore dropped by a preload, a swap or a
+frozen commit, which start the filter afresh or hold it, and the first sample after the flag
+rises only takes the reference. Reset clears the flag. Because the steps telescope, a series of
+moves from vref A to vref B adds ``R(B) - R(A)`` to u in total, unless a clamp cuts it.
+
+With the integrator pole, a move of all three history values by ``F`` moves the next output by
+``F / 2^16`` at a constant error, and every output after it by the same amount. For example, a
+move from 768000 to 768100 gives ``F = 1073899812 - 1073760000 = 139812``, 2.13 LSB, so a flat
+state at 20000 gives 19998 at the sample after the move back down (case ``follow`` of
+``make run-comp_s1``). A sample whose error still changes adds the usual b products on top.
 
 Freeze
 ------
@@ -670,7 +714,7 @@ Reset
 -----
 
 Reset clears the histories, ``H``, ``bank``, the hold and ``P``, any pending preload, the sample
-spacing and the error window. The first sample after reset is therefore accepted, fills the window, and gives
+spacing, the error window, and ``Rc`` with its follow flag. The first sample after reset is therefore accepted, fills the window, and gives
 ``sat_40(b0 * e)`` rounded and clamped, with ``W`` equal to 12 times its code. The reset of the
 feed-forward is given in Input feed-forward. K and G start at exactly 1, so until the first good
 Vin sample the duty word equals u.
@@ -712,6 +756,13 @@ band picks the first sum when it is above zero, the second when it is below zero
 otherwise, and the saturation follows. The preload error passes the same band in the run
 sequencer, with a 19-bit adder on each side, as it is loaded for a run. ``V`` and ``F`` are settled from clock a + 3 after a sample accepted in
 clock a, long before the next sample can be accepted.
+
+The reference feed-forward (``qd_comp_follow``) multiplies the reference of each sample by the
+constant in its own two-stage ``qd_mul_2s`` and registers ``F`` in clock c + 4. The three moved
+history values are added in every clock and registered, so at the commit in clock c + 7 they are
+only compared with the limits and selected, as the clamp alone was before. The values that they
+are formed from hold from clock c + 6 until the commit, because no run writes the histories
+between a sample's accept and its commit.
 
 The run sequencer accumulates its terms in 44 bits with the carry registered between two 22-bit
 halves, one term per clock, and saturates once at the end. A fraction product is shifted right
@@ -762,6 +813,7 @@ Assertion                   Property
                             limits, when ``u_min <= u_max``
 ``CompHistoryAllClamp_A``   After a shift, all three output history values lie within the
                             limits of the sample when ``u_min <= u_max``
+``CompFollowQuiet_A``       The reference step is 0 for a sample with ``follow_i`` low
 ``CompMulShare_A``          The sample path and the run sequencer never load the multiplier in
                             the same clock
 ``CompRunQuiet_A``          No run is active while a sample is in flight

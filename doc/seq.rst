@@ -49,8 +49,8 @@ Port                   Dir  Type or width         Description
 ``armed_i``            in   ``phase_mask_t``      Armed channels from ``qd_dpwm``
 ``duty_i``             in   ``duty_word_t``       Control value u of ``qd_comp`` (``duty_o``)
 ``transient_i``        in   1                     ``qd_transient`` owns the gates
-``ctrl_o``             out  ``seq_ctrl_t``        State, run, reference, rearm, soft start, regulate
-                                                  and power good
+``ctrl_o``             out  ``seq_ctrl_t``        State, run, reference, rearm, soft start, regulate,
+                                                  power good and follow
 ``diode_emulation_o``  out  ``phase_mask_t``      Channels held in diode emulation by the sequencer
 ``preload_o``          out  ``preload_t``         Compensator preload, one clock per request
 =====================  ===  ====================  ======================================================
@@ -65,6 +65,7 @@ Output                  Use in ``qd_top``
 ``ctrl_o.run``          ``gate_ctrl.kill`` is the fault kill ORed with ``~run`` on every phase, and
                         ``qd_comp`` ``freeze_i`` is ``~run``
 ``ctrl_o.vref``         ``qd_comp`` ``vref_i`` and ``qd_transient``
+``ctrl_o.follow``       ``qd_comp`` ``follow_i``
 ``ctrl_o.rearm``        ``gate_ctrl.rearm``
 ``diode_emulation_o``   ORed into ``gate_ctrl.diode_emulation``
 ``ctrl_o.regulate``     Enables ``qd_transient``, phase add and shed, ``qd_matrix`` and ``qd_offset``
@@ -195,9 +196,15 @@ cases level keeps its value, except in the prebias measurement and the clearing 
 earlier clock of the run states, so the ramp never runs ahead of channels that are still waiting
 for their first duty.
 
-Without tracking, vref follows level in small slews, one at each clean sample. The slew of a
-rise is ``sigma(S)`` and the slew of a fall is ``sigma(P)`` in ``SeqSoftStop`` and ``sigma(S)``
-otherwise, with::
+vref follows its target T in small slews, one at each clean sample. T is a register loaded in
+every clock with level, limited by the tracking code while tracking is active::
+
+    T(t) = min(level(t - 1), 256 * track_code)   if tracking is active in clock t - 2
+           level(t - 1)                          otherwise
+
+Tracking is active in a clock when ``SEQ_MARGIN.TRACK_EN`` is 1 and ``track_valid_i`` is 1, both
+sampled in that clock together with ``track_code_i``. The slew of a rise is ``sigma(S)`` and the
+slew of a fall is ``sigma(P)`` in ``SeqSoftStop`` and ``sigma(S)`` otherwise, with::
 
     sigma(s) = floor(s / 16) + floor(s / 64) + floor(s / 128) + 1
 
@@ -206,8 +213,8 @@ samples of a master period move vref by at least one ramp step, so vref stays le
 behind level. In a clock t with ``vout_i.valid`` high and
 the state in clock t ``SeqSoftStart``, ``SeqRegulate`` or ``SeqSoftStop``::
 
-    vref(t + 1) = min(vref(t) + sigma, level(t))   if vref(t) < level(t)
-                  max(vref(t) - sigma, level(t))   if vref(t) > level(t)
+    vref(t + 1) = min(vref(t) + sigma, T(t))   if vref(t) < T(t)
+                  max(vref(t) - sigma, T(t))   if vref(t) > T(t)
 
 The slew of clock t is computed from S and P of clocks t - 2 and t - 3. A valid in the clock right
 after any change of vref is skipped, and the next sample makes up for it. A whole ramp step at the
@@ -216,22 +223,23 @@ update point takes that sample would get the extra on-time in every period of th
 of 3840 (24 V/ms) that kick is about 2,700 duty LSB, enough to drive one phase of a soft start
 from 3 V at 5 A into the overcurrent limit while the others carry about 3 A.
 
-With tracking active, vref is updated once per master period instead. In the clock m + 1 after
-each master period start m, while the state in clock m + 1 is ``SeqSoftStart``, ``SeqRegulate``
-or ``SeqSoftStop``::
-
-    vref(m + 2) = min(level(m + 1), toward(vref(m + 1), 256 * track_code, S))
-
-Tracking is active when ``SEQ_MARGIN.TRACK_EN`` is 1 and ``track_valid_i`` is 1, both sampled in
-clock m together with ``track_code_i``. S is that of clock m. vref is then the lower of the ramped
-target and the tracking code, and it follows the tracking code up and down by at most S per master
-period, so a step of the tracking code is ramped like a margin step. Without this limit, a step
-would kick the duty by b0 times the step (about 1,800 for a step of 10 codes with the
-coefficients of the top-level testbench), far more than the reset span of 256 of the Vout span
+vref is therefore the lower of the ramped target and the tracking code, and it follows a step of
+the tracking code, up or down, at about S per master period, like a margin step. Without this
+limit, a step would kick the duty by b0 times the step (about 1,800 for a step of 10 codes with
+the coefficients of the top-level testbench), far more than the reset span of 256 of the Vout span
 rule of ``qd_sample``, so an unchanged code under a step outside its band would come close to
-being taken for a stuck converter, held off only by the rule's hold count.
-When ``track_valid_i`` drops or ``TRACK_EN`` is cleared, vref does not step to level. It slews
-toward level by ``sigma(S)`` per clean sample, about the soft-start rate, and joins level again.
+being taken for a stuck converter, held off only by the rule's hold count. When
+``track_valid_i`` drops or ``TRACK_EN`` is cleared, vref slews back to level in the same way.
+
+Reference feed-forward
+~~~~~~~~~~~~~~~~~~~~~~
+
+``ctrl_o.follow`` is high exactly in ``SeqRegulate`` and ``SeqSoftStop``, loaded like ``run``
+from the next state. While it is high, ``qd_comp`` adds every move of vref to u at the duty of
+the nominal input (see the compensator document, section Reference feed-forward), so a margin
+step, a tracking move or the soft-stop ramp moves the duty at once and the loop corrects only
+what the feed-forward misses. In ``SeqSoftStart`` the converter runs in diode emulation, where the
+output does not follow the duty of continuous conduction, so the ramp is left to the loop there.
 
 Margining and target changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -561,13 +569,16 @@ Enable toggles during ``SeqHiccupWait``                    No effect until the w
 Hiccup request in ``SeqOff``                               Ignored, and ``SeqOff`` holds while it
                                                            lasts
 Master period start in the first clock of soft start       level holds until a channel is armed
-Master period start with ``transient_i`` in regulation     level holds, vref still takes tracking
+Master period start with ``transient_i`` in regulation     level holds, vref still slews toward
+                                                           the tracking code
 ``duty_i.valid`` in the preload clock                      Not counted
 Commit of ``CMP_VREF`` or ``MARGIN`` in soft start         The ramp heads for the new goal, and
                                                            the ramp is done when level reaches it.
                                                            A handover under way goes on
-``track_valid_i`` falls                                    vref rises to level at S per period
-Tracking code steps                                        vref follows at S per period
+``track_valid_i`` falls                                    vref rises to level by ``sigma(S)`` per
+                                                           clean sample
+Tracking code steps                                        vref follows by ``sigma(S)`` per clean
+                                                           sample
 Sample outside the window and a master period start        The count is 0
 =========================================================  ========================================
 
@@ -580,6 +591,7 @@ Assertion                      Property
 ``SeqStateLegal_A``            The state is one of the seven codes
 ``SeqRunStates_A``             ``run`` is high exactly in soft start, regulate and soft stop
 ``SeqDecode_A``                ``soft_start`` and ``regulate`` are high exactly in their states
+``SeqFollowStates_A``          ``follow`` is high exactly in ``SeqRegulate`` and ``SeqSoftStop``
 ``SeqPgoodRegulate_A``         ``pgood`` is high only in ``SeqRegulate``
 ``SeqRearmOnce_A``             ``rearm`` is high only in the first clock of soft start after
                                prebias
@@ -600,13 +612,16 @@ Assertion                      Property
 ``SeqReleaseAfterStart_A``     No channel leaves its hold before the release starts
 ``SeqLevelStep_A``             level changes only at a master period start, in prebias, or when
                                it is cleared
-``SeqVrefStep_A``              vref changes only in the clock after a master period start, in
-                               prebias, or when it is cleared
+``SeqVrefStep_A``              vref changes only in the clock after a clean sample, in prebias,
+                               or when it is cleared
+``SeqVrefSlewUp_A``            A slew toward a higher target neither falls nor passes it
+``SeqVrefSlewDown_A``          A slew toward a lower target neither rises nor passes it
 ``SeqLevelNoOvershoot_A``      A ramp step toward goal never passes it, from below
 ``SeqLevelNoUndershoot_A``     The same from above
 ``SeqLevelStepUp_A``           level never rises by more than S in one clock, apart from the
                                prebias load
-``SeqVrefStepUp_A``            vref never rises by more than S at a master period update
+``SeqVrefStepUp_A``            vref never rises by more than ``sigma(S)`` in one clock, apart from
+                               the prebias load
 ``SeqWordsBound_A``            The preload word count never exceeds ``PreloadWords``
 ``SeqFillBound_A``             The fill count of the window never exceeds ``FillSamples``
 ``SeqSumOrder_A``              W12 is never above W16

@@ -40,6 +40,7 @@ rtl/offset/qd_offset_store.sv
 rtl/offset/qd_offset.sv
 rtl/comp/qd_comp_window.sv
 rtl/comp/qd_comp_acc.sv
+rtl/comp/qd_comp_follow.sv
 rtl/comp/qd_comp_run.sv
 rtl/comp/qd_comp_out.sv
 rtl/comp/qd_comp_vin.sv

@@ -166,6 +166,10 @@ void qd_comp_shift(qd_comp_core_t *core, const int64_t coef[6], int64_t error, i
   core->sum = qd_comp_precompute(core, coef);
 }
 
+int64_t qd_comp_follow_ref(int64_t vref) {
+  return floor_shift(vref * QD_COMP_FOLLOW_RECIP, QD_COMP_FOLLOW_SHIFT);
+}
+
 /* ------------------------------------------------------------------------ */
 /* Input feed-forward                                                        */
 /* ------------------------------------------------------------------------ */
@@ -416,6 +420,7 @@ static void step_run(qd_comp_t *comp, long long clock) {
 void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
   long long clock = comp->clock;
   int64_t vref;
+  int follow;
   int accept;
 
   comp->out.valid = 0;
@@ -425,7 +430,9 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
   /* the reference of the clock before; the caller does not step the model in reset, so the
      first clock after reset stands in for the last clock of reset */
   vref = comp->have_vref ? comp->vref_previous : in->vref;
+  follow = comp->have_vref ? comp->follow_previous : 0;
   comp->vref_previous = in->vref;
+  comp->follow_previous = in->follow;
   comp->have_vref = 1;
 
   /* accept a sample */
@@ -457,6 +464,8 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
         &comp->core, qd_comp_accumulate(&comp->core, b0, comp->flight_error), comp->flight_error);
     comp->flight_y = floor_shift(comp->flight_acc + (1LL << (FRACTION - 1)), FRACTION);
     comp->flight_tag = in->tag;
+    comp->flight_fed = qd_comp_follow_ref(vref);
+    comp->flight_follow = follow;
     comp->flight_preload = comp->preload_applied;
     comp->preload_applied = 0;
   }
@@ -525,6 +534,7 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
   /* commit in clock c + 7 */
   if (comp->in_flight && clock == comp->flight_clock + QD_COMP_LATENCY) {
     int swap = in->bank_sel != comp->core.bank && !in->hold_swap && !in->freeze;
+    int64_t step = comp->flight_follow && comp->fed_valid ? comp->flight_fed - comp->fed : 0;
 
     if (swap) comp->core.bank = in->bank_sel & 1;
 
@@ -543,12 +553,18 @@ void qd_comp_clock(qd_comp_t *comp, const qd_comp_in_t *in) {
       comp->core.error[2] = comp->core.error[1];
       comp->core.error[1] = comp->core.error[0];
       comp->core.error[0] = comp->flight_error;
-      comp->core.output[2] = qd_comp_history_clamp(comp->core.output[1], comp->flight_u_min,
-                                                   comp->flight_u_max);
-      comp->core.output[1] = qd_comp_history_clamp(comp->core.output[0], comp->flight_u_min,
-                                                   comp->flight_u_max);
-      comp->core.output[0] = comp->flight_history;
+      /* move every history value by the reference step, then clamp it */
+      comp->core.output[2] = qd_comp_history_clamp(comp->core.output[1] + step,
+                                                   comp->flight_u_min, comp->flight_u_max);
+      comp->core.output[1] = qd_comp_history_clamp(comp->core.output[0] + step,
+                                                   comp->flight_u_min, comp->flight_u_max);
+      comp->core.output[0] = qd_comp_history_clamp(comp->flight_history + step,
+                                                   comp->flight_u_min, comp->flight_u_max);
     }
+
+    /* every commit takes the reference of its sample */
+    comp->fed = comp->flight_fed;
+    comp->fed_valid = comp->flight_follow;
     comp->in_flight = 0;
   }
 
@@ -627,6 +643,10 @@ long long qd_dpi_comp_feed_math(int function, long long a, long long b) {
     case 7: return qd_comp_u_limit_max(a, b);
     default: return -1;
   }
+}
+
+void qd_dpi_comp_follow(int instance, int follow) {
+  comp_feed_in[instance_index(instance)].follow = follow;
 }
 
 long long qd_dpi_comp_clock(int instance, int sample_valid, int code, int tag, int vref,

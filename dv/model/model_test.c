@@ -1018,6 +1018,11 @@ static void test_comp(void) {
   /* 256 * 36012 = 9219072, -1860 / 8 = -232.5 */
   CHECK_EQ("window error rounds down negative", qd_comp_window_error(768101, 36012), -233);
 
+  /* reference in u: 768000 * 22370 / 16 is exact, 768100 * 22370 / 16 = 1073899812.5 */
+  CHECK_EQ("reference in u", qd_comp_follow_ref(768000), 1073760000);
+  CHECK_EQ("reference in u rounds down", qd_comp_follow_ref(768100), 1073899812);
+  CHECK_EQ("reference in u at the top", qd_comp_follow_ref((1 << 20) - 1), 1466038921);
+
   /* dead band of half a code: 192 and less give 0, the rest loses 192 */
   CHECK_EQ("dead band edge", qd_comp_dead_band(192), 0);
   CHECK_EQ("dead band negative edge", qd_comp_dead_band(-192), 0);

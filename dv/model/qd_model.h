@@ -390,6 +390,9 @@ typedef struct {
 #define QD_COMP_HOLD_HIGH 1
 #define QD_COMP_HOLD_LOW 2
 #define QD_COMP_HOLD_MARGIN 256
+/* Reference feed-forward: 22370 / 2^20 duty LSB per reference LSB, kept with 16 fraction bits */
+#define QD_COMP_FOLLOW_RECIP 22370
+#define QD_COMP_FOLLOW_SHIFT 4
 
 /* Filter state: histories (newest first), precomputed sum, active bank, and the limit hold with
    its held value of u; the output history holds duties with 16 fraction bits */
@@ -432,6 +435,8 @@ int64_t qd_comp_precompute(const qd_comp_core_t *core, const int64_t coef[6]);
 void qd_comp_rewrite(qd_comp_core_t *core, const int64_t b[4], const int64_t coef[6],
                      int64_t duty, int64_t error);
 void qd_comp_shift(qd_comp_core_t *core, const int64_t coef[6], int64_t error, int64_t output);
+/* A reference in u with 16 fraction bits, floor(vref * 22370 / 2^4) */
+int64_t qd_comp_follow_ref(int64_t vref);
 
 /* Feed-forward arithmetic: table entry i, ratio K and gain G of a Vin code in use, limit of u
    from a duty limit, and the duty word of u */
@@ -469,6 +474,7 @@ typedef struct {
   int vin_jump;
   int pin;
   int pin_duty;
+  int follow;
 } qd_comp_in_t;
 
 /* Registered outputs of one clock: u on duty, the duty word on scaled_duty */
@@ -529,6 +535,11 @@ typedef struct {
   qd_comp_window_t window;
   int have_vref;
   int64_t vref_previous;
+  int follow_previous;
+
+  /* reference of the last commit in u, 16 fraction bits, and whether that sample followed */
+  int64_t fed;
+  int fed_valid;
 
   int have_accept;
   long long last_accept;
@@ -543,6 +554,8 @@ typedef struct {
   int flight_hold;
   int flight_tag;
   int flight_preload;
+  int64_t flight_fed;
+  int flight_follow;
 
   int pending;
   int64_t pending_duty;
@@ -988,6 +1001,8 @@ void qd_dpi_comp_coef(int instance, int bank, int index, int value);
 /* Feed-forward inputs of the next qd_dpi_comp_clock call; they hold until set again */
 void qd_dpi_comp_vin(int instance, int aux_valid, int aux_chan, int aux_code, int aux_tainted,
                      int vin_hold, int vin_low, int vin_jump, int pin, int pin_duty);
+/* Reference feed-forward input of the next qd_dpi_comp_clock call; it holds until set again */
+void qd_dpi_comp_follow(int instance, int follow);
 /* Returns valid | preload << 1 | bank << 2 | tag << 8 | duty << 16 for the next clock */
 long long qd_dpi_comp_clock(int instance, int sample_valid, int code, int tag, int vref,
                             int preload_valid, int preload_duty, int preload_error,

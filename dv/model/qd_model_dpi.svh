@@ -118,6 +118,10 @@ import "DPI-C" function void qd_dpi_comp_vin(
   input int pin,
   input int pin_duty
 );
+import "DPI-C" function void qd_dpi_comp_follow(
+  input int unit_index,
+  input int follow
+);
 import "DPI-C" function int qd_dpi_comp_out(
   input int unit_index,
   input int field

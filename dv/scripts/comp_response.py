@@ -525,6 +525,9 @@ class VinFilter:
 # Distance of u from a limit within which a sample keeps the limit hold
 HOLD_MARGIN = 256
 
+# Reference feed-forward, duty LSB of u per reference LSB (1/256 Vout code)
+FOLLOW_GAIN = 22370 / (1 << 20)
+
 
 class FloatCompensator:
     """The compensator of doc/comp.rst with the filter in floating point.
@@ -566,10 +569,11 @@ class FloatCompensator:
             u = float(duty_min)
         return u, err
 
-    def shift(self, u, err, u_min, u_max):
-        """Shift the histories. The older outputs are clamped to the limits of the new one, as
-        the output history holds only values within the present limits of u. A sample within
-        HOLD_MARGIN of a limit leaves the state holding its u, except at a lower limit of 0."""
+    def shift(self, u, err, u_min, u_max, step=0.0):
+        """Shift the histories, every output moved by the reference step of the sample. The
+        outputs are clamped to the limits of the new one, as the output history holds only values
+        within the present limits of u. A sample within HOLD_MARGIN of a limit leaves the state
+        holding its u, except at a lower limit of 0."""
         if u + HOLD_MARGIN >= u_max:
             self.hold = 'high'
         elif u_min > 0 and u <= u_min + HOLD_MARGIN:
@@ -577,10 +581,10 @@ class FloatCompensator:
         else:
             self.hold = 'none'
         self.hold_duty = u
-        older = [u_max if value > u_max else u_min if value < u_min else value
-                 for value in self.u_hist[:2]]
+        moved = [value + step for value in [u] + self.u_hist[:2]]
         self.e_hist = [err] + self.e_hist[:2]
-        self.u_hist = [u] + older
+        self.u_hist = [u_max if value > u_max else u_min if value < u_min else value
+                       for value in moved]
 
     def rewrite(self, duty, error):
         """Preload to duty at a window error: the next output at that error is the duty."""
@@ -628,9 +632,10 @@ def read_record(path):
                 elif field[0] == 'reset':
                     events.append((int(field[1]), 0, 'reset', ()))
                 elif field[0] == 'sample':
-                    clock, tag, code, vref, freeze, dmin, dmax, duty, other = (int(v) for v in field[1:10])
+                    clock, tag, code, vref, freeze, dmin, dmax, duty, other, follow = (
+                        int(v) for v in field[1:11])
                     events.append((clock - COMP_LATENCY, 2, 'sample',
-                                   (clock, tag, code, vref, freeze, dmin, dmax, duty, other)))
+                                   (clock, tag, code, vref, freeze, dmin, dmax, duty, other, follow)))
                 elif field[0] == 'preload':
                     events.append((int(field[1]), 1, 'preload', (int(field[2]), error_field(field[3]))))
                 elif field[0] == 'swap':
@@ -672,6 +677,7 @@ def replay(events, bank, problems):
     applied = 0
     last_preload = None
     flagged = []
+    fed = None
 
     def vin_at(clock):
         index = bisect.bisect_right(vin_history, (clock, float('inf'))) - 1
@@ -684,6 +690,7 @@ def replay(events, bank, problems):
             vin_history = [(accept, VIN_NOMINAL)]
             by_tag = {}
             pending = None
+            fed = None
             continue
         if kind == 'aux':
             chan, code, tainted, hold, jump, vin_low = data
@@ -701,7 +708,7 @@ def replay(events, bank, problems):
             continue
 
         # Apply a preload whose run ended before this sample, else at its commit
-        clock, tag, code, vref, freeze, dmin, dmax, duty, other = data
+        clock, tag, code, vref, freeze, dmin, dmax, duty, other, follow = data
         if pending and pending[0] + PRELOAD_RUN < accept:
             comp.rewrite(*pending[1])
             applied += 1
@@ -719,7 +726,9 @@ def replay(events, bank, problems):
             last_preload = pending[0]
             pending = None
         elif not freeze:
-            comp.shift(u, err, u_min, u_max)
+            step = (vref - fed) * FOLLOW_GAIN if follow and fed is not None else 0.0
+            comp.shift(u, err, u_min, u_max, step)
+        fed = vref if follow else None
         if other:
             flagged.append(clock)
         by_tag.setdefault(tag, []).append((clock + COMP_LATENCY_SCALED - COMP_LATENCY, word, pinned))

@@ -137,6 +137,7 @@ module tb_top;
       .rst_ni         (rst_ni),
       .cfg_i          (cfg_i),
       .vref_i         (vref_i),
+      .follow_i       (follow_i),
       .duty_min_i     (duty_min_i),
       .duty_max_i     (duty_max_i),
       .vin_low_i      (vin_low_i),

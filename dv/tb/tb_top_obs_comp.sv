@@ -8,6 +8,7 @@ module tb_top_obs_comp
     input logic         rst_ni,
     input cfg_comp_t    cfg_i,
     input ref_t         vref_i,
+    input logic         follow_i,
     input duty_t        duty_min_i,
     input duty_t        duty_max_i,
     input aux_code_t    vin_low_i,
@@ -44,7 +45,9 @@ module tb_top_obs_comp
 
   // Accepted sample in flight, for the transaction record
   ref_t      vref_before = '0;
+  bit        follow_before = 1'b0;
   ref_t      record_vref;
+  bit        record_follow;
   int        record_code;
   bit        record_preload;
 
@@ -70,6 +73,7 @@ module tb_top_obs_comp
     if (sample_i.valid === 1'b1) begin
       record_code = int'(sample_i.code);
       record_vref = vref_before;
+      record_follow = follow_before;
       if (comp_log) begin
         comp_sample_at.push_back(cycle);
         comp_sample_code.push_back(int'(sample_i.code));
@@ -77,9 +81,9 @@ module tb_top_obs_comp
     end
     if (preload_i.valid === 1'b1 || cfg_i.bank_sel !== bank_o) record_preload = 1'b1;
     if (float_record != 0 && duty_o.valid === 1'b1) begin
-      $fwrite(float_record, "sample %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, duty_o.tag,
-              record_code, record_vref, freeze_i, duty_min_i, duty_max_i, duty_o.duty,
-              record_preload);
+      $fwrite(float_record, "sample %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle,
+              duty_o.tag, record_code, record_vref, freeze_i, duty_min_i, duty_max_i, duty_o.duty,
+              record_preload, record_follow);
       record_preload = 1'b0;
     end
 
@@ -101,6 +105,7 @@ module tb_top_obs_comp
       in_reset = 1'b1;
       record_preload = 1'b0;
       vref_before = vref_i;
+      follow_before = 1'b0;
     end else begin
       if (in_reset) begin
         qd_dpi_comp_reset(Instance);
@@ -167,6 +172,8 @@ module tb_top_obs_comp
         cfg_q = cfg_i;
       end
       vref_before = vref_i;
+      follow_before = follow_i === 1'b1;
+      qd_dpi_comp_follow(Instance, int'(follow_i === 1'b1));
       qd_dpi_comp_vin(Instance, int'(aux_i.valid), int'(aux_i.chan), int'(aux_i.code),
                       int'(aux_i.tainted), int'(vin_hold_i), int'(vin_low_i),
                       int'(cfg_i.vin_jump), int'(pin_i), int'(pin_duty_i));

@@ -32,8 +32,6 @@ module tb_top_seq_expect
   // Expected sequencer registers
   seq_state_e state_q = SeqOff;
   longint     level = 0;
-  longint     vref_expect = 0;
-  longint     vref_due = -1;
   bit         armed_seen = 1'b0;
   int         clean_codes           [$];
   int         last_code = -1;
@@ -50,7 +48,10 @@ module tb_top_seq_expect
   bit         track_start_on = 1'b0;
   longint     track_start = 0;
   longint     vref_gap = 0;
-  bit         track_prev = 1'b0;
+  longint     vref_track_key = -1;
+  longint     target_prev = -1;
+  longint     target_older = -1;
+  longint     target_oldest = -1;
 
   // Record one deviation
   function automatic void fail(string text);
@@ -96,10 +97,11 @@ module tb_top_seq_expect
   function automatic void restart();
     state_q = SeqOff;
     level = 0;
-    vref_expect = 0;
-    vref_due = -1;
     vref_gap = 0;
-    track_prev = 1'b0;
+    vref_track_key = -1;
+    target_prev = -1;
+    target_older = -1;
+    target_oldest = -1;
     armed_seen = 1'b0;
     clean_codes.delete();
     last_code = -1;
@@ -139,7 +141,8 @@ module tb_top_seq_expect
     longint     vref;
     longint     goal;
     longint     window;
-    longint     cap;
+    longint     target;
+    longint     track_key;
     longint     level_before;
     longint     gap;
     bit         tracking;
@@ -211,42 +214,39 @@ module tb_top_seq_expect
         foreach (clean_codes[i]) prebias_sum += clean_codes[i];
       end
 
-      // Reference once per master period, checked two clocks later
+      // The reference slews toward level, limited by the tracking code, by at most a twelfth of
+      // a step per clock and never away from that target, and the gap to the target never grows
+      // past two steps while the target holds
       level_before = level;
-      if (vref_due == c) begin
-        vref_checks++;
-        if (vref != vref_expect)
-          fail($sformatf("reference %0d, expected %0d (level %0d)", vref, vref_expect, level));
-      end
-      // Without tracking the reference slews toward level by at most a twelfth of a step per
-      // clock, and the gap to level never grows past two steps
       tracking = regs_cfg.seq.track_en && track_valid_i;
-      if (run_state(state) && run_state(state_q) && !tracking && !track_prev) begin
+      track_key = tracking ? longint'(track_code_i) : -1;
+      target = tracking && 256 * longint'(track_code_i) < level ? 256 * longint'(track_code_i) :
+          level;
+      if (run_state(state) && run_state(state_q)) begin
         if (vref > vref_prev + slew(longint'(regs_cfg.seq.ss_step)) ||
             vref < vref_prev - slew(longint'(state == SeqSoftStop ? regs_cfg.seq.stop_step :
                                                                       regs_cfg.seq.ss_step)))
           fail($sformatf("reference moved from %0d to %0d in one clock", vref_prev, vref));
+        if (vref != vref_prev && target == target_prev && target_prev == target_older &&
+            target_older == target_oldest && (vref > vref_prev) != (target > vref_prev))
+          fail($sformatf("reference moved from %0d to %0d, away from %0d", vref_prev, vref, target));
       end
       if (master && run_state(state)) begin
         if (state == SeqSoftStart && armed_seen || state == SeqRegulate)
           level = toward(level, goal, longint'(regs_cfg.seq.ss_step));
         else if (state == SeqSoftStop)
           level = level > longint'(regs_cfg.seq.stop_step) ? level - longint'(regs_cfg.seq.stop_step) : 0;
-        if (tracking) begin
-          cap = toward(vref, 256 * longint'(track_code_i), longint'(regs_cfg.seq.ss_step));
-          vref_expect = level < cap ? level : cap;
-          vref_due = c + 2;
-          vref_gap = level_before > vref ? level_before - vref : vref - level_before;
-        end else begin
-          gap = level_before > vref ? level_before - vref : vref - level_before;
-          vref_checks++;
-          if (gap > vref_gap && gap > 2 * longint'(regs_cfg.seq.ss_step) +
-              2 * longint'(regs_cfg.seq.stop_step))
-            fail($sformatf("reference %0d lags level %0d by %0d", vref, level_before, gap));
-          vref_gap = gap;
-        end
+        gap = target > vref ? target - vref : vref - target;
+        vref_checks++;
+        if (track_key == vref_track_key && gap > vref_gap && gap > 2 * longint'(regs_cfg.seq.ss_step) +
+            2 * longint'(regs_cfg.seq.stop_step))
+          fail($sformatf("reference %0d lags its target %0d by %0d", vref, target, gap));
+        vref_gap = gap;
+        vref_track_key = track_key;
       end
-      track_prev = tracking;
+      target_oldest = target_older;
+      target_older = target_prev;
+      target_prev = target;
       if (run_state(state) && dpwm_armed != '0) armed_seen = 1'b1;
 
       // Soft start done and soft stop empty, predicted for the next clock

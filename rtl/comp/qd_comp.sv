@@ -9,6 +9,7 @@ module qd_comp
     input  logic         rst_ni,
     input  cfg_comp_t    cfg_i,
     input  ref_t         vref_i,
+    input  logic         follow_i,
     input  duty_t        duty_min_i,
     input  duty_t        duty_max_i,
     input  aux_code_t    vin_low_i,
@@ -34,6 +35,7 @@ module qd_comp
   localparam int unsigned FlightW = ControlLatency;
   localparam int unsigned HistoryFracW = 16;
   localparam int unsigned HistoryW = ErrorW + HistoryFracW;
+  localparam int unsigned FollowW = 32;
 
   logic        [    GapW-1:0] gap_q;
   logic                       accept;
@@ -64,6 +66,7 @@ module qd_comp
   comp_hold_e                 hold;
   duty_t                      hold_duty;
   comp_hold_e                 commit_hold;
+  logic signed [ FollowW-1:0] follow_step;
 
   vin_ratio_t                 ratio;
   duty_t                      limit_min;
@@ -203,10 +206,24 @@ module qd_comp
       .duty_o    (scaled_duty_o)
   );
 
+  // Carry reference moves into u
+  qd_comp_follow #(
+      .StepW(FollowW)
+  ) u_follow (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .vref_i  (vref_i),
+      .follow_i(follow_i),
+      .accept_i(accept),
+      .commit_i(duty_o.valid),
+      .step_o  (follow_step)
+  );
+
   qd_comp_run #(
       .ProductW    (ProductW),
       .HistoryFracW(HistoryFracW),
-      .HistoryW    (HistoryW)
+      .HistoryW    (HistoryW),
+      .FollowW     (FollowW)
   ) u_run (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -223,6 +240,7 @@ module qd_comp
       .commit_min_i    (history_min),
       .commit_max_i    (history_max),
       .commit_hold_i   (commit_hold),
+      .follow_step_i   (follow_step),
       .product_i       (product),
       .b0_o            (b0),
       .issue_o         (run_issue),

@@ -7,7 +7,8 @@ module qd_comp_run
 #(
     parameter int unsigned ProductW = CoefW + ErrorW,
     parameter int unsigned HistoryFracW = 16,
-    parameter int unsigned HistoryW = ErrorW + HistoryFracW
+    parameter int unsigned HistoryW = ErrorW + HistoryFracW,
+    parameter int unsigned FollowW = 32
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -24,6 +25,7 @@ module qd_comp_run
     input  duty_t                      commit_min_i,
     input  duty_t                      commit_max_i,
     input  comp_hold_e                 commit_hold_i,
+    input  logic signed [ FollowW-1:0] follow_step_i,
     input  logic signed [ProductW-1:0] product_i,
     output coef_t                      b0_o,
     output logic                       issue_o,
@@ -45,72 +47,73 @@ module qd_comp_run
   localparam logic [SumW-1:0] RoundHalf = SumW'(1) << (CoefFracW - 1);
 
   localparam int unsigned HistoryDepth = 3;
-  localparam int unsigned ShiftedDepth = HistoryDepth - 1;
 
   typedef logic signed [HistoryW-1:0] history_t;
+  typedef logic signed [HistoryW:0] history_wide_t;
   typedef logic signed [ErrorW-1:0] whole_t;
 
   localparam int unsigned ErrorWideW = ErrorW + 1;
   typedef logic signed [ErrorWideW-1:0] error_wide_t;
 
   // State
-  error_t                   error_history_q     [HistoryDepth];
-  history_t                 output_history_q    [HistoryDepth];
-  error_t                   history_whole       [HistoryDepth];
-  error_t                   history_fraction    [HistoryDepth];
-  acc_t                     sum_q;
-  logic                     bank_q;
-  logic                     preloaded_q;
-  comp_hold_e               hold_q;
-  duty_t                    hold_duty_q;
+  error_t                     error_history_q     [HistoryDepth];
+  history_t                   output_history_q    [HistoryDepth];
+  error_t                     history_whole       [HistoryDepth];
+  error_t                     history_fraction    [HistoryDepth];
+  acc_t                       sum_q;
+  logic                       bank_q;
+  logic                       preloaded_q;
+  comp_hold_e                 hold_q;
+  duty_t                      hold_duty_q;
 
   // Pending preload
-  logic                     pending_q;
-  duty_t                    pending_duty_q;
-  error_t                   pending_error_q;
+  logic                       pending_q;
+  duty_t                      pending_duty_q;
+  error_t                     pending_error_q;
 
   // Run
-  logic                     run_q;
-  comp_step_e               step_q;
-  logic                     rewrite_q;
-  logic                     by_commit_q;
-  logic                     use_preload_q;
-  duty_t                    rewrite_duty_q;
-  error_t                   rewrite_error_q;
-  whole_t                   rewrite_output_q;
+  logic                       run_q;
+  comp_step_e                 step_q;
+  logic                       rewrite_q;
+  logic                       by_commit_q;
+  logic                       use_preload_q;
+  duty_t                      rewrite_duty_q;
+  error_t                     rewrite_error_q;
+  whole_t                     rewrite_output_q;
 
-  comp_bank_t               bank_coef;
-  logic                     swap_due;
-  logic                     want_preload;
-  logic                     commit_rewrite;
-  logic                     commit_shift;
-  logic                     engine_free;
-  logic                     preload_start;
-  logic                     abandon;
-  logic                     run_end;
-  duty_t                    preload_duty;
-  error_t                   preload_raw;
-  error_wide_t              preload_above;
-  error_wide_t              preload_below;
-  error_t                   preload_error;
+  comp_bank_t                 bank_coef;
+  logic                       swap_due;
+  logic                       want_preload;
+  logic                       commit_rewrite;
+  logic                       commit_shift;
+  logic                       engine_free;
+  logic                       preload_start;
+  logic                       abandon;
+  logic                       run_end;
+  duty_t                      preload_duty;
+  error_t                     preload_raw;
+  error_wide_t                preload_above;
+  error_wide_t                preload_below;
+  error_t                     preload_error;
 
-  logic                     issue_step;
-  logic                     add_step;
-  logic                     pole_step;
-  logic                     clear_step;
-  logic                     fraction_step;
-  logic signed [  SumW-1:0] magnitude;
-  logic signed [  SumW-1:0] term;
-  logic signed [  SumW-1:0] acc_sum;
-  logic                     acc_settled;
-  logic signed [RoundW-1:0] round_sum;
-  logic signed [RoundW-1:0] rewrite_output_wide;
-  whole_t                   rewrite_output_sat;
-  logic                     rewrite_output_fits;
-  acc_t                     sum_sat;
-  history_t                 history_low;
-  history_t                 history_high;
-  history_t                 history_older       [ShiftedDepth];
+  logic                       issue_step;
+  logic                       add_step;
+  logic                       pole_step;
+  logic                       clear_step;
+  logic                       fraction_step;
+  logic signed   [  SumW-1:0] magnitude;
+  logic signed   [  SumW-1:0] term;
+  logic signed   [  SumW-1:0] acc_sum;
+  logic                       acc_settled;
+  logic signed   [RoundW-1:0] round_sum;
+  logic signed   [RoundW-1:0] rewrite_output_wide;
+  whole_t                     rewrite_output_sat;
+  logic                       rewrite_output_fits;
+  acc_t                       sum_sat;
+  history_t                   history_low;
+  history_t                   history_high;
+  history_wide_t              moved_q             [HistoryDepth];
+  history_t                   history_moved       [HistoryDepth];
 
   // Select the active bank
   assign bank_coef      = bank_q ? cfg_i.bank1 : cfg_i.bank0;
@@ -307,20 +310,35 @@ module qd_comp_run
   // Saturate the history sum to 40 bits
   assign sum_sat = acc_t'(sat_signed(sat_value_t'(acc_sum), AccW));
 
-  // Clamp the older output history to the limits of the new value. When Vin falls, the limit of
-  // u drops at once, and older values left above it would pull the next outputs below the new
+  // Move the histories by the reference step ahead of the commit. Every value is settled from
+  // clock c + 6, and a run writes the histories no later than the clock before the next sample.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < HistoryDepth; i++) begin
+        moved_q[i] <= '0;
+      end
+    end else begin
+      moved_q[0] <= history_wide_t'(commit_history_i) + history_wide_t'(follow_step_i);
+      for (int i = 1; i < HistoryDepth; i++) begin
+        moved_q[i] <= history_wide_t'(output_history_q[i-1]) + history_wide_t'(follow_step_i);
+      end
+    end
+  end
+
+  // Clamp the moved histories to the limits of the new value. When Vin falls, the limit of u
+  // drops at once, and older values left above it would pull the next outputs below the new
   // limit while the error still asks for more.
-  assign history_low = history_t'({commit_min_i, {HistoryFracW{1'b0}}});
+  assign history_low  = history_t'({commit_min_i, {HistoryFracW{1'b0}}});
   assign history_high = history_t'({commit_max_i, {HistoryFracW{1'b0}}});
 
   always_comb begin
-    for (int i = 0; i < ShiftedDepth; i++) begin
-      if (output_history_q[i] > history_high) begin
-        history_older[i] = history_high;
-      end else if (output_history_q[i] < history_low) begin
-        history_older[i] = history_low;
+    for (int i = 0; i < HistoryDepth; i++) begin
+      if (moved_q[i] > history_wide_t'(history_high)) begin
+        history_moved[i] = history_high;
+      end else if (moved_q[i] < history_wide_t'(history_low)) begin
+        history_moved[i] = history_low;
       end else begin
-        history_older[i] = output_history_q[i];
+        history_moved[i] = history_t'(moved_q[i]);
       end
     end
   end
@@ -354,12 +372,12 @@ module qd_comp_run
         bank_q <= cfg_i.bank_sel;
       end
       if (commit_shift) begin
-        error_history_q[0]  <= commit_error_i;
-        error_history_q[1]  <= error_history_q[0];
-        error_history_q[2]  <= error_history_q[1];
-        output_history_q[0] <= commit_history_i;
-        output_history_q[1] <= history_older[0];
-        output_history_q[2] <= history_older[1];
+        error_history_q[0] <= commit_error_i;
+        error_history_q[1] <= error_history_q[0];
+        error_history_q[2] <= error_history_q[1];
+        for (int i = 0; i < HistoryDepth; i++) begin
+          output_history_q[i] <= history_moved[i];
+        end
       end
       if (run_end) begin
         sum_q <= sum_sat;
@@ -412,7 +430,9 @@ module qd_comp_run
                   acc_settled)
   `QD_ASSERT_NEXT(CompHistoryAllClamp_A, commit_shift && (commit_min_i <= commit_max_i),
                   history_inside)
-  `QD_COVER(CompHistoryOlderClamp_C, commit_shift && (history_older[0] != output_history_q[0]))
+  `QD_COVER(CompHistoryOlderClamp_C,
+            commit_shift && (history_wide_t'(history_moved[1]) != moved_q[1]))
+  `QD_COVER(CompFollowShift_C, commit_shift && (follow_step_i != '0))
   `QD_COVER(CompSwap_C, commit_i && swap_due)
   `QD_COVER(CompSwapHeld_C, commit_i && (cfg_i.bank_sel != bank_q) && hold_swap_i && !freeze_i)
   `QD_COVER(CompPreloadAbandon_C, abandon && accept_i)

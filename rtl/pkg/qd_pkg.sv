@@ -493,6 +493,7 @@ package qd_pkg;
     logic       soft_start;
     logic       regulate;
     logic       pgood;
+    logic       follow;
   } seq_ctrl_t;
 
   // Transient controls

@@ -62,6 +62,7 @@ module qd_seq
   logic                                      run_q;
   logic                                      soft_start_q;
   logic                                      regulate_q;
+  logic                                      follow_q;
   logic                                      handover_q;
   logic                                      clamp_q;
   logic                                      clamp_zero_q;
@@ -281,6 +282,7 @@ module qd_seq
       run_q           <= 1'b0;
       soft_start_q    <= 1'b0;
       regulate_q      <= 1'b0;
+      follow_q        <= 1'b0;
       handover_q      <= 1'b0;
       clamp_q         <= 1'b0;
       clamp_zero_q    <= 1'b0;
@@ -300,6 +302,9 @@ module qd_seq
       run_q <= run_next;
       soft_start_q <= state_d == SeqSoftStart;
       regulate_q <= state_d == SeqRegulate;
+
+      // Feed reference moves forward into u only where the stage conducts continuously
+      follow_q <= state_d == SeqRegulate || state_d == SeqSoftStop;
 
       // Let the soft-start ramp move once a channel is armed
       if (!run_next) begin
@@ -401,6 +406,7 @@ module qd_seq
   assign ctrl_o.soft_start = soft_start_q;
   assign ctrl_o.regulate = regulate_q;
   assign ctrl_o.pgood = pgood;
+  assign ctrl_o.follow = follow_q;
   assign diode_emulation_o = soft_start_q ? ~released : '0;
 
   assign preload_o.valid = preload_valid_q;
@@ -415,6 +421,7 @@ module qd_seq
   `QD_ASSERT(
       SeqDecode_A,
       ctrl_o.soft_start == (state_q == SeqSoftStart) && ctrl_o.regulate == (state_q == SeqRegulate))
+  `QD_ASSERT(SeqFollowStates_A, ctrl_o.follow == (state_q inside {SeqRegulate, SeqSoftStop}))
   `QD_ASSERT_IMPL(SeqPgoodRegulate_A, ctrl_o.pgood, state_q == SeqRegulate)
   `QD_ASSERT_IMPL(SeqRearmOnce_A, ctrl_o.rearm, state_q == SeqSoftStart && $past(state_q)
                   == SeqPrebias)

@@ -41,8 +41,6 @@ module qd_seq_ramp
   logic        [     UpW-1:0] level_up_q;
   logic signed [   DownW-1:0] level_down_q;
   logic signed [   DownW-1:0] level_stop_q;
-  logic        [     UpW-1:0] vref_up_q;
-  logic signed [   DownW-1:0] vref_down_q;
   logic        [   StepW-1:0] rise_part_q;
   logic        [   StepW-1:0] stop_part_q;
   logic        [   StepW-1:0] rise_slew_q;
@@ -52,7 +50,7 @@ module qd_seq_ramp
   logic                       vref_moved_q;
   ref_t                       track_q;
   logic                       track_on_q;
-  logic                       master_q;
+  ref_t                       slew_target_q;
 
   logic signed [GoalSumW-1:0] goal_sum;
   logic signed [GoalSumW-1:0] margin_scaled;
@@ -63,13 +61,6 @@ module qd_seq_ramp
   ref_t                       level_stopped;
   ref_t                       start_level;
   ref_t                       vref_tracked;
-  logic                       track_up;
-  logic                       track_down;
-  logic                       up_below;
-  logic                       down_below;
-  logic                       track_below;
-  ref_t                       track_toward;
-  logic                       toward_below;
   ref_t                       vref_slewed;
   logic        [   StepW-1:0] fall_slew;
 
@@ -119,38 +110,16 @@ module qd_seq_ramp
     end
   end
 
-  // Reference: level limited by tracking, or rising back to level at the soft-start step
+  // Reference target: level, limited by the tracking code
   assign vref_tracked = (track_on_q && track_q < level_q) ? track_q : level_q;
 
-  // Follow the tracking code at most one step per period. A step of the code would otherwise
-  // kick the duty by b0 times the step, which the Vout span rule of qd_sample takes for a stuck
-  // converter when the output is outside its band.
-  assign track_up = vref_up_q < UpW'(track_q);
-  assign track_down = vref_down_q > $signed(DownW'(track_q));
-  assign up_below = vref_up_q < UpW'(level_q);
-  assign down_below = vref_down_q < $signed(DownW'(level_q));
-  assign track_below = track_q < level_q;
-
-  always_comb begin
-    if (track_up) begin
-      track_toward = vref_up_q[RefW-1:0];
-      toward_below = up_below;
-    end else if (track_down) begin
-      track_toward = vref_down_q[RefW-1:0];
-      toward_below = down_below;
-    end else begin
-      track_toward = track_q;
-      toward_below = track_below;
-    end
-  end
-
   // Slew of vref per clean sample, (1/16 + 1/64 + 1/128) of the step plus 1, just over a twelfth
-  assign fall_slew   = slew_stop_i ? stop_slew_q : rise_slew_q;
+  assign fall_slew = slew_stop_i ? stop_slew_q : rise_slew_q;
 
-  // Move vref toward level by one slew at every clean sample. A whole step at the master
-  // period start would kick the error of one grid sample only, so the phase that takes that
-  // sample would get the extra on-time in every period of the ramp.
-  assign vref_slewed = step_toward(vref_q, level_q, vref_rise_q, vref_fall_q);
+  // Move vref toward its target by one slew at every clean sample, with tracking as well. A
+  // whole step at the master period start would kick the error of one grid sample only, so the
+  // phase that takes that sample would get the extra on-time in every period of the ramp.
+  assign vref_slewed = step_toward(vref_q, slew_target_q, vref_rise_q, vref_fall_q);
 
   always_comb begin
     vref_d = vref_q;
@@ -158,56 +127,52 @@ module qd_seq_ramp
       vref_d = '0;
     end else if (ref_load_i) begin
       vref_d = vref_tracked;
-    end else if (master_q && ref_update_i && track_on_q) begin
-      vref_d = toward_below ? track_toward : level_q;
-    end else if (!track_on_q && !vref_moved_q && sample_i && ref_update_i) begin
+    end else if (!vref_moved_q && sample_i && ref_update_i) begin
       vref_d = vref_slewed;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      goal_q       <= '0;
-      level_q      <= '0;
-      vref_q       <= '0;
-      level_up_q   <= '0;
-      level_down_q <= '0;
-      level_stop_q <= '0;
-      vref_up_q    <= '0;
-      vref_down_q  <= '0;
-      track_q      <= '0;
-      track_on_q   <= 1'b0;
-      rise_part_q  <= '0;
-      stop_part_q  <= '0;
-      rise_slew_q  <= '0;
-      stop_slew_q  <= '0;
-      vref_rise_q  <= '0;
-      vref_fall_q  <= '0;
-      vref_moved_q <= 1'b0;
-      master_q     <= 1'b0;
+      goal_q        <= '0;
+      level_q       <= '0;
+      vref_q        <= '0;
+      level_up_q    <= '0;
+      level_down_q  <= '0;
+      level_stop_q  <= '0;
+      track_q       <= '0;
+      track_on_q    <= 1'b0;
+      slew_target_q <= '0;
+      rise_part_q   <= '0;
+      stop_part_q   <= '0;
+      rise_slew_q   <= '0;
+      stop_slew_q   <= '0;
+      vref_rise_q   <= '0;
+      vref_fall_q   <= '0;
+      vref_moved_q  <= 1'b0;
     end else begin
-      goal_q       <= goal_d;
-      level_q      <= level_d;
-      vref_q       <= vref_d;
+      goal_q        <= goal_d;
+      level_q       <= level_d;
+      vref_q        <= vref_d;
 
       // Precompute the steps, which the slow ramp leaves a clock to settle
-      level_up_q   <= UpW'(level_q) + UpW'(ss_step_i);
-      level_down_q <= $signed(DownW'(level_q)) - $signed(DownW'(ss_step_i));
-      level_stop_q <= $signed(DownW'(level_q)) - $signed(DownW'(stop_step_i));
-      vref_up_q    <= UpW'(vref_q) + UpW'(ss_step_i);
-      vref_down_q  <= $signed(DownW'(vref_q)) - $signed(DownW'(ss_step_i));
-      rise_part_q  <= (ss_step_i >> 4) + (ss_step_i >> 6);
-      stop_part_q  <= (stop_step_i >> 4) + (stop_step_i >> 6);
-      rise_slew_q  <= rise_part_q + (ss_step_i >> 7) + 1'b1;
-      stop_slew_q  <= stop_part_q + (stop_step_i >> 7) + 1'b1;
-      vref_rise_q  <= UpW'(vref_q) + UpW'(rise_slew_q);
-      vref_fall_q  <= $signed(DownW'(vref_q)) - $signed(DownW'(fall_slew));
-      vref_moved_q <= vref_d != vref_q;
+      level_up_q    <= UpW'(level_q) + UpW'(ss_step_i);
+      level_down_q  <= $signed(DownW'(level_q)) - $signed(DownW'(ss_step_i));
+      level_stop_q  <= $signed(DownW'(level_q)) - $signed(DownW'(stop_step_i));
+      rise_part_q   <= (ss_step_i >> 4) + (ss_step_i >> 6);
+      stop_part_q   <= (stop_step_i >> 4) + (stop_step_i >> 6);
+      rise_slew_q   <= rise_part_q + (ss_step_i >> 7) + 1'b1;
+      stop_slew_q   <= stop_part_q + (stop_step_i >> 7) + 1'b1;
+      vref_rise_q   <= UpW'(vref_q) + UpW'(rise_slew_q);
+      vref_fall_q   <= $signed(DownW'(vref_q)) - $signed(DownW'(fall_slew));
+      vref_moved_q  <= vref_d != vref_q;
 
       // Sample the tracking input
-      track_q      <= {track_code_i, {RefFracW{1'b0}}};
-      track_on_q   <= track_en_i && track_valid_i;
-      master_q     <= master_start_i;
+      track_q       <= {track_code_i, {RefFracW{1'b0}}};
+      track_on_q    <= track_en_i && track_valid_i;
+
+      // Register the slew target, which keeps the tracking compare out of the slew
+      slew_target_q <= vref_tracked;
     end
   end
 
@@ -217,16 +182,15 @@ module qd_seq_ramp
 
   `QD_ASSERT_NEXT(SeqLevelStep_A, !(master_start_i || start_load_i || clear_i), level_q == $past
                   (level_q))
-  `QD_ASSERT_NEXT(SeqVrefStep_A, !(master_q || sample_i || ref_load_i || clear_i), vref_q == $past
-                  (vref_q))
+  `QD_ASSERT_NEXT(SeqVrefStep_A, !(sample_i || ref_load_i || clear_i), vref_q == $past(vref_q))
   `QD_ASSERT_NEXT(
       SeqVrefSlewUp_A,
-      !track_on_q && !vref_moved_q && sample_i && ref_update_i && !clear_i && !ref_load_i && vref_q <= level_q,
-      vref_q <= $past(level_q) && vref_q >= $past(vref_q))
+      !vref_moved_q && sample_i && ref_update_i && !clear_i && !ref_load_i && vref_q <= slew_target_q,
+      vref_q <= $past(slew_target_q) && vref_q >= $past(vref_q))
   `QD_ASSERT_NEXT(
       SeqVrefSlewDown_A,
-      !track_on_q && !vref_moved_q && sample_i && ref_update_i && !clear_i && !ref_load_i && vref_q >= level_q,
-      vref_q >= $past(level_q) && vref_q <= $past(vref_q))
+      !vref_moved_q && sample_i && ref_update_i && !clear_i && !ref_load_i && vref_q >= slew_target_q,
+      vref_q >= $past(slew_target_q) && vref_q <= $past(vref_q))
   `QD_ASSERT_NEXT(
       SeqLevelNoOvershoot_A,
       master_start_i && slew_run_i && !slew_stop_i && !clear_i && !start_load_i && level_q <= goal_q,
@@ -235,9 +199,8 @@ module qd_seq_ramp
       SeqLevelNoUndershoot_A,
       master_start_i && slew_run_i && !slew_stop_i && !clear_i && !start_load_i && level_q >= goal_q,
       level_q >= $past(goal_q))
-  `QD_ASSERT_NEXT(SeqVrefStepUp_A,
-                  master_q && ref_update_i && track_on_q && !clear_i && !ref_load_i,
-                  UpW'(vref_q) <= $past(vref_up_q))
+  `QD_ASSERT_NEXT(SeqVrefStepUp_A, !clear_i && !ref_load_i, vref_q <= $past(vref_q)
+                  || UpW'(vref_q) <= $past(vref_rise_q))
   // The step is precomputed, so it is the one of the clock before the master start
   `QD_ASSERT_NEXT(SeqLevelStepUp_A, !clear_i && !start_load_i && !$past(clear_i) && !$past
                   (start_load_i), UpW'(level_q) <= UpW'($past(level_q)) + UpW'($past(ss_step_i, 2)))

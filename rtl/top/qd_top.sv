@@ -347,6 +347,7 @@ module qd_top
       .rst_ni         (rst_sync_n),
       .cfg_i          (cfg.comp),
       .vref_i         (seq_ctrl.vref),
+      .follow_i       (seq_ctrl.follow),
       .duty_min_i     (cfg.dpwm.duty_min),
       .duty_max_i     (cfg.dpwm.duty_max),
       .vin_low_i      (cfg.fault.vin_uv_thr),

@@ -15,6 +15,7 @@ module qd_comp_tb;
   logic rst_ni;
   cfg_comp_t cfg;
   ref_t vref;
+  logic follow;
   duty_t duty_min;
   duty_t duty_max;
   vout_sample_t sample;
@@ -38,6 +39,7 @@ module qd_comp_tb;
       .rst_ni        (rst_ni),
       .cfg_i         (cfg),
       .vref_i        (vref),
+      .follow_i      (follow),
       .duty_min_i     (duty_min),
       .duty_max_i     (duty_max),
       .vin_low_i      (vin_low),
@@ -292,6 +294,7 @@ module qd_comp_tb;
         end
       end
       for (int model_id = 0; model_id < 2; model_id++) begin
+        qd_dpi_comp_follow(model_id, int'(follow));
         qd_dpi_comp_vin(model_id, int'(aux.valid), int'(aux.chan), int'(aux.code),
                         int'(aux.tainted), int'(vin_hold), int'(vin_low), int'(cfg.vin_jump),
                         int'(pin), int'(pin_duty));
@@ -439,6 +442,7 @@ module qd_comp_tb;
   task automatic default_config();
     cfg.vref <= ref_t'(3000 * 256);
     vref <= ref_t'(3000 * 256);
+    follow <= 1'b0;
     cfg.bank_sel <= 1'b0;
     cfg.bank0 <= bank_from_real(3.0, -4.5, 1.0, 0.6, -1.75, 0.875);
     cfg.bank1 <= bank_from_real(2.0, -3.0, 1.2, -0.1, -1.5, 0.56);
@@ -597,8 +601,64 @@ module qd_comp_tb;
         duty_max <= duty_t'(random_range(10000, 65535));
       end
       if (n % 211 == 0) vref <= ref_t'(random_range(0, (1 << 20) - 1));
+      if (n % 53 == 0) follow <= random_range(0, 2) != 0;
+      if (n % 7 == 0) vref <= ref_t'(int'(vref) + random_range(-800, 800));
       sample_and_wait(random_range(0, 4095), random_range(Spacing, 80));
     end
+    follow <= 1'b0;
+    end_test();
+  endtask
+
+  // Reference feed-forward. A move of 100/256 code keeps the error in the dead band, so only
+  // the feed-forward moves u: floor(768100 * 22370 / 16) - floor(768000 * 22370 / 16) is
+  // 139812, 2.13 duty LSB.
+  task automatic test_follow();
+    int first_word;
+    begin_test("follow");
+    repeat (2) sample_and_wait(3000, 60);
+    send_preload(20000, 0);
+    wait_clocks(40);
+    repeat (3) sample_and_wait(3000, 60);
+    check(last_word == 20000, $sformatf("flat start at %0d expected 20000", last_word));
+
+    // no move without follow
+    vref <= ref_t'(768100);
+    repeat (3) sample_and_wait(3000, 60);
+    check(last_word == 20000, $sformatf("moved to %0d without follow", last_word));
+
+    // A sample takes the reference of the clock before it, its commit moves the history, and
+    // the sample after it gives the moved u
+    follow <= 1'b1;
+    repeat (3) sample_and_wait(3000, 60);
+    vref <= ref_t'(768000);
+    repeat (2) sample_and_wait(3000, 60);
+    first_word = last_word;
+    sample_and_wait(3000, 60);
+    check(first_word == 20000 && last_word == 19998, $sformatf(
+          "move of -100 gave %0d then %0d, expected 20000 then 19998", first_word, last_word));
+    vref <= ref_t'(768100);
+    repeat (3) sample_and_wait(3000, 60);
+    check(last_word == 20000, $sformatf("move back gave %0d expected 20000", last_word));
+
+    // a frozen commit takes the reference but moves nothing
+    freeze <= 1'b1;
+    vref <= ref_t'(768000);
+    repeat (3) sample_and_wait(3000, 60);
+    freeze <= 1'b0;
+    repeat (3) sample_and_wait(3000, 60);
+    check(last_word == 20000, $sformatf("move under freeze gave %0d expected 20000", last_word));
+
+    // the moved history is clamped to u_max, which is duty_max + 1 at the nominal input
+    duty_max <= duty_t'(20000);
+    vref <= ref_t'(768100);
+    repeat (4) sample_and_wait(3000, 60);
+    check(last_word == 20001, $sformatf("clamped move gave %0d expected 20001", last_word));
+    duty_max <= duty_t'(DutyMaxDefault);
+    vref <= ref_t'(768000);
+    repeat (3) sample_and_wait(3000, 60);
+    check(last_word == 19999, $sformatf("move from the clamp gave %0d expected 19999", last_word));
+    follow <= 1'b0;
+    vref <= ref_t'(3000 * 256);
     end_test();
   endtask
 
@@ -1616,6 +1676,7 @@ module qd_comp_tb;
     if (only == "all" || only == "directed") test_directed();
     if (only == "all" || only == "integrator") test_integrator();
     if (only == "all" || only == "random") test_random();
+    if (only == "all" || only == "follow") test_follow();
     if (only == "all" || only == "swap") test_swap();
     if (only == "all" || only == "preload") test_preload();
     if (only == "all" || only == "clamp") test_clamp();
