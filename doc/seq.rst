@@ -251,6 +251,12 @@ While ``transient_i`` is high in ``SeqRegulate`` the ramp holds, so the referenc
 under a handback. goal is clamped to the 20-bit range, so a negative margin larger than the
 target gives 0.
 
+In regulation the reference feed-forward carries the move into u, so the output settles with the
+ramp instead of on the slow tail of the loop. In case ``seq_track_margin`` of
+``make run-top_seq`` (10 A, 48 V in), the output 200 us after the commit was 12.129 V for a margin
+of +30 codes and 11.883 V for -30 codes, and 300 us after a tracking code of 2750 (11.0 V) it was
+10.996 V, with no phase current above 8.6 A.
+
 Prebias
 -------
 
@@ -463,13 +469,13 @@ emulation, so the low sides sink current and the output follows the reference do
 after level has reached 0, the state is ``SeqOff`` and ``run`` falls. From a regulated 12 V with
 the reset step soft stop takes 800 master periods.
 
-The output follows only as fast as the compensator can move u. A ramp of u needs a constant error
-on the integral path, and the error saturates at 341 codes (1.37 V). With the regulate bank of
-the top-level testbench, u then moves by at most 4.33 LSB per sample, 52 LSB per master period,
-which is 15.2 V/ms at 48 V in. A step P above about 2,400 outruns the loop, and a smaller one
-leaves the output about P / 7 codes behind the reference. When the gates turn off, the load
-discharges what is left. In ``make run-top_seq`` (case ``seq_cold_start``, P of 3840, 24 V/ms at
-5 A) the output fell at 15.2 V/ms and was still at 4.39 V when ``run`` fell.
+Soft stop runs with ``ctrl_o.follow`` high, so every slew of vref moves u at once by the duty of
+the move, and the output follows the ramp while the compensator corrects only what the
+feed-forward misses. Without it the output would follow only as fast as the integral path can
+move u, and with the error saturated at 341 codes (1.37 V) the regulate bank of the top-level
+testbench moves u by 52 LSB per master period, 15.2 V/ms at 48 V in. When the gates turn off,
+the load discharges what is left. In ``make run-top_seq`` (case ``seq_cold_start``, P of 3840,
+24 V/ms at 5 A) the output was at 0.557 V when ``run`` fell.
 
 If the enable returns during soft stop, the state goes back to ``SeqSoftStart`` and level ramps
 up again from where it is. There is no prebias measurement and no preload, because the channels

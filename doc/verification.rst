@@ -856,6 +856,12 @@ limit_hold          With the regulate bank at Vin code 1150, u held at its upper
                     and the hold ended there, a preload below the limit taken exactly, and u held
                     at its lower limit (4,599) while a negative error rises toward the band
 pin                 A pinned value is scaled in place of u while u keeps following the filter
+follow              Reference moves of 100/256 code inside the dead band from a flat u of 20,000:
+                    no move without ``follow_i``, 19,998 after the move down and 20,000 after the
+                    move back (the compensator document, Reference feed-forward), no move across
+                    a frozen commit, and the moved history clamped to u_max (20,001) and taken
+                    down from it to 19,999. The random case also toggles ``follow_i`` and moves
+                    the reference in small steps
 feed_random         3,000 samples with random Vin codes, rails, jumps, taint, hold, threshold, jump
                     limit, pin, duty limits, preloads and resets
 ==================  ===============================================================================
@@ -1179,8 +1185,8 @@ its clamp                                                                 the re
                                                                           issues)
 Faulted phase in the coupled    ``fault_faulted_phase``          full
 array
-Soft start, soft stop,          ``seq_cold_start``,              full     Three of the cases fail (known
-tracking, margining and power   ``seq_track_margin``,                     issues)
+Soft start, soft stop,          ``seq_cold_start``,              full
+tracking, margining and power   ``seq_track_margin``,
 good with the expectation FSM   ``seq_stop_restart``
 Review findings on stuck        ``fault_adc_steady``,            full
 detection, kill release, the    ``hiccup_clamp_restart``,

@@ -174,27 +174,19 @@ Open cases, all kept in `dv/known_issues.txt`:
   9.7 us for 40 V to 60 V) and during load steps (`vin_source_load_step`, 134.1 mV and 2.0 us for
   the release with the source to 60 V) pass, and so does the Vin converter stuck at a rail
   (`vin_rail_high`).
-- Sequencing: in `seq_track_margin` the output settles slowly after every reference move
-  (11.924 V 200 us after margining down to 11.88 V), because the regulate bank's zeros at 3 and
-  4 kHz leave it a small integral gain. A version of `dv/scripts/comp_design.py` that also
-  searches the crossover gave banks with zeros at 4.5 and 6.5 kHz and a slowest closed-loop pole
-  of 79 to 81 us at two to six phases, against 169 to 170 us, and they were run on part of the
-  suite. Neither that version nor its banks is committed. They brought margining and the tracking step inside their bands and shortened the
-  releases of `xient_handback` from 38.3 and 43.3 us to 20.8 and 13.4 us, but `loop_load_step`
-  and `fault_ov_sampled_below`, which pass with the banks in use, failed with them, and
-  `seq_track_margin` then tripped overcurrent as tracking ramped back up. They are not in the
-  generated files, which still come from the script before the feed-forward. A further search
-  with limits on the rise of u after a source ramp, on its drift at the error limit and on the
-  overshoot after a small load step fixed those two cases, but each of the seven banks run (40 or
-  48 kHz, slowest pole 79 to 134 us) failed at least one of `vin_ramp`, `vin_source_load_step`,
-  `trn_step_40v_slow_adc`, `loop_load_step` and `fault_ov_sampled_below`, so none was adopted.
-  The overcurrent of `seq_track_margin` comes from the tracking reference, which steps once per
-  master period: the b products turn each step into a kick of u on one sample, and phase 1
-  peaks at 18.2 A with the banks in use too. Slewing the tracking reference per sample was not
-  tried. The soft stop of
-  `seq_cold_start` runs in continuous conduction and reaches off with no fault, but leaves Vout
-  at 4.39 V, because at its saturated error the regulate bank moves the duty by at most
-  15.2 V/ms, behind a 24 V/ms reference (`doc/seq.rst`, Soft stop). `seq_stop_restart` passes:
+- Sequencing: margining, tracking and the fast soft stop pass (`seq_track_margin`,
+  `seq_cold_start`). The sequencer slews the tracking reference at every clean sample, and in
+  regulation and soft stop the compensator adds every reference move to u (`doc/comp.rst`,
+  Reference feed-forward), so the output follows without the slow tail that the regulate bank's
+  zeros at 3 and 4 kHz leave after a reference move. Margining gives 12.129 V and 11.883 V
+  200 us after +30 and -30 codes (bands of 40 mV), tracking at 11.0 V gives 10.996 V with no
+  phase current above 8.6 A, and the soft stop at 24 V/ms leaves 0.557 V when the gates turn
+  off. Faster banks had been tried for the same tail first: a version of
+  `dv/scripts/comp_design.py` that also searches the crossover gave zeros at 4.5 and 6.5 kHz and a
+  slowest closed-loop pole of 79 to 81 us, but each of the seven banks run (40 or 48 kHz, slowest
+  pole 79 to 134 us) failed at least one of `vin_ramp`, `vin_source_load_step`,
+  `trn_step_40v_slow_adc`, `loop_load_step` and `fault_ov_sampled_below`, so none was adopted and
+  neither that version nor its banks is committed. `seq_stop_restart` passes:
   the tainted samples of the first periods after a start, while the Vout grid has not yet seen
   every running channel, no longer count toward the taint-run warning (`doc/sample.rst`, Grid
   alignment), and the grid itself and every other start are unchanged. A start into a 60 A constant-current load from a 12 V output, which the load discharges
