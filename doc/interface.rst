@@ -641,6 +641,11 @@ within ``TRN_EXIT.EXIT_THR`` of the reference, and an entry disarms it, so the
 dip of the handover from soft start and a load step that comes before Vout has
 settled after a transient are left to the compensator. Program EXIT_THR below
 ENTER_THR.
+The reference moves to a new ``CMP_VREF``, ``SEQ_MARGIN.MARGIN`` or tracking
+code at about ``SEQ_RAMP.SS_STEP`` per master period, in slews at every clean
+Vout sample (see the sequencer document, Reference). In regulation and soft
+stop the compensator adds each move to its control value at the duty of the
+nominal input (see the compensator document, Reference feed-forward).
 
 The response of fault code c (``fault_code_e``) sits in bits 3c + 2 to 3c of
 the 39-bit value {``FLT_RESP1[8:0]``, ``FLT_RESP0[29:0]``} and takes the

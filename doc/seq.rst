@@ -196,14 +196,14 @@ cases level keeps its value, except in the prebias measurement and the clearing 
 earlier clock of the run states, so the ramp never runs ahead of channels that are still waiting
 for their first duty.
 
-vref follows its target T in small slews, one at each clean sample. T is a register loaded in
-every clock with level, limited by the tracking code while tracking is active::
+vref follows its target T in small slews, one at each clean sample. T is level, limited by the
+tracking code while tracking is active::
 
-    T(t) = min(level(t - 1), 256 * track_code)   if tracking is active in clock t - 2
-           level(t - 1)                          otherwise
+    T(t) = min(level(t), 256 * track_code)   if tracking is active in clock t - 1
+           level(t)                          otherwise
 
 Tracking is active in a clock when ``SEQ_MARGIN.TRACK_EN`` is 1 and ``track_valid_i`` is 1, both
-sampled in that clock together with ``track_code_i``. The slew of a rise is ``sigma(S)`` and the
+sampled in that clock together with ``track_code_i``, whose code T then takes. The slew of a rise is ``sigma(S)`` and the
 slew of a fall is ``sigma(P)`` in ``SeqSoftStop`` and ``sigma(S)`` otherwise, with::
 
     sigma(s) = floor(s / 16) + floor(s / 64) + floor(s / 128) + 1

@@ -49,8 +49,7 @@ module qd_seq_ramp
   logic signed [   DownW-1:0] vref_fall_q;
   logic                       vref_moved_q;
   ref_t                       track_q;
-  logic                       track_on_q;
-  ref_t                       slew_target_q;
+  logic                       track_sel_q;
 
   logic signed [GoalSumW-1:0] goal_sum;
   logic signed [GoalSumW-1:0] margin_scaled;
@@ -110,8 +109,9 @@ module qd_seq_ramp
     end
   end
 
-  // Reference target: level, limited by the tracking code
-  assign vref_tracked = (track_on_q && track_q < level_q) ? track_q : level_q;
+  // Reference target: level, limited by the tracking code. The compare is made a clock early on
+  // the next level, which keeps it out of the slew.
+  assign vref_tracked = track_sel_q ? track_q : level_q;
 
   // Slew of vref per clean sample, (1/16 + 1/64 + 1/128) of the step plus 1, just over a twelfth
   assign fall_slew = slew_stop_i ? stop_slew_q : rise_slew_q;
@@ -119,7 +119,7 @@ module qd_seq_ramp
   // Move vref toward its target by one slew at every clean sample, with tracking as well. A
   // whole step at the master period start would kick the error of one grid sample only, so the
   // phase that takes that sample would get the extra on-time in every period of the ramp.
-  assign vref_slewed = step_toward(vref_q, slew_target_q, vref_rise_q, vref_fall_q);
+  assign vref_slewed = step_toward(vref_q, vref_tracked, vref_rise_q, vref_fall_q);
 
   always_comb begin
     vref_d = vref_q;
@@ -134,45 +134,41 @@ module qd_seq_ramp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      goal_q        <= '0;
-      level_q       <= '0;
-      vref_q        <= '0;
-      level_up_q    <= '0;
-      level_down_q  <= '0;
-      level_stop_q  <= '0;
-      track_q       <= '0;
-      track_on_q    <= 1'b0;
-      slew_target_q <= '0;
-      rise_part_q   <= '0;
-      stop_part_q   <= '0;
-      rise_slew_q   <= '0;
-      stop_slew_q   <= '0;
-      vref_rise_q   <= '0;
-      vref_fall_q   <= '0;
-      vref_moved_q  <= 1'b0;
+      goal_q       <= '0;
+      level_q      <= '0;
+      vref_q       <= '0;
+      level_up_q   <= '0;
+      level_down_q <= '0;
+      level_stop_q <= '0;
+      track_q      <= '0;
+      track_sel_q  <= 1'b0;
+      rise_part_q  <= '0;
+      stop_part_q  <= '0;
+      rise_slew_q  <= '0;
+      stop_slew_q  <= '0;
+      vref_rise_q  <= '0;
+      vref_fall_q  <= '0;
+      vref_moved_q <= 1'b0;
     end else begin
-      goal_q        <= goal_d;
-      level_q       <= level_d;
-      vref_q        <= vref_d;
+      goal_q       <= goal_d;
+      level_q      <= level_d;
+      vref_q       <= vref_d;
 
       // Precompute the steps, which the slow ramp leaves a clock to settle
-      level_up_q    <= UpW'(level_q) + UpW'(ss_step_i);
-      level_down_q  <= $signed(DownW'(level_q)) - $signed(DownW'(ss_step_i));
-      level_stop_q  <= $signed(DownW'(level_q)) - $signed(DownW'(stop_step_i));
-      rise_part_q   <= (ss_step_i >> 4) + (ss_step_i >> 6);
-      stop_part_q   <= (stop_step_i >> 4) + (stop_step_i >> 6);
-      rise_slew_q   <= rise_part_q + (ss_step_i >> 7) + 1'b1;
-      stop_slew_q   <= stop_part_q + (stop_step_i >> 7) + 1'b1;
-      vref_rise_q   <= UpW'(vref_q) + UpW'(rise_slew_q);
-      vref_fall_q   <= $signed(DownW'(vref_q)) - $signed(DownW'(fall_slew));
-      vref_moved_q  <= vref_d != vref_q;
+      level_up_q   <= UpW'(level_q) + UpW'(ss_step_i);
+      level_down_q <= $signed(DownW'(level_q)) - $signed(DownW'(ss_step_i));
+      level_stop_q <= $signed(DownW'(level_q)) - $signed(DownW'(stop_step_i));
+      rise_part_q  <= (ss_step_i >> 4) + (ss_step_i >> 6);
+      stop_part_q  <= (stop_step_i >> 4) + (stop_step_i >> 6);
+      rise_slew_q  <= rise_part_q + (ss_step_i >> 7) + 1'b1;
+      stop_slew_q  <= stop_part_q + (stop_step_i >> 7) + 1'b1;
+      vref_rise_q  <= UpW'(vref_q) + UpW'(rise_slew_q);
+      vref_fall_q  <= $signed(DownW'(vref_q)) - $signed(DownW'(fall_slew));
+      vref_moved_q <= vref_d != vref_q;
 
       // Sample the tracking input
-      track_q       <= {track_code_i, {RefFracW{1'b0}}};
-      track_on_q    <= track_en_i && track_valid_i;
-
-      // Register the slew target, which keeps the tracking compare out of the slew
-      slew_target_q <= vref_tracked;
+      track_q      <= {track_code_i, {RefFracW{1'b0}}};
+      track_sel_q  <= track_en_i && track_valid_i && {track_code_i, {RefFracW{1'b0}}} < level_d;
     end
   end
 
@@ -185,12 +181,12 @@ module qd_seq_ramp
   `QD_ASSERT_NEXT(SeqVrefStep_A, !(sample_i || ref_load_i || clear_i), vref_q == $past(vref_q))
   `QD_ASSERT_NEXT(
       SeqVrefSlewUp_A,
-      !vref_moved_q && sample_i && ref_update_i && !clear_i && !ref_load_i && vref_q <= slew_target_q,
-      vref_q <= $past(slew_target_q) && vref_q >= $past(vref_q))
+      !vref_moved_q && sample_i && ref_update_i && !clear_i && !ref_load_i && vref_q <= vref_tracked,
+      vref_q <= $past(vref_tracked) && vref_q >= $past(vref_q))
   `QD_ASSERT_NEXT(
       SeqVrefSlewDown_A,
-      !vref_moved_q && sample_i && ref_update_i && !clear_i && !ref_load_i && vref_q >= slew_target_q,
-      vref_q >= $past(slew_target_q) && vref_q <= $past(vref_q))
+      !vref_moved_q && sample_i && ref_update_i && !clear_i && !ref_load_i && vref_q >= vref_tracked,
+      vref_q >= $past(vref_tracked) && vref_q <= $past(vref_q))
   `QD_ASSERT_NEXT(
       SeqLevelNoOvershoot_A,
       master_start_i && slew_run_i && !slew_stop_i && !clear_i && !start_load_i && level_q <= goal_q,
