@@ -255,7 +255,7 @@ In regulation the reference feed-forward carries the move into u, so the output 
 ramp instead of on the slow tail of the loop. In case ``seq_track_margin`` of
 ``make run-top_seq`` (10 A, 48 V in), the output 200 us after the commit was 12.129 V for a margin
 of +30 codes and 11.883 V for -30 codes, and 300 us after a tracking code of 2750 (11.0 V) it was
-10.996 V, with no phase current above 8.6 A.
+10.996 V. The phase currents stayed at or below 9.3 A from the first commit on.
 
 Prebias
 -------
@@ -475,7 +475,7 @@ feed-forward misses. Without it the output would follow only as fast as the inte
 move u, and with the error saturated at 341 codes (1.37 V) the regulate bank of the top-level
 testbench moves u by 52 LSB per master period, 15.2 V/ms at 48 V in. When the gates turn off,
 the load discharges what is left. In ``make run-top_seq`` (case ``seq_cold_start``, P of 3840,
-24 V/ms at 5 A) the output was at 0.557 V when ``run`` fell.
+24 V/ms at 5 A) the output was at 0.651 V when ``run`` fell.
 
 If the enable returns during soft stop, the state goes back to ``SeqSoftStart`` and level ramps
 up again from where it is. There is no prebias measurement and no preload, because the channels

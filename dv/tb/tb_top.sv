@@ -266,7 +266,7 @@ module tb_top;
   // alone, so a case can hold the Vin conversion at a rail while temperature reads on.
   real vout_level;
   real aux_level;
-  real iph_level  [6];
+  real iph_level[6];
   real vin_level_force = -1.0;
 
   always_comb begin

@@ -4,28 +4,28 @@ module tb_top_obs_comp
   import qd_pkg::*;
   import tb_top_pkg::*;
 (
-    input logic         clk_i,
-    input logic         rst_ni,
-    input cfg_comp_t    cfg_i,
-    input ref_t         vref_i,
-    input logic         follow_i,
-    input duty_t        duty_min_i,
-    input duty_t        duty_max_i,
-    input aux_code_t    vin_low_i,
-    input vout_sample_t sample_i,
-    input aux_sample_t  aux_i,
-    input logic         vin_hold_i,
-    input preload_t     preload_i,
-    input logic         hold_swap_i,
-    input logic         freeze_i,
-    input logic         pin_i,
-    input duty_t        pin_duty_i,
-    input duty_word_t   duty_o,
-    input logic         duty_preload_o,
-    input duty_word_t   scaled_duty_o,
-    input logic         input_limited_o,
-    input logic [16:0]  vin_gain_o,
-    input logic         bank_o
+    input logic                clk_i,
+    input logic                rst_ni,
+    input cfg_comp_t           cfg_i,
+    input ref_t                vref_i,
+    input logic                follow_i,
+    input duty_t               duty_min_i,
+    input duty_t               duty_max_i,
+    input aux_code_t           vin_low_i,
+    input vout_sample_t        sample_i,
+    input aux_sample_t         aux_i,
+    input logic                vin_hold_i,
+    input preload_t            preload_i,
+    input logic                hold_swap_i,
+    input logic                freeze_i,
+    input logic                pin_i,
+    input duty_t               pin_duty_i,
+    input duty_word_t          duty_o,
+    input logic                duty_preload_o,
+    input duty_word_t          scaled_duty_o,
+    input logic                input_limited_o,
+    input logic         [16:0] vin_gain_o,
+    input logic                bank_o
 );
   `include "qd_model_dpi.svh"
 
@@ -71,8 +71,8 @@ module tb_top_obs_comp
   // record holds the reference of the clock before the sample, as the filter uses it.
   function automatic void record_transaction();
     if (sample_i.valid === 1'b1) begin
-      record_code = int'(sample_i.code);
-      record_vref = vref_before;
+      record_code   = int'(sample_i.code);
+      record_vref   = vref_before;
       record_follow = follow_before;
       if (comp_log) begin
         comp_sample_at.push_back(cycle);
@@ -81,19 +81,27 @@ module tb_top_obs_comp
     end
     if (preload_i.valid === 1'b1 || cfg_i.bank_sel !== bank_o) record_preload = 1'b1;
     if (float_record != 0 && duty_o.valid === 1'b1) begin
-      $fwrite(float_record, "sample %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle,
-              duty_o.tag, record_code, record_vref, freeze_i, duty_min_i, duty_max_i, duty_o.duty,
+      $fwrite(float_record, "sample %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, duty_o.tag,
+              record_code, record_vref, freeze_i, duty_min_i, duty_max_i, duty_o.duty,
               record_preload, record_follow);
       record_preload = 1'b0;
     end
 
     // The replay runs its own Vin filter on the auxiliary stream and scales u in reals
     if (float_record != 0 && aux_i.valid === 1'b1)
-      $fwrite(float_record, "aux %0d %0d %0d %0d %0d %0d %0d\n", cycle, aux_i.chan, aux_i.code,
-              aux_i.tainted, vin_hold_i, cfg_i.vin_jump, vin_low_i);
+      $fwrite(
+          float_record,
+          "aux %0d %0d %0d %0d %0d %0d %0d\n",
+          cycle,
+          aux_i.chan,
+          aux_i.code,
+          aux_i.tainted,
+          vin_hold_i,
+          cfg_i.vin_jump,
+          vin_low_i
+      );
     if (float_record != 0 && scaled_duty_o.valid === 1'b1)
-      $fwrite(float_record, "scaled %0d %0d %0d\n", cycle, scaled_duty_o.tag,
-              scaled_duty_o.duty);
+      $fwrite(float_record, "scaled %0d %0d %0d\n", cycle, scaled_duty_o.tag, scaled_duty_o.duty);
     if (float_record != 0 && pin_i !== pin_q) $fwrite(float_record, "pin %0d %0d\n", cycle, pin_i);
     pin_q = pin_i;
   endfunction
@@ -171,12 +179,12 @@ module tb_top_obs_comp
         load_coefficients(cfg_i);
         cfg_q = cfg_i;
       end
-      vref_before = vref_i;
+      vref_before   = vref_i;
       follow_before = follow_i === 1'b1;
       qd_dpi_comp_follow(Instance, int'(follow_i === 1'b1));
       qd_dpi_comp_vin(Instance, int'(aux_i.valid), int'(aux_i.chan), int'(aux_i.code),
-                      int'(aux_i.tainted), int'(vin_hold_i), int'(vin_low_i),
-                      int'(cfg_i.vin_jump), int'(pin_i), int'(pin_duty_i));
+                      int'(aux_i.tainted), int'(vin_hold_i), int'(vin_low_i), int'(cfg_i.vin_jump),
+                      int'(pin_i), int'(pin_duty_i));
       expected = qd_dpi_comp_clock(
         Instance,
         int'(sample_i.valid),

@@ -178,7 +178,7 @@ module tb_top_seq_expect
           $display("  expectation FSM: soft start from reference %0d, prebias measurement %0d",
                    vref, prebias_level);
           softstart_at = c;
-          armed_seen = 1'b0;
+          armed_seen   = 1'b0;
           if (prebias_level >= 0 && (vref > start_ref + 512 || vref < start_ref - 512))
             fail($sformatf(
                  "soft start from reference %0d, the 16 codes of the prebias measurement and the tracking code give %0d",
@@ -223,13 +223,16 @@ module tb_top_seq_expect
       target = tracking && 256 * longint'(track_code_i) < level ? 256 * longint'(track_code_i) :
           level;
       if (run_state(state) && run_state(state_q)) begin
-        if (vref > vref_prev + slew(longint'(regs_cfg.seq.ss_step)) ||
-            vref < vref_prev - slew(longint'(state == SeqSoftStop ? regs_cfg.seq.stop_step :
-                                                                      regs_cfg.seq.ss_step)))
+        if (vref > vref_prev + slew(
+                longint'(regs_cfg.seq.ss_step)
+            ) || vref < vref_prev - slew(
+                longint'(state == SeqSoftStop ? regs_cfg.seq.stop_step : regs_cfg.seq.ss_step)
+            ))
           fail($sformatf("reference moved from %0d to %0d in one clock", vref_prev, vref));
         if (vref != vref_prev && target == target_prev && target_prev == target_older &&
             target_older == target_oldest && (vref > vref_prev) != (target > vref_prev))
-          fail($sformatf("reference moved from %0d to %0d, away from %0d", vref_prev, vref, target));
+          fail($sformatf("reference moved from %0d to %0d, away from %0d", vref_prev, vref, target
+               ));
       end
       if (master && run_state(state)) begin
         if (state == SeqSoftStart && armed_seen || state == SeqRegulate)
@@ -245,8 +248,8 @@ module tb_top_seq_expect
         vref_track_key = track_key;
       end
       target_oldest = target_older;
-      target_older = target_prev;
-      target_prev = target;
+      target_older  = target_prev;
+      target_prev   = target;
       if (run_state(state) && dpwm_armed != '0) armed_seen = 1'b1;
 
       // Soft start done and soft stop empty, predicted for the next clock
@@ -311,10 +314,11 @@ module tb_top_seq_expect
     if (trace_on && rst_ni && regs_master_start_at == cycle - 1 &&
         regs_seq_state inside {SeqSoftStart, SeqRegulate}) begin
       code_ref = 256 * longint'(sample_last_code);
-      $display("  seq trace %9.2f us: %s, reference %0d, newest code %0d (%0d), at or below %b, within 1/128 %b",
-               real'(cycle) / 480.0, regs_seq_state.name(), comp_vref, sample_last_code,
-               code_ref - longint'(comp_vref), code_ref <= longint'(comp_vref),
-               code_ref >= longint'(comp_vref) - longint'(comp_vref) / 128);
+      $display(
+          "  seq trace %9.2f us: %s, reference %0d, newest code %0d (%0d), at or below %b, within 1/128 %b",
+          real'(cycle) / 480.0, regs_seq_state.name(), comp_vref, sample_last_code,
+          code_ref - longint'(comp_vref), code_ref <= longint'(comp_vref),
+          code_ref >= longint'(comp_vref) - longint'(comp_vref) / 128);
     end
   end
 

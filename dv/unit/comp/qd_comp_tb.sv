@@ -35,11 +35,11 @@ module qd_comp_tb;
   logic bank;
 
   qd_comp dut (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cfg_i         (cfg),
-      .vref_i        (vref),
-      .follow_i      (follow),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg),
+      .vref_i         (vref),
+      .follow_i       (follow),
       .duty_min_i     (duty_min),
       .duty_max_i     (duty_max),
       .vin_low_i      (vin_low),
@@ -202,8 +202,10 @@ module qd_comp_tb;
       shadow_bank  <= 1'b0;
       shadow_duty  <= 0;
       if (reset_seen) begin
-        check(duty == '0 && duty_preload == 1'b0 && bank == 1'b0 && scaled_duty == '0 &&
-              input_limited == 1'b0, "outputs not 0 in reset");
+        check(
+            duty == '0 && duty_preload == 1'b0 && bank == 1'b0 && scaled_duty == '0 &&
+              input_limited == 1'b0,
+            "outputs not 0 in reset");
         check(vin_gain == 17'd65536, $sformatf("vin_gain_o %0d in reset", vin_gain));
       end
       reset_seen <= 1'b1;
@@ -642,7 +644,7 @@ module qd_comp_tb;
 
     // a frozen commit takes the reference but moves nothing
     freeze <= 1'b1;
-    vref <= ref_t'(768000);
+    vref   <= ref_t'(768000);
     repeat (3) sample_and_wait(3000, 60);
     freeze <= 1'b0;
     repeat (3) sample_and_wait(3000, 60);
@@ -658,7 +660,7 @@ module qd_comp_tb;
     repeat (3) sample_and_wait(3000, 60);
     check(last_word == 19999, $sformatf("move from the clamp gave %0d expected 19999", last_word));
     follow <= 1'b0;
-    vref <= ref_t'(3000 * 256);
+    vref   <= ref_t'(3000 * 256);
     end_test();
   endtask
 
@@ -833,8 +835,8 @@ module qd_comp_tb;
       duty_min <= duty_t'(50000 + offset);
       duty_max <= duty_t'(50000 + offset);
       wait_clocks(40 - offset);
-      check(last_word >= ((offset <= 2) ? 50000 : 10000) + offset &&
-            last_word <= u_max_of(((offset <= 2) ? 50000 : 10000) + offset, 65536), $sformatf(
+      check(last_word >= ((offset <= 2) ? 50000 : 10000) + offset && last_word <= u_max_of(
+            ((offset <= 2) ? 50000 : 10000) + offset, 65536), $sformatf(
             "limits changed at c + %0d gave u %0d", offset, last_word));
       check(last_scaled == 50000 + offset, $sformatf(
             "limits changed at c + %0d gave the duty word %0d", offset, last_scaled));
@@ -1090,8 +1092,13 @@ module qd_comp_tb;
     ideal = ideal_word(last_word, vin_used);
     if (ideal > int'(duty_max)) ideal = int'(duty_max);
     check(near_ideal(last_scaled, ideal), $sformatf(
-          "%s: u %0d at Vin code %0d gave %0d, 3000 / Vu gives %0d", what, last_word, vin_used,
-          last_scaled, ideal));
+          "%s: u %0d at Vin code %0d gave %0d, 3000 / Vu gives %0d",
+          what,
+          last_word,
+          vin_used,
+          last_scaled,
+          ideal
+          ));
     check(int'(vin_gain) == gain_of(vin_used), $sformatf(
           "%s: vin_gain %0d, Vu %0d gives %0d", what, vin_gain, vin_used, gain_of(vin_used)));
   endtask
@@ -1136,7 +1143,8 @@ module qd_comp_tb;
       longint word;
       u_max = qd_dpi_comp_feed_math(7, 45875, qd_dpi_comp_feed_math(2, longint'(code), 0));
       word  = qd_dpi_comp_feed_math(5, u_max, qd_dpi_comp_feed_math(1, longint'(code), 0));
-      check(word >= 45875, $sformatf("duty word %0d at u_max below the clamp at code %0d", word, code));
+      check(word >= 45875, $sformatf(
+            "duty word %0d at u_max below the clamp at code %0d", word, code));
     end
     check(qd_dpi_comp_feed_math(5, 20000, 65536) == 20000, "duty word at unity");
     check(qd_dpi_comp_feed_math(5, 1, 32768) == 1, "duty word rounds a half up");
@@ -1144,7 +1152,8 @@ module qd_comp_tb;
     worst_table = 0.0;
     for (int code = 1016; code <= 3750; code++) begin
       real error;
-      error = real'(qd_dpi_comp_feed_math(1, longint'(code), 0)) / (3000.0 * 65536.0 / real'(code)) - 1.0;
+      error = real'(qd_dpi_comp_feed_math(1, longint'(code), 0)) /
+          (3000.0 * 65536.0 / real'(code)) - 1.0;
       if (error < 0.0) error = -error;
       if (error > worst_table) worst_table = error;
       if (code >= 2250 && error > worst_range) worst_range = error;
@@ -1171,8 +1180,8 @@ module qd_comp_tb;
       repeat (2) sample_and_wait(code_for_error(0), 40);
       check_ratio(levels[i], $sformatf("step to %0d", levels[i]));
     end
-    $display("  u %0d gave duty words %0d at 36 V and %0d at 60 V", last_word,
-             ideal_word(last_word, 2250), ideal_word(last_word, 3750));
+    $display("  u %0d gave duty words %0d at 36 V and %0d at 60 V", last_word, ideal_word(
+             last_word, 2250), ideal_word(last_word, 3750));
 
     // ramp of 15 codes per Vin sample, each followed by a Vout sample
     for (int code = 2250; code <= 3750; code += 15) begin
@@ -1376,8 +1385,8 @@ module qd_comp_tb;
     repeat (30) sample_and_wait(code_for_error(300), 40);
     check(last_word == u_limit, $sformatf("u %0d at its limit %0d", last_word, u_limit));
     check(last_limited, "input_limited_o low with u at its limit");
-    check(last_scaled <= int'(DutyMaxDefault) && last_scaled >= int'(DutyMaxDefault) - 1,
-          $sformatf("duty word %0d at the clamp", last_scaled));
+    check(last_scaled <= int'(DutyMaxDefault) && last_scaled >= int'(DutyMaxDefault) - 1, $sformatf(
+          "duty word %0d at the clamp", last_scaled));
     $display("  36 V: u held at %0d, duty word %0d", last_word, last_scaled);
 
     // Vin rises: the limit of u moves with it and u follows
@@ -1499,13 +1508,18 @@ module qd_comp_tb;
       if (error_value > 0) begin
         held_samples++;
         check(last_word == high_limit && last_limited, $sformatf(
-              "error %0d of %0d codes: u %0d left its limit %0d", error_value, fall[n], last_word,
-              high_limit));
+              "error %0d of %0d codes: u %0d left its limit %0d",
+              error_value,
+              fall[n],
+              last_word,
+              high_limit
+              ));
       end
     end
     check(held_samples == fall.size(), $sformatf(
           "the error left the positive side after %0d samples", held_samples));
-    $display("  upper limit %0d held over %0d samples of a falling error", high_limit, held_samples);
+    $display("  upper limit %0d held over %0d samples of a falling error", high_limit,
+             held_samples);
 
     // A small rise of the Vin code keeps the hold: u does not fall while the error stays positive
     vin_settle(1160);
@@ -1579,8 +1593,12 @@ module qd_comp_tb;
       if (error_value < 0) begin
         held_samples++;
         check(last_word == low_limit && !last_limited, $sformatf(
-              "error %0d of %0d codes: u %0d left its lower limit %0d", error_value, -fall[n],
-              last_word, low_limit));
+              "error %0d of %0d codes: u %0d left its lower limit %0d",
+              error_value,
+              -fall[n],
+              last_word,
+              low_limit
+              ));
       end
     end
     check(held_samples == fall.size(), $sformatf(

@@ -179,9 +179,9 @@ Open cases, all kept in `dv/known_issues.txt`:
   regulation and soft stop the compensator adds every reference move to u (`doc/comp.rst`,
   Reference feed-forward), so the output follows without the slow tail that the regulate bank's
   zeros at 3 and 4 kHz leave after a reference move. Margining gives 12.129 V and 11.883 V
-  200 us after +30 and -30 codes (bands of 40 mV), tracking at 11.0 V gives 10.996 V with no
-  phase current above 8.6 A, and the soft stop at 24 V/ms leaves 0.557 V when the gates turn
-  off. Faster banks had been tried for the same tail first: a version of
+  200 us after +30 and -30 codes (bands of 40 mV), tracking at 11.0 V gives 10.996 V with the
+  phase currents at or below 9.3 A, and the soft stop at 24 V/ms leaves 0.651 V when the gates
+  turn off. Faster banks had been tried for the same tail first: a version of
   `dv/scripts/comp_design.py` that also searches the crossover gave zeros at 4.5 and 6.5 kHz and a
   slowest closed-loop pole of 79 to 81 us, but each of the seven banks run (40 or 48 kHz, slowest
   pole 79 to 134 us) failed at least one of `vin_ramp`, `vin_source_load_step`,
