@@ -587,9 +587,10 @@ moves from vref A to vref B adds ``R(B) - R(A)`` to u in total, unless a clamp c
 
 With the integrator pole, a move of all three history values by ``F`` moves the next output by
 ``F / 2^16`` at a constant error, and every output after it by the same amount. For example, a
-move from 768000 to 768100 gives ``F = 1073899812 - 1073760000 = 139812``, 2.13 LSB, so a flat
-state at 20000 gives 19998 at the sample after the move back down (case ``follow`` of
-``make run-comp_s1``). A sample whose error still changes adds the usual b products on top.
+move from 768100 down to 768000 gives ``F = 1073760000 - 1073899812 = -139812``, -2.13 LSB. From
+a flat state at 20000 with the error in the dead band, the first sample at the new reference
+still gives 20000 and the next one 19998 (case ``follow`` of ``make run-comp_s1``). A sample
+whose error still changes adds the usual b products on top.
 
 Freeze
 ------

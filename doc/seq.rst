@@ -203,8 +203,9 @@ tracking code while tracking is active::
            level(t)                          otherwise
 
 Tracking is active in a clock when ``SEQ_MARGIN.TRACK_EN`` is 1 and ``track_valid_i`` is 1, both
-sampled in that clock together with ``track_code_i``, whose code T then takes. The slew of a rise is ``sigma(S)`` and the
-slew of a fall is ``sigma(P)`` in ``SeqSoftStop`` and ``sigma(S)`` otherwise, with::
+sampled in that clock, and ``track_code`` is ``track_code_i`` of the same clock. The slew of a
+rise is ``sigma(S)`` and the slew of a fall is ``sigma(P)`` in ``SeqSoftStop`` and ``sigma(S)``
+otherwise, with::
 
     sigma(s) = floor(s / 16) + floor(s / 64) + floor(s / 128) + 1
 
