@@ -939,7 +939,7 @@ float_nominal          Passes. 720 latched duties within 0.559 LSB of the floati
 =====================  ===========================================================================
 
 The banks of the design script (see the compensator document, Bank design) were run only in two
-closed-loop cases, on the RTL before the feed-forward, with the bank lines of the expectation file
+closed-loop cases, on the RTL before the input feed-forward, with the bank lines of the expectation file
 replaced. ``trn_step_10_50`` passed: 101.4 mV and never outside 1% for the step, 236.6 mV and
 28.8 us for the release (141.4 mV and 23.3 us with the banks in use). ``seq_track_margin`` still
 failed, but margining now ends inside its band (12.111 V and 11.900 V 200 us after each commit,
