@@ -49,8 +49,8 @@ Port                   Dir  Type or width         Description
 ``armed_i``            in   ``phase_mask_t``      Armed channels from ``qd_dpwm``
 ``duty_i``             in   ``duty_word_t``       Control value u of ``qd_comp`` (``duty_o``)
 ``transient_i``        in   1                     ``qd_transient`` owns the gates
-``ctrl_o``             out  ``seq_ctrl_t``        State, run, reference, rearm, soft start, regulate
-                                                  and power good
+``ctrl_o``             out  ``seq_ctrl_t``        State, run, reference, rearm, soft start, regulate,
+                                                  power good and follow
 ``diode_emulation_o``  out  ``phase_mask_t``      Channels held in diode emulation by the sequencer
 ``preload_o``          out  ``preload_t``         Compensator preload, one clock per request
 =====================  ===  ====================  ======================================================
@@ -65,6 +65,7 @@ Output                  Use in ``qd_top``
 ``ctrl_o.run``          ``gate_ctrl.kill`` is the fault kill ORed with ``~run`` on every phase, and
                         ``qd_comp`` ``freeze_i`` is ``~run``
 ``ctrl_o.vref``         ``qd_comp`` ``vref_i`` and ``qd_transient``
+``ctrl_o.follow``       ``qd_comp`` ``follow_i``
 ``ctrl_o.rearm``        ``gate_ctrl.rearm``
 ``diode_emulation_o``   ORed into ``gate_ctrl.diode_emulation``
 ``ctrl_o.regulate``     Enables ``qd_transient``, phase add and shed, ``qd_matrix`` and ``qd_offset``
@@ -195,7 +196,14 @@ cases level keeps its value, except in the prebias measurement and the clearing 
 earlier clock of the run states, so the ramp never runs ahead of channels that are still waiting
 for their first duty.
 
-Without tracking, vref follows level in small slews, one at each clean sample. The slew of a
+vref follows its target T in small slews, one at each clean sample. T is level, limited by the
+tracking code while tracking is active::
+
+    T(t) = min(level(t), 256 * track_code)   if tracking is active in clock t - 1
+           level(t)                          otherwise
+
+Tracking is active in a clock when ``SEQ_MARGIN.TRACK_EN`` is 1 and ``track_valid_i`` is 1, both
+sampled in that clock, and ``track_code`` is ``track_code_i`` of the same clock. The slew of a
 rise is ``sigma(S)`` and the slew of a fall is ``sigma(P)`` in ``SeqSoftStop`` and ``sigma(S)``
 otherwise, with::
 
@@ -206,8 +214,8 @@ samples of a master period move vref by at least one ramp step, so vref stays le
 behind level. In a clock t with ``vout_i.valid`` high and
 the state in clock t ``SeqSoftStart``, ``SeqRegulate`` or ``SeqSoftStop``::
 
-    vref(t + 1) = min(vref(t) + sigma, level(t))   if vref(t) < level(t)
-                  max(vref(t) - sigma, level(t))   if vref(t) > level(t)
+    vref(t + 1) = min(vref(t) + sigma, T(t))   if vref(t) < T(t)
+                  max(vref(t) - sigma, T(t))   if vref(t) > T(t)
 
 The slew of clock t is computed from S and P of clocks t - 2 and t - 3. A valid in the clock right
 after any change of vref is skipped, and the next sample makes up for it. A whole ramp step at the
@@ -216,22 +224,23 @@ update point takes that sample would get the extra on-time in every period of th
 of 3840 (24 V/ms) that kick is about 2,700 duty LSB, enough to drive one phase of a soft start
 from 3 V at 5 A into the overcurrent limit while the others carry about 3 A.
 
-With tracking active, vref is updated once per master period instead. In the clock m + 1 after
-each master period start m, while the state in clock m + 1 is ``SeqSoftStart``, ``SeqRegulate``
-or ``SeqSoftStop``::
-
-    vref(m + 2) = min(level(m + 1), toward(vref(m + 1), 256 * track_code, S))
-
-Tracking is active when ``SEQ_MARGIN.TRACK_EN`` is 1 and ``track_valid_i`` is 1, both sampled in
-clock m together with ``track_code_i``. S is that of clock m. vref is then the lower of the ramped
-target and the tracking code, and it follows the tracking code up and down by at most S per master
-period, so a step of the tracking code is ramped like a margin step. Without this limit, a step
-would kick the duty by b0 times the step (about 1,800 for a step of 10 codes with the
-coefficients of the top-level testbench), far more than the reset span of 256 of the Vout span
+vref is therefore the lower of the ramped target and the tracking code, and it follows a step of
+the tracking code, up or down, at about S per master period, like a margin step. Without this
+limit, a step would kick the duty by b0 times the step (about 1,800 for a step of 10 codes with
+the coefficients of the top-level testbench), far more than the reset span of 256 of the Vout span
 rule of ``qd_sample``, so an unchanged code under a step outside its band would come close to
-being taken for a stuck converter, held off only by the rule's hold count.
-When ``track_valid_i`` drops or ``TRACK_EN`` is cleared, vref does not step to level. It slews
-toward level by ``sigma(S)`` per clean sample, about the soft-start rate, and joins level again.
+being taken for a stuck converter, held off only by the rule's hold count. When
+``track_valid_i`` drops or ``TRACK_EN`` is cleared, vref slews back to level in the same way.
+
+Reference feed-forward
+~~~~~~~~~~~~~~~~~~~~~~
+
+``ctrl_o.follow`` is high exactly in ``SeqRegulate`` and ``SeqSoftStop``, loaded like ``run``
+from the next state. While it is high, ``qd_comp`` adds every move of vref to u at the duty of
+the nominal input (see the compensator document, section Reference feed-forward), so a margin
+step, a tracking move or the soft-stop ramp moves the duty at once and the loop corrects only
+what the feed-forward misses. In ``SeqSoftStart`` the converter runs in diode emulation, where the
+output does not follow the duty of continuous conduction, so the ramp is left to the loop there.
 
 Margining and target changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -242,6 +251,12 @@ master period, up or down, so a margin of +30 codes (120 mV) with the reset step
 While ``transient_i`` is high in ``SeqRegulate`` the ramp holds, so the reference does not move
 under a handback. goal is clamped to the 20-bit range, so a negative margin larger than the
 target gives 0.
+
+In regulation the reference feed-forward carries the move into u, so the output settles with the
+ramp instead of on the slow tail of the loop. In case ``seq_track_margin`` of
+``make run-top_seq`` (10 A, 48 V in), the output 200 us after the commit was 12.129 V for a margin
+of +30 codes and 11.883 V for -30 codes, and 300 us after a tracking code of 2750 (11.0 V) it was
+10.996 V. The phase currents stayed at or below 9.3 A from the first commit on.
 
 Prebias
 -------
@@ -455,13 +470,13 @@ emulation, so the low sides sink current and the output follows the reference do
 after level has reached 0, the state is ``SeqOff`` and ``run`` falls. From a regulated 12 V with
 the reset step soft stop takes 800 master periods.
 
-The output follows only as fast as the compensator can move u. A ramp of u needs a constant error
-on the integral path, and the error saturates at 341 codes (1.37 V). With the regulate bank of
-the top-level testbench, u then moves by at most 4.33 LSB per sample, 52 LSB per master period,
-which is 15.2 V/ms at 48 V in. A step P above about 2,400 outruns the loop, and a smaller one
-leaves the output about P / 7 codes behind the reference. When the gates turn off, the load
-discharges what is left. In ``make run-top_seq`` (case ``seq_cold_start``, P of 3840, 24 V/ms at
-5 A) the output fell at 15.2 V/ms and was still at 4.39 V when ``run`` fell.
+Soft stop runs with ``ctrl_o.follow`` high, so every slew of vref moves u at once by the duty of
+the move, and the output follows the ramp while the compensator corrects only what the
+feed-forward misses. Without it the output would follow only as fast as the integral path can
+move u, and with the error saturated at 341 codes (1.37 V) the regulate bank of the top-level
+testbench moves u by 52 LSB per master period, 15.2 V/ms at 48 V in. When the gates turn off,
+the load discharges what is left. In ``make run-top_seq`` (case ``seq_cold_start``, P of 3840,
+24 V/ms at 5 A) the output was at 0.651 V when ``run`` fell.
 
 If the enable returns during soft stop, the state goes back to ``SeqSoftStart`` and level ramps
 up again from where it is. There is no prebias measurement and no preload, because the channels
@@ -561,13 +576,16 @@ Enable toggles during ``SeqHiccupWait``                    No effect until the w
 Hiccup request in ``SeqOff``                               Ignored, and ``SeqOff`` holds while it
                                                            lasts
 Master period start in the first clock of soft start       level holds until a channel is armed
-Master period start with ``transient_i`` in regulation     level holds, vref still takes tracking
+Master period start with ``transient_i`` in regulation     level holds, vref still slews toward
+                                                           the tracking code
 ``duty_i.valid`` in the preload clock                      Not counted
 Commit of ``CMP_VREF`` or ``MARGIN`` in soft start         The ramp heads for the new goal, and
                                                            the ramp is done when level reaches it.
                                                            A handover under way goes on
-``track_valid_i`` falls                                    vref rises to level at S per period
-Tracking code steps                                        vref follows at S per period
+``track_valid_i`` falls                                    vref rises to level by ``sigma(S)`` per
+                                                           clean sample
+Tracking code steps                                        vref follows by ``sigma(S)`` per clean
+                                                           sample
 Sample outside the window and a master period start        The count is 0
 =========================================================  ========================================
 
@@ -580,6 +598,7 @@ Assertion                      Property
 ``SeqStateLegal_A``            The state is one of the seven codes
 ``SeqRunStates_A``             ``run`` is high exactly in soft start, regulate and soft stop
 ``SeqDecode_A``                ``soft_start`` and ``regulate`` are high exactly in their states
+``SeqFollowStates_A``          ``follow`` is high exactly in ``SeqRegulate`` and ``SeqSoftStop``
 ``SeqPgoodRegulate_A``         ``pgood`` is high only in ``SeqRegulate``
 ``SeqRearmOnce_A``             ``rearm`` is high only in the first clock of soft start after
                                prebias
@@ -600,13 +619,16 @@ Assertion                      Property
 ``SeqReleaseAfterStart_A``     No channel leaves its hold before the release starts
 ``SeqLevelStep_A``             level changes only at a master period start, in prebias, or when
                                it is cleared
-``SeqVrefStep_A``              vref changes only in the clock after a master period start, in
-                               prebias, or when it is cleared
+``SeqVrefStep_A``              vref changes only in the clock after a clean sample, in prebias,
+                               or when it is cleared
+``SeqVrefSlewUp_A``            A slew toward a higher target neither falls nor passes it
+``SeqVrefSlewDown_A``          A slew toward a lower target neither rises nor passes it
 ``SeqLevelNoOvershoot_A``      A ramp step toward goal never passes it, from below
 ``SeqLevelNoUndershoot_A``     The same from above
 ``SeqLevelStepUp_A``           level never rises by more than S in one clock, apart from the
                                prebias load
-``SeqVrefStepUp_A``            vref never rises by more than S at a master period update
+``SeqVrefStepUp_A``            vref never rises by more than ``sigma(S)`` in one clock, apart from
+                               the prebias load
 ``SeqWordsBound_A``            The preload word count never exceeds ``PreloadWords``
 ``SeqFillBound_A``             The fill count of the window never exceeds ``FillSamples``
 ``SeqSumOrder_A``              W12 is never above W16

@@ -15,6 +15,7 @@ module qd_comp_tb;
   logic rst_ni;
   cfg_comp_t cfg;
   ref_t vref;
+  logic follow;
   duty_t duty_min;
   duty_t duty_max;
   vout_sample_t sample;
@@ -34,10 +35,11 @@ module qd_comp_tb;
   logic bank;
 
   qd_comp dut (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cfg_i         (cfg),
-      .vref_i        (vref),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg),
+      .vref_i         (vref),
+      .follow_i       (follow),
       .duty_min_i     (duty_min),
       .duty_max_i     (duty_max),
       .vin_low_i      (vin_low),
@@ -200,8 +202,10 @@ module qd_comp_tb;
       shadow_bank  <= 1'b0;
       shadow_duty  <= 0;
       if (reset_seen) begin
-        check(duty == '0 && duty_preload == 1'b0 && bank == 1'b0 && scaled_duty == '0 &&
-              input_limited == 1'b0, "outputs not 0 in reset");
+        check(
+            duty == '0 && duty_preload == 1'b0 && bank == 1'b0 && scaled_duty == '0 &&
+              input_limited == 1'b0,
+            "outputs not 0 in reset");
         check(vin_gain == 17'd65536, $sformatf("vin_gain_o %0d in reset", vin_gain));
       end
       reset_seen <= 1'b1;
@@ -292,6 +296,7 @@ module qd_comp_tb;
         end
       end
       for (int model_id = 0; model_id < 2; model_id++) begin
+        qd_dpi_comp_follow(model_id, int'(follow));
         qd_dpi_comp_vin(model_id, int'(aux.valid), int'(aux.chan), int'(aux.code),
                         int'(aux.tainted), int'(vin_hold), int'(vin_low), int'(cfg.vin_jump),
                         int'(pin), int'(pin_duty));
@@ -439,6 +444,7 @@ module qd_comp_tb;
   task automatic default_config();
     cfg.vref <= ref_t'(3000 * 256);
     vref <= ref_t'(3000 * 256);
+    follow <= 1'b0;
     cfg.bank_sel <= 1'b0;
     cfg.bank0 <= bank_from_real(3.0, -4.5, 1.0, 0.6, -1.75, 0.875);
     cfg.bank1 <= bank_from_real(2.0, -3.0, 1.2, -0.1, -1.5, 0.56);
@@ -597,8 +603,64 @@ module qd_comp_tb;
         duty_max <= duty_t'(random_range(10000, 65535));
       end
       if (n % 211 == 0) vref <= ref_t'(random_range(0, (1 << 20) - 1));
+      if (n % 53 == 0) follow <= random_range(0, 2) != 0;
+      if (n % 7 == 0) vref <= ref_t'(int'(vref) + random_range(-800, 800));
       sample_and_wait(random_range(0, 4095), random_range(Spacing, 80));
     end
+    follow <= 1'b0;
+    end_test();
+  endtask
+
+  // Reference feed-forward. A move of 100/256 code keeps the error in the dead band, so only
+  // the feed-forward moves u: floor(768100 * 22370 / 16) - floor(768000 * 22370 / 16) is
+  // 139812, 2.13 duty LSB.
+  task automatic test_follow();
+    int first_word;
+    begin_test("follow");
+    repeat (2) sample_and_wait(3000, 60);
+    send_preload(20000, 0);
+    wait_clocks(40);
+    repeat (3) sample_and_wait(3000, 60);
+    check(last_word == 20000, $sformatf("flat start at %0d expected 20000", last_word));
+
+    // no move without follow
+    vref <= ref_t'(768100);
+    repeat (3) sample_and_wait(3000, 60);
+    check(last_word == 20000, $sformatf("moved to %0d without follow", last_word));
+
+    // A sample takes the reference of the clock before it, its commit moves the history, and
+    // the sample after it gives the moved u
+    follow <= 1'b1;
+    repeat (3) sample_and_wait(3000, 60);
+    vref <= ref_t'(768000);
+    repeat (2) sample_and_wait(3000, 60);
+    first_word = last_word;
+    sample_and_wait(3000, 60);
+    check(first_word == 20000 && last_word == 19998, $sformatf(
+          "move of -100 gave %0d then %0d, expected 20000 then 19998", first_word, last_word));
+    vref <= ref_t'(768100);
+    repeat (3) sample_and_wait(3000, 60);
+    check(last_word == 20000, $sformatf("move back gave %0d expected 20000", last_word));
+
+    // a frozen commit takes the reference but moves nothing
+    freeze <= 1'b1;
+    vref   <= ref_t'(768000);
+    repeat (3) sample_and_wait(3000, 60);
+    freeze <= 1'b0;
+    repeat (3) sample_and_wait(3000, 60);
+    check(last_word == 20000, $sformatf("move under freeze gave %0d expected 20000", last_word));
+
+    // the moved history is clamped to u_max, which is duty_max + 1 at the nominal input
+    duty_max <= duty_t'(20000);
+    vref <= ref_t'(768100);
+    repeat (4) sample_and_wait(3000, 60);
+    check(last_word == 20001, $sformatf("clamped move gave %0d expected 20001", last_word));
+    duty_max <= duty_t'(DutyMaxDefault);
+    vref <= ref_t'(768000);
+    repeat (3) sample_and_wait(3000, 60);
+    check(last_word == 19999, $sformatf("move from the clamp gave %0d expected 19999", last_word));
+    follow <= 1'b0;
+    vref   <= ref_t'(3000 * 256);
     end_test();
   endtask
 
@@ -773,8 +835,8 @@ module qd_comp_tb;
       duty_min <= duty_t'(50000 + offset);
       duty_max <= duty_t'(50000 + offset);
       wait_clocks(40 - offset);
-      check(last_word >= ((offset <= 2) ? 50000 : 10000) + offset &&
-            last_word <= u_max_of(((offset <= 2) ? 50000 : 10000) + offset, 65536), $sformatf(
+      check(last_word >= ((offset <= 2) ? 50000 : 10000) + offset && last_word <= u_max_of(
+            ((offset <= 2) ? 50000 : 10000) + offset, 65536), $sformatf(
             "limits changed at c + %0d gave u %0d", offset, last_word));
       check(last_scaled == 50000 + offset, $sformatf(
             "limits changed at c + %0d gave the duty word %0d", offset, last_scaled));
@@ -1030,8 +1092,13 @@ module qd_comp_tb;
     ideal = ideal_word(last_word, vin_used);
     if (ideal > int'(duty_max)) ideal = int'(duty_max);
     check(near_ideal(last_scaled, ideal), $sformatf(
-          "%s: u %0d at Vin code %0d gave %0d, 3000 / Vu gives %0d", what, last_word, vin_used,
-          last_scaled, ideal));
+          "%s: u %0d at Vin code %0d gave %0d, 3000 / Vu gives %0d",
+          what,
+          last_word,
+          vin_used,
+          last_scaled,
+          ideal
+          ));
     check(int'(vin_gain) == gain_of(vin_used), $sformatf(
           "%s: vin_gain %0d, Vu %0d gives %0d", what, vin_gain, vin_used, gain_of(vin_used)));
   endtask
@@ -1076,7 +1143,8 @@ module qd_comp_tb;
       longint word;
       u_max = qd_dpi_comp_feed_math(7, 45875, qd_dpi_comp_feed_math(2, longint'(code), 0));
       word  = qd_dpi_comp_feed_math(5, u_max, qd_dpi_comp_feed_math(1, longint'(code), 0));
-      check(word >= 45875, $sformatf("duty word %0d at u_max below the clamp at code %0d", word, code));
+      check(word >= 45875, $sformatf(
+            "duty word %0d at u_max below the clamp at code %0d", word, code));
     end
     check(qd_dpi_comp_feed_math(5, 20000, 65536) == 20000, "duty word at unity");
     check(qd_dpi_comp_feed_math(5, 1, 32768) == 1, "duty word rounds a half up");
@@ -1084,7 +1152,8 @@ module qd_comp_tb;
     worst_table = 0.0;
     for (int code = 1016; code <= 3750; code++) begin
       real error;
-      error = real'(qd_dpi_comp_feed_math(1, longint'(code), 0)) / (3000.0 * 65536.0 / real'(code)) - 1.0;
+      error = real'(qd_dpi_comp_feed_math(1, longint'(code), 0)) /
+          (3000.0 * 65536.0 / real'(code)) - 1.0;
       if (error < 0.0) error = -error;
       if (error > worst_table) worst_table = error;
       if (code >= 2250 && error > worst_range) worst_range = error;
@@ -1111,8 +1180,8 @@ module qd_comp_tb;
       repeat (2) sample_and_wait(code_for_error(0), 40);
       check_ratio(levels[i], $sformatf("step to %0d", levels[i]));
     end
-    $display("  u %0d gave duty words %0d at 36 V and %0d at 60 V", last_word,
-             ideal_word(last_word, 2250), ideal_word(last_word, 3750));
+    $display("  u %0d gave duty words %0d at 36 V and %0d at 60 V", last_word, ideal_word(
+             last_word, 2250), ideal_word(last_word, 3750));
 
     // ramp of 15 codes per Vin sample, each followed by a Vout sample
     for (int code = 2250; code <= 3750; code += 15) begin
@@ -1316,8 +1385,8 @@ module qd_comp_tb;
     repeat (30) sample_and_wait(code_for_error(300), 40);
     check(last_word == u_limit, $sformatf("u %0d at its limit %0d", last_word, u_limit));
     check(last_limited, "input_limited_o low with u at its limit");
-    check(last_scaled <= int'(DutyMaxDefault) && last_scaled >= int'(DutyMaxDefault) - 1,
-          $sformatf("duty word %0d at the clamp", last_scaled));
+    check(last_scaled <= int'(DutyMaxDefault) && last_scaled >= int'(DutyMaxDefault) - 1, $sformatf(
+          "duty word %0d at the clamp", last_scaled));
     $display("  36 V: u held at %0d, duty word %0d", last_word, last_scaled);
 
     // Vin rises: the limit of u moves with it and u follows
@@ -1439,13 +1508,18 @@ module qd_comp_tb;
       if (error_value > 0) begin
         held_samples++;
         check(last_word == high_limit && last_limited, $sformatf(
-              "error %0d of %0d codes: u %0d left its limit %0d", error_value, fall[n], last_word,
-              high_limit));
+              "error %0d of %0d codes: u %0d left its limit %0d",
+              error_value,
+              fall[n],
+              last_word,
+              high_limit
+              ));
       end
     end
     check(held_samples == fall.size(), $sformatf(
           "the error left the positive side after %0d samples", held_samples));
-    $display("  upper limit %0d held over %0d samples of a falling error", high_limit, held_samples);
+    $display("  upper limit %0d held over %0d samples of a falling error", high_limit,
+             held_samples);
 
     // A small rise of the Vin code keeps the hold: u does not fall while the error stays positive
     vin_settle(1160);
@@ -1519,8 +1593,12 @@ module qd_comp_tb;
       if (error_value < 0) begin
         held_samples++;
         check(last_word == low_limit && !last_limited, $sformatf(
-              "error %0d of %0d codes: u %0d left its lower limit %0d", error_value, -fall[n],
-              last_word, low_limit));
+              "error %0d of %0d codes: u %0d left its lower limit %0d",
+              error_value,
+              -fall[n],
+              last_word,
+              low_limit
+              ));
       end
     end
     check(held_samples == fall.size(), $sformatf(
@@ -1616,6 +1694,7 @@ module qd_comp_tb;
     if (only == "all" || only == "directed") test_directed();
     if (only == "all" || only == "integrator") test_integrator();
     if (only == "all" || only == "random") test_random();
+    if (only == "all" || only == "follow") test_follow();
     if (only == "all" || only == "swap") test_swap();
     if (only == "all" || only == "preload") test_preload();
     if (only == "all" || only == "clamp") test_clamp();
