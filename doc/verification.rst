@@ -122,8 +122,9 @@ one of a measurement), so that rule is not covered by the bench yet.
 
 ``matrix_loop`` runs the fixed-point rules of the matrix document with the committed banks on
 the averaged coupled array of the plant parameters, with a duty skew of up to 9 LSB per phase,
-at 40 A for 3,000 periods in every active set of two or more phases. It checks that the
-imbalance ends within two current LSB (0.125 A) and that no trim ends at its limit.
+at 40 A for 3,000 periods in every active set of two or more phases. Each row takes the codes of
+the period before, as the window means of the unit do. It checks that the imbalance ends within
+two current LSB (0.125 A) and that no trim ends at its limit.
 
 Mutants
 -------
@@ -1068,14 +1069,18 @@ hiccup_retry_latch     A fault that stays: three restarts, then the latch,     H
 
 The coupled-phase cases run with the offset observer, which runs the offset model beside
 ``qd_offset`` and compares every output in every clock, and with the matrix observer, which
-compares every trim step with the floating-point row of the plant's inductance matrix over
-2500 nH fed with the exact means of the same sample windows. In ``balance_programmed`` the
-observer also integrates every written row in floating point, with the share of the step and the
-removal of the set mean that the matrix document gives, from the trims in use at the start of a
-400 us window. At the end of the window the fixed-point and floating-point trims must agree within
-2 LSB, each taken from the mean of its set, because the compensator sets the common duty and the
-matrix document lets the fixed-point trims sum to anything within the number of phases. The
-0.125 A limit of the balanced currents is the figure of the matrix document (Choosing the gain).
+compares every step of the integrators with the floating-point row of the plant's inductance
+matrix over 2500 nH fed with the exact means of the same sample windows, blended with the
+floating-point row of the phase's last written row as the matrix document gives. In both
+balancing cases the observer also integrates every written row in floating point, with the share
+of the step and the removal of the set mean that the matrix document gives, from the integrators
+in use at the start of a 400 us window. At the end of the window the trims on ``trim_o`` and the
+floating-point trims must agree within 2 LSB, each taken from the mean of its set, because the
+compensator sets the common duty and the matrix document lets the fixed-point integrators sum to
+anything within the number of phases. The 0.125 A limit of the balanced currents is the figure
+of the matrix document (Choosing the gain), and the highest phase current in the window must stay
+below the 18 A of the reset overcurrent threshold. ``balance_trim_gain`` forces one trim at the
+ports of ``qd_matrix`` with balancing off and measures the phase current it moves.
 The ripple is the peak-to-peak total inductor current of the
 plant over each window of 1,200 clocks. ``dv/tb/tb_ripple_check.py`` then runs the brute-force
 sweep of ``offset_sweep.py`` at the duty and Vin that each case measured, and it also evaluates
@@ -1093,15 +1098,19 @@ shed_to_five_ripple      The same for five phases                               
 shed_to_three_ripple     The same for three phases                               Ripple target          top-ripple
 shed_to_four_ripple_40v  Four phases at 40 V input (30% duty)                    Ripple target          top-ripple
 balance_natural          Balancing on at 45 A with the design bank: phase        Coupled balancing,     top-balance@1
-                         currents within 0.125 A of their mean, every trim       2 LSB
-                         step within 2 LSB of the floating-point row, no late
-                         row
+                         currents within 0.125 A of their mean, settled trims    2 LSB
+                         within 2 LSB of the floating-point integration, every
+                         step within its rounding bound, highest phase current
+                         below 18 A, no late row
 balance_programmed       0.75 mOhm added to phase 2 and 1.5 mOhm to phase 5 at   Coupled balancing,     top-balance@2
                          45 A: at least 0.5 A from the mean with balancing       2 LSB
                          off, within 0.125 A with the design bank, settled
                          trims within 2 LSB of the floating-point integration,
-                         every step within its rounding bound, no late row or
-                         missed update
+                         every step within its rounding bound, highest phase
+                         current below 18 A, no late row or missed update
+balance_trim_gain        Trim 2 forced to +24 LSB at 45 A with balancing off:    Coupled balancing      top-balance@1
+                         phase 2 current per LSB after 3 ms within 10% of
+                         48 V / 65,536 over its path resistance
 phase_load_ramp          Phase management on, load 45 A to 3 A and back at       Phase management       top-phase
                          20 A/ms: every count from six to one and back, one
                          change per count each way, no missed update
@@ -1230,9 +1239,9 @@ Coupled phases
 ==============================  ===============================  =======  ===================================
 Item                            Cases                            Status   Not checked
 ==============================  ===============================  =======  ===================================
-Balancing from a programmed     ``balance_natural``,             full     The settled trims miss the 2 LSB
-imbalance, trims within 2 LSB   ``balance_programmed`` (new)              limit (known issue)
-of the floating-point matrix
+Balancing from a programmed     ``balance_natural``,             full     The step response of the balancing
+imbalance, trims within 2 LSB   ``balance_programmed``,                   loop is checked on the averaged
+of the floating-point matrix    ``balance_trim_gain`` (new)               array only (``matrix_loop``)
 Load ramp through every phase   ``phase_load_ramp``,             full     The noise is on the current
 count, no chatter under ripple  ``audit_load_ramp_noise``                 conversions only
 and noise, banks of each set    (new)
@@ -1272,8 +1281,8 @@ during a load step              ``vin_source_load_step``
 New cases
 ~~~~~~~~~
 
-``balance_programmed`` runs in the second shard of ``top_balance`` (``make run-top_balance@2``)
-and is described with the coupled-phase cases above.
+``balance_programmed`` runs in the second shard of ``top_balance`` (``make run-top_balance@2``),
+``balance_trim_gain`` in the first, and both are described with the coupled-phase cases above.
 
 The cases below were added to ``top_audit`` for the parts that no case checked. Each runs in a
 shard of its own (``make run-top_audit@4`` to ``@14``). Like the rows of the fault table, the
@@ -1640,9 +1649,10 @@ Vout span rule and its restart at a preload, at a load average near 15.
 Case                     Figure                                                      Result  Wall time
 =======================  ==========================================================  ======  =========
 matrix_s1, matrix_s2     11 cases each, every output clock-exact against the model   pass    14 s each
-                         with the window means and the saturated step, 8.3
-                         million checks, 114 late rows in late_rows, 63 banks
-                         loaded in active_sets, largest trim 32,767 in corners
+                         with the window means, the blended step and the
+                         integrators, 16.6 million checks, 132 late rows in
+                         late_rows, 63 banks loaded in active_sets, largest trim
+                         32,767 in corners
 offset_s1, offset_s2     14 cases each, every output clock-exact against the model,  pass    35 s each
                          34.3 and 34.1 million checks, the descent over 300
                          periods on four and five phases, halving to the floor,
@@ -1650,11 +1660,9 @@ offset_s1, offset_s2     14 cases each, every output clock-exact against the mod
                          746 and 641 of 833 rejected in all, no measurement
                          gave up, every measurement of the two run-rule cases
                          at 60 and 600 codes
-matrix_loop balance      imbalance within 0.125 A in 54 of 57 active sets; the       fail    48 s
-                         other three end at 0.126 to 0.148 A with trims held at
-                         the limit
-matrix_loop headroom     mean trim 2,037 to 2,048 after 3,000 periods in every set,  fail    (above)
-                         at least one trim at +2,048
+matrix_loop balance      every one of the 57 active sets within 0.125 A after at     pass    21 s
+                         most 392 periods, at most 0.038 A over the last 200
+matrix_loop headroom     no trim at the limit of 2,048 in any set                    pass    (above)
 shed_to_four_ripple      SMP_LEAD.IPH_LEAD 12: 3.61 A at period 300 against a        fail    189 s
                          brute-force minimum of 2.38 A at duty 0.2505 (1.52
                          times, limit 1.10), 3.45 A at period 400; plant model
@@ -1668,21 +1676,31 @@ shed_to_three_ripple     6.67 A at period 300 against 6.60 A at duty 0.2508 (1.0
                          times), plant model 7.14 A at the offsets reached
 shed_to_four_ripple_40v  4.89 A at period 300 against 4.28 A at 40 V, duty 0.3006    fail    82 s
                          (1.14 times), plant model 4.80 A at the offsets reached
-balance_natural          Window means: 0.345 A largest distance from the mean with   pass    766 s
-                         balancing off, 0.091 A with it on (plant 7.409 to
-                         7.560 A); window means within 0.026 A of the plant's
-                         mean currents, valley and peak midpoints up to 0.94 A
-                         from them; trims -332 to 345; 960 steps, up to 1.45
-                         LSB from the floating-point row, none outside the
-                         bound; largest sum of the set 6 LSB; 0 late rows
-balance_programmed       0.75 mOhm on phase 2 and 1.5 mOhm on phase 5: 2.062 A       fail    136 s
+balance_natural          Window means: 0.345 A largest distance from the mean with   pass    364 s
+                         balancing off, plant 0.352 A; 0.013 A with it on (plant
+                         7.488 to 7.510 A); window means within 0.006 A of the
+                         plant's mean currents (0.014 A with balancing off);
+                         trims -2 to 3 over the 400 us
+                         window, at most 3 LSB of movement, 0.62 LSB from the
+                         floating-point integration at the end (1.37 LSB at the
+                         worst row); 960 steps, up to 1.16 LSB from the
+                         floating-point step, none outside the bound; highest
+                         phase current 13.97 A (13.95 A with balancing off);
+                         0 late rows
+balance_programmed       0.75 mOhm on phase 2 and 1.5 mOhm on phase 5: 2.062 A       pass    436 s
                          largest distance from the mean with balancing off
-                         (plant 5.438 to 8.383 A), 0.101 A with it on; 960
-                         steps, up to 1.42 LSB from the floating-point row, none
-                         outside the bound; settled trims 6.85 LSB from the
-                         floating-point integration over the 400 us window
-                         (limit 2 LSB), the trims moving by up to 507 LSB in
-                         it; 0 late rows, 0 missed updates
+                         (plant 5.438 to 8.383 A), 0.006 A with it on; trims
+                         -5 to 14, at most 2 LSB of movement over the 400 us
+                         window, 0.85 LSB from the floating-point integration at
+                         the end (1.69 LSB at the worst row); 960 steps, up to
+                         1.69 LSB from the floating-point step, none outside the
+                         bound; highest phase current 13.96 A (14.59 A with
+                         balancing off); 0 late rows, 0 missed updates
+balance_trim_gain        Trim 2 forced to +24 LSB at 45 A: phase 2 up by 0.470 A     pass    (in @1)
+                         after 100 us, 2.220 A after 500 us and 4.387 A after
+                         3 ms, 0.219 A per LSB of the 20 LSB differential step
+                         (0.222 A expected), the other phases down by 0.84 to
+                         0.92 A
 phase_load_ramp          SMP_LEAD.IPH_LEAD 12: six to one phase between 35.8 A and   pass    254 s
                          3.2 A, back to six at 39.0 A, one change per count each
                          way, Vout 11.862 to 12.120 V, 0 missed updates

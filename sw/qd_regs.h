@@ -358,6 +358,10 @@
 #define QD_CMP_B1_A3_COEF_SHIFT 0u
 #define QD_CMP_B1_A3_COEF_MASK 0x00FFFFFFu
 
+/* Balancing integrates GAIN / 2^(SHIFT + 8) trim LSB per half code of row result and 64 times
+   that of its change, see the matrix document (Choosing the gain) */
+#define QD_MTX_CTRL_DESIGN_GAIN 1024u
+#define QD_MTX_CTRL_DESIGN_SHIFT 8u
 #define QD_MTX_CTRL_ADDR 0x1C0u
 #define QD_MTX_CTRL_RESET 0x00000080u
 #define QD_MTX_CTRL_FIELDS 0xFFFF00F1u

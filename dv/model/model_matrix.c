@@ -55,30 +55,39 @@ int64_t qd_matrix_row(const int coef[QD_PHASES][QD_PHASES], const int64_t error[
   return floor_shift((1LL << 14) + acc, 15);
 }
 
-int64_t qd_matrix_step(int64_t row_value, int gain, int gain_shift) {
-  return floor_shift(row_value * (int64_t)gain + round_half(gain_shift), gain_shift);
+int64_t qd_matrix_blend(int64_t row_value, int64_t last_value) {
+  return row_value + (row_value - last_value) * (1LL << QD_MTX_PROP_SHIFT);
 }
 
-int64_t qd_matrix_trim_mean(const int trim[QD_PHASES], int active) {
+int64_t qd_matrix_step(int64_t blend, int gain, int gain_shift) {
+  return floor_shift(blend * (int64_t)gain + round_half(gain_shift), gain_shift);
+}
+
+int64_t qd_matrix_trim_mean(const int64_t integ[QD_PHASES], int active) {
   int64_t total = 0;
   int k;
 
   for (k = 0; k < QD_PHASES; k++) {
-    if ((active >> k) & 1) total += trim[k];
+    if ((active >> k) & 1) total += integ[k];
   }
   return floor_shift(total * reciprocal[count_active(active & 0x3F)], 16);
 }
 
-void qd_matrix_write_set(int trim[QD_PHASES], const int before[QD_PHASES], int active, int phase,
-                         int64_t step, int64_t mean, int trim_limit) {
+void qd_matrix_write_set(int64_t integ[QD_PHASES], const int64_t before[QD_PHASES], int active,
+                         int phase, int64_t step, int64_t mean, int trim_limit) {
   int64_t share = floor_shift(step * reciprocal[count_active(active & 0x3F)], 16);
+  int64_t limit = (int64_t)trim_limit << QD_MTX_FRAC;
   int k;
 
   for (k = 0; k < QD_PHASES; k++) {
     if (!((active >> k) & 1)) continue;
-    trim[k] = (int)qd_saturate((int64_t)before[k] - mean + share - (k == phase ? step : 0),
-                               -trim_limit, trim_limit);
+    integ[k] = qd_saturate(before[k] - mean + share - (k == phase ? step : 0), -limit, limit);
   }
+}
+
+int qd_matrix_trim_of(int64_t integ) {
+  /* rounded, halves upward */
+  return (int)floor_shift(integ + (1LL << (QD_MTX_FRAC - 1)), QD_MTX_FRAC);
 }
 
 /* ------------------------------------------------------------------------ */
@@ -104,19 +113,22 @@ int qd_matrix_update(qd_matrix_t *state, const qd_matrix_cfg_t *cfg, int active,
 
   for (k = 0; k < QD_PHASES; k++) error[k] = qd_matrix_error(state->sum, active, k);
   row_value = qd_matrix_row(state->coef, error, phase);
-  state->last_row = row_value;
-  qd_matrix_write_set(state->trim, state->trim, active, phase,
-                      qd_matrix_step(row_value, cfg->gain, cfg->gain_shift),
-                      qd_matrix_trim_mean(state->trim, active), cfg->trim_limit);
+  qd_matrix_write_set(state->integ, state->integ, active, phase,
+                      qd_matrix_step(qd_matrix_blend(row_value, state->last[phase]), cfg->gain,
+                                     cfg->gain_shift),
+                      qd_matrix_trim_mean(state->integ, active), cfg->trim_limit);
+  state->last[phase] = row_value;
   state->count_updates++;
-  return state->trim[phase];
+  return qd_matrix_trim_of(state->integ[phase]);
 }
 
 void qd_matrix_clear_inactive(qd_matrix_t *state, int active) {
   int k;
 
   for (k = 0; k < QD_PHASES; k++) {
-    if (!((active >> k) & 1)) state->trim[k] = 0;
+    if ((active >> k) & 1) continue;
+    state->integ[k] = 0;
+    state->last[k] = 0;
   }
 }
 
@@ -125,11 +137,11 @@ void qd_matrix_clear_inactive(qd_matrix_t *state, int active) {
 /* ------------------------------------------------------------------------ */
 
 #define ROW_SPACING 6
-#define ROW_WRITE 20
-#define ROW_SUM 15
-#define ROW_GAIN 12
-#define ROW_SHIFT 14
-#define ROW_TRIM 19
+#define ROW_WRITE 21
+#define ROW_SUM 16
+#define ROW_GAIN 13
+#define ROW_SHIFT 15
+#define ROW_TRIM 20
 #define LOAD_GAP 7
 #define LOAD_WORDS 18
 #define LOAD_FIRST_ANSWER 3
@@ -174,6 +186,8 @@ void qd_mtx_outputs(const qd_mtx_t *state, qd_mtx_out_t *out) {
 void qd_mtx_clock(qd_mtx_t *state, const qd_mtx_in_t *in) {
   long long t = state->clock;
   int next_sum[QD_PHASES];
+  int64_t next_integ[QD_PHASES];
+  int64_t next_last[QD_PHASES];
   int next_trim[QD_PHASES];
   int next_pending[QD_PHASES];
   int fresh[QD_PHASES];
@@ -186,7 +200,8 @@ void qd_mtx_clock(qd_mtx_t *state, const qd_mtx_in_t *in) {
   int i;
 
   memcpy(next_sum, state->sum, sizeof(next_sum));
-  memcpy(next_trim, state->trim, sizeof(next_trim));
+  memcpy(next_integ, state->integ, sizeof(next_integ));
+  memcpy(next_last, state->last, sizeof(next_last));
   memcpy(next_pending, state->pending, sizeof(next_pending));
 
   /* Late rows at the update points */
@@ -224,19 +239,21 @@ void qd_mtx_clock(qd_mtx_t *state, const qd_mtx_in_t *in) {
       if (t > row->discard_clock) row->used = 0;
       continue;
     }
-    if (age == ROW_GAIN) row->product = row->value * (int64_t)in->gain;
+    if (age == ROW_GAIN)
+      row->product = qd_matrix_blend(row->value, state->last[row->phase]) * (int64_t)in->gain;
     if (age == ROW_SHIFT)
       row->step = floor_shift(row->product + round_half(in->gain_shift), in->gain_shift);
-    if (age == ROW_SUM) row->mean = qd_matrix_trim_mean(state->trim, row->mask);
-    if (age == ROW_TRIM) memcpy(row->trim_before, state->trim, sizeof(row->trim_before));
+    if (age == ROW_SUM) row->mean = qd_matrix_trim_mean(state->integ, row->mask);
+    if (age == ROW_TRIM) memcpy(row->integ_before, state->integ, sizeof(row->integ_before));
     if (age == ROW_WRITE) {
       if (!row->bank_ok) {
         row->discarded = 1;
         row->discard_clock = t;
         state->count_discarded++;
       } else {
-        qd_matrix_write_set(next_trim, row->trim_before, row->mask, row->phase, row->step,
+        qd_matrix_write_set(next_integ, row->integ_before, row->mask, row->phase, row->step,
                             row->mean, in->trim_limit);
+        next_last[row->phase] = row->value;
         state->count_written++;
       }
     }
@@ -275,9 +292,15 @@ void qd_mtx_clock(qd_mtx_t *state, const qd_mtx_in_t *in) {
     state->count_issued++;
   }
 
-  /* Trims of inactive phases and with balancing off */
+  /* Integrators of inactive phases and with balancing off; the trims follow the integrators a
+     clock later */
   for (k = 0; k < QD_PHASES; k++) {
-    if (!((in->active >> k) & 1) || !in->enable) next_trim[k] = 0;
+    int on = ((in->active >> k) & 1) && in->enable;
+
+    next_trim[k] = on ? qd_matrix_trim_of(state->integ[k]) : 0;
+    if (on) continue;
+    next_integ[k] = 0;
+    next_last[k] = 0;
   }
 
   /* Windows of before-samples, closed at each peak; the mean follows after the multiply */
@@ -364,6 +387,8 @@ void qd_mtx_clock(qd_mtx_t *state, const qd_mtx_in_t *in) {
   }
 
   memcpy(state->sum, next_sum, sizeof(next_sum));
+  memcpy(state->integ, next_integ, sizeof(next_integ));
+  memcpy(state->last, next_last, sizeof(next_last));
   memcpy(state->trim, next_trim, sizeof(next_trim));
   memcpy(state->pending, next_pending, sizeof(next_pending));
   state->late = late;

@@ -598,25 +598,33 @@ typedef struct {
    bank */
 typedef struct {
   int sum[QD_PHASES];
-  int trim[QD_PHASES];
+  int64_t integ[QD_PHASES];
+  int64_t last[QD_PHASES];
   int coef[QD_PHASES][QD_PHASES];
-  int64_t last_row;
   long long count_updates;
 } qd_matrix_t;
+
+/* Fraction bits of the integrators and the weight of the change of a row result, as shifts */
+#define QD_MTX_FRAC 8
+#define QD_MTX_PROP_SHIFT 6
 
 /* Error of one phase against the active mean, scaled by the reciprocal table */
 int64_t qd_matrix_error(const int sum[QD_PHASES], int active, int phase);
 /* Row times the error vector, Q1.15 product floored */
 int64_t qd_matrix_row(const int coef[QD_PHASES][QD_PHASES], const int64_t error[QD_PHASES],
                       int row);
-/* Integration step of a row result, rounded */
-int64_t qd_matrix_step(int64_t row_value, int gain, int gain_shift);
-/* Mean of the trims of an active set, floored */
-int64_t qd_matrix_trim_mean(const int trim[QD_PHASES], int active);
-/* Every trim of the set less the mean plus its share of the step, the row's own trim also less
-   the whole step, clamped */
-void qd_matrix_write_set(int trim[QD_PHASES], const int before[QD_PHASES], int active, int phase,
-                         int64_t step, int64_t mean, int trim_limit);
+/* Row result plus 2^6 times its change since the phase's last written row */
+int64_t qd_matrix_blend(int64_t row_value, int64_t last_value);
+/* Integration step of a blend, rounded, in 1/256 trim LSB */
+int64_t qd_matrix_step(int64_t blend, int gain, int gain_shift);
+/* Mean of the integrators of an active set, floored */
+int64_t qd_matrix_trim_mean(const int64_t integ[QD_PHASES], int active);
+/* Every integrator of the set less the mean plus its share of the step, the row's own one also
+   less the whole step, clamped to the trim limit */
+void qd_matrix_write_set(int64_t integ[QD_PHASES], const int64_t before[QD_PHASES], int active,
+                         int phase, int64_t step, int64_t mean, int trim_limit);
+/* Trim of an integrator, rounded to whole duty LSBs */
+int qd_matrix_trim_of(int64_t integ);
 
 void qd_matrix_reset(qd_matrix_t *state);
 void qd_matrix_load_word(qd_matrix_t *state, int row, int pair, uint32_t word);
@@ -675,7 +683,7 @@ typedef struct {
   int64_t product;
   int64_t step;
   int64_t mean;
-  int trim_before[QD_PHASES];
+  int64_t integ_before[QD_PHASES];
 } qd_mtx_row_t;
 
 #define QD_MTX_MEAN_DELAY 3
@@ -688,6 +696,8 @@ typedef struct {
   int mean_valid[QD_MTX_MEAN_DELAY][QD_PHASES];
   int mean_value[QD_MTX_MEAN_DELAY][QD_PHASES];
   int sum[QD_PHASES];
+  int64_t integ[QD_PHASES];
+  int64_t last[QD_PHASES];
   int trim[QD_PHASES];
   int pending[QD_PHASES];
   int snap_sum[QD_PHASES][QD_PHASES];

@@ -4,23 +4,24 @@ module tb_top_obs_matrix
   import qd_pkg::*;
   import tb_top_phase_pkg::*;
 (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input cfg_matrix_t                      cfg_i,
-    input phase_mask_t                      active_i,
-    input logic                             pause_i,
-    input bank_load_t                       load_i,
-    input logic                             reload_i,
-    input store_req_t                       store_o,
-    input store_rsp_t                       store_i,
-    input logic                             ready_o,
-    input phase_current_t [NumPhases-1:0]   current_i,
-    input cluster_codes_t                   codes_i,
-    input trim_t          [NumPhases-1:0]   trim_o,
-    input phase_mask_t                      late_o,
-    input logic                             row_write_i,
-    input logic           [PhaseIdxW-1:0]   row_phase_i,
-    input phase_mask_t                      row_mask_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input cfg_matrix_t                    cfg_i,
+    input phase_mask_t                    active_i,
+    input logic                           pause_i,
+    input bank_load_t                     load_i,
+    input logic                           reload_i,
+    input store_req_t                     store_o,
+    input store_rsp_t                     store_i,
+    input logic                           ready_o,
+    input phase_current_t [NumPhases-1:0] current_i,
+    input cluster_codes_t                 codes_i,
+    input trim_t          [NumPhases-1:0] trim_o,
+    input phase_mask_t                    late_o,
+    input matrix_integ_t  [NumPhases-1:0] integ_i,
+    input logic                           row_write_i,
+    input logic           [PhaseIdxW-1:0] row_phase_i,
+    input phase_mask_t                    row_mask_i
 );
   // Floating-point bank: the inductance matrix of the plant in nH over 2500 nH
   localparam real InductanceNh[6][6] = '{
@@ -32,39 +33,39 @@ module tb_top_obs_matrix
       '{-50.0, -81.0, -99.0, -202.0, -360.0, 2020.0}
   };
   localparam real NormNh = 2500.0;
+  localparam real FracScale = real'(1 << TrimFracW);
+  localparam real PropWeight = real'(1 << MatrixPropShift);
 
-  real sums    [NumPhases];
-  real snapshot[NumPhases][NumPhases];
+  real sums         [NumPhases];
+  real snapshot     [NumPhases] [NumPhases];
   int  snapshot_mask[NumPhases];
 
-  // Floating-point step of a row from a snapshot of the sums, and the rounding bound of the
-  // fixed-point step from the matrix document
-  function automatic void float_step(int phase, output real step, output real bound);
+  // Floating-point row result of the last written row of each phase and its rounding bound
+  real last_row     [NumPhases];
+  real last_spread  [NumPhases];
+
+  // Floating-point row result of a snapshot of the sums and the bound of the fixed-point row
+  // result from the matrix document
+  function automatic void float_row(int phase, output real row, output real spread);
     real mean;
-    real row;
-    real spread;
-    real scale;
     int  count;
     count = 0;
     mean  = 0.0;
+    row    = 0.0;
+    spread = 0.0;
     for (int j = 0; j < NumPhases; j++) begin
       if (snapshot_mask[phase] >> j & 1) begin
         mean += real'(snapshot[phase][j]);
         count++;
       end
     end
-    step  = 0.0;
-    bound = 0.0;
     if (count == 0) return;
-    mean   = mean / real'(count);
-    row    = 0.0;
-    spread = 0.0;
-    scale  = real'(cfg_i.gain) / real'(1 << cfg_i.gain_shift);
+    mean = mean / real'(count);
     for (int j = 0; j < NumPhases; j++) begin
       if (snapshot_mask[phase] >> j & 1) begin
         real error;
         real weight;
-        error = real'(snapshot[phase][j]) - mean;
+        error  = real'(snapshot[phase][j]) - mean;
         weight = InductanceNh[phase][j] / NormNh;
         if (weight < 0.0) weight = -weight;
         row += InductanceNh[phase][j] / NormNh * error;
@@ -74,8 +75,24 @@ module tb_top_obs_matrix
         spread += weight * (1.25 + 0.5 + (error + 1.0) / 32768.0) + error / 65536.0;
       end
     end
-    step  = row * scale;
-    bound = (spread + 0.5) * scale + 0.5;
+    spread += 0.5;
+  endfunction
+
+  // Floating-point step of a row in trim LSBs, the row result plus the weighted change since the
+  // phase's last row, and the bound of the fixed-point step
+  function automatic void float_step(int phase, output real step, output real bound);
+    real row;
+    real spread;
+    real scale;
+    float_row(phase, row, spread);
+    scale = real'(cfg_i.gain) / real'(1 << cfg_i.gain_shift) / FracScale;
+    step = (row + PropWeight * (row - last_row[phase])) * scale;
+    bound = ((PropWeight + 1.0) * spread + PropWeight * last_spread[phase]) * scale + 0.5 / FracScale;
+  endfunction
+
+  // Remember the row result of a written row for the next row of its phase
+  function automatic void float_last(int phase);
+    float_row(phase, last_row[phase], last_spread[phase]);
   endfunction
 
   // Integrate one written row in floating point: every trim of the set loses the set mean and
@@ -100,14 +117,15 @@ module tb_top_obs_matrix
         matrix_float_trim[j] += step / real'(count) - mean;
         if (j == phase) matrix_float_trim[j] -= step;
         if (matrix_float_trim[j] > real'(matrix_limit)) matrix_float_trim[j] = real'(matrix_limit);
-        if (matrix_float_trim[j] < -real'(matrix_limit)) matrix_float_trim[j] = -real'(matrix_limit);
+        if (matrix_float_trim[j] < -real'(matrix_limit))
+          matrix_float_trim[j] = -real'(matrix_limit);
       end
     end
     matrix_float_rows++;
   endfunction
 
-  // Largest distance between the fixed-point and floating-point trims of a set, each taken from
-  // its own set mean
+  // Largest distance between the fixed-point integrators and the floating-point trims of a set,
+  // each taken from its own set mean
   function automatic real float_distance(int mask);
     real fixed_mean;
     real float_mean;
@@ -118,7 +136,7 @@ module tb_top_obs_matrix
     count = 0;
     for (int j = 0; j < NumPhases; j++) begin
       if (mask >> j & 1) begin
-        fixed_mean += real'(trim_o[j]);
+        fixed_mean += real'(integ_i[j]) / FracScale;
         float_mean += matrix_float_trim[j];
         count++;
       end
@@ -130,7 +148,7 @@ module tb_top_obs_matrix
     for (int j = 0; j < NumPhases; j++) begin
       if (mask >> j & 1) begin
         real distance;
-        distance = (real'(trim_o[j]) - fixed_mean) - (matrix_float_trim[j] - float_mean);
+        distance = (real'(integ_i[j]) / FracScale - fixed_mean) - (matrix_float_trim[j] - float_mean);
         if (distance < 0.0) distance = -distance;
         if (distance > worst) worst = distance;
       end
@@ -140,29 +158,32 @@ module tb_top_obs_matrix
 
   // Window of every clean before-sample of each phase from the sample after its last peak
   // through its next peak, as real means
-  real window_total[NumPhases];
-  int  window_count[NumPhases];
-  bit  window_spoiled[NumPhases];
-  bit  took[NumPhases];
+  real           window_total        [NumPhases];
+  int            window_count        [NumPhases];
+  bit            window_spoiled      [NumPhases];
+  bit            took                [NumPhases];
 
-  // Row written in the clock before, with the trims before it
-  logic  written_q = 1'b0;
-  int    written_phase;
-  int    written_mask;
-  trim_t trim_before[NumPhases];
+  // Row written in the clock before, with the integrators before it
+  logic          written_q = 1'b0;
+  logic          written_keep = 1'b0;
+  int            written_phase;
+  int            written_mask;
+  matrix_integ_t integ_before        [NumPhases];
 
   // Compare every written row with the floating-point step and check the sum of its set
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       foreach (sums[k]) sums[k] = 0.0;
       foreach (window_spoiled[k]) window_spoiled[k] = 1'b1;
+      foreach (last_row[k]) last_row[k] = 0.0;
+      foreach (last_spread[k]) last_spread[k] = 0.0;
       written_q = 1'b0;
     end else begin
       if (written_q) begin
-        int  other;
-        int  total;
-        int  count;
-        bit  clamped;
+        int other;
+        longint total;
+        int count;
+        bit clamped;
         real fixed;
         real expected;
         real bound;
@@ -173,17 +194,20 @@ module tb_top_obs_matrix
         clamped = 1'b0;
         for (int j = 0; j < NumPhases; j++) begin
           if (written_mask >> j & 1) begin
-            total += int'(trim_o[j]);
+            total += longint'(integ_i[j]);
             count++;
-            if (int'(trim_o[j]) >= matrix_limit || int'(trim_o[j]) <= -matrix_limit) clamped = 1'b1;
+            if (longint'(integ_i[j]) >= longint'(matrix_limit) * (1 << TrimFracW) ||
+                longint'(integ_i[j]) <= -longint'(matrix_limit) * (1 << TrimFracW))
+              clamped = 1'b1;
             if (j != written_phase && other < 0) other = j;
           end
         end
         if (!clamped && other >= 0 && active_i == phase_mask_t'(written_mask) && cfg_i.enable &&
             !pause_i) begin
           // Every other trim moves by the mean alone, the row's own trim also by its step
-          fixed = real'((int'(trim_o[other]) - int'(trim_before[other])) -
-                        (int'(trim_o[written_phase]) - int'(trim_before[written_phase])));
+          fixed = real'((longint'(integ_i[other]) - longint'(integ_before[other])) -
+                        (longint'(integ_i[written_phase]) - longint'(integ_before[written_phase]))) /
+              FracScale;
           float_step(written_phase, expected, bound);
           deviation = fixed - expected;
           matrix_steps++;
@@ -196,8 +220,8 @@ module tb_top_obs_matrix
           end
           // The set sums to within N of zero
           if (total < -count || total > count) matrix_sum_outside++;
-          if (total > matrix_sum_worst) matrix_sum_worst = total;
-          if (-total > matrix_sum_worst) matrix_sum_worst = -total;
+          if (total > matrix_sum_worst) matrix_sum_worst = int'(total);
+          if (-total > matrix_sum_worst) matrix_sum_worst = int'(-total);
         end
 
         // Mirror the written row in floating point
@@ -211,12 +235,31 @@ module tb_top_obs_matrix
             matrix_float_skipped++;
           end
         end
+
+        // The row result of a written row weighs in the next row of its phase
+        if (written_keep) float_last(written_phase);
+      end
+
+      // Rows of a phase start from zero while it is inactive or balancing is off
+      for (int k = 0; k < NumPhases; k++) begin
+        if (!active_i[k] || !cfg_i.enable) begin
+          last_row[k] = 0.0;
+          last_spread[k] = 0.0;
+        end
       end
       written_q = row_write_i;
+      written_keep = cfg_i.enable && active_i[row_phase_i];
       written_phase = int'(row_phase_i);
       written_mask = int'(row_mask_i);
-      foreach (trim_before[k]) trim_before[k] = trim_o[k];
+      foreach (integ_before[k]) integ_before[k] = integ_i[k];
       foreach (matrix_trim[k]) matrix_trim[k] = trim_o[k];
+      foreach (matrix_integ[k]) matrix_integ[k] = real'(integ_i[k]) / FracScale;
+      if (matrix_float_watch) begin
+        foreach (matrix_trim[k]) begin
+          if (int'(trim_o[k]) < matrix_trim_low[k]) matrix_trim_low[k] = int'(trim_o[k]);
+          if (int'(trim_o[k]) > matrix_trim_high[k]) matrix_trim_high[k] = int'(trim_o[k]);
+        end
+      end
       for (int k = 0; k < NumPhases; k++) begin
         if (codes_i.valid && !codes_i.after_edge) begin
           if (codes_i.clean[k]) begin
@@ -242,8 +285,8 @@ module tb_top_obs_matrix
               matrix_mean_count[k]++;
             end
           end
-          window_total[k] = 0.0;
-          window_count[k] = 0;
+          window_total[k]   = 0.0;
+          window_count[k]   = 0;
           window_spoiled[k] = 1'b0;
         end
       end
@@ -265,7 +308,7 @@ module tb_top_obs_matrix
       matrix_pause_clocks += pause_i;
       matrix_enable_clocks += cfg_i.enable;
       for (int k = 0; k < NumPhases; k++)
-        matrix_clean += current_i[k].valid && !current_i[k].valley_tainted &&
+      matrix_clean += current_i[k].valid && !current_i[k].valley_tainted &&
             !current_i[k].peak_tainted;
     end
   end

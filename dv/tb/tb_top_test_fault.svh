@@ -1117,11 +1117,14 @@ task automatic ov_ramp(real top, bit strobe, output longint ramp_at, output long
     if (vout_volts > OvLevel) crossed = cycle;
   end
   if (crossed < 0) return;
-  $display("  source %.3f V to %.2f V at %.1f V/us from clock %0d, Vout crossed %.2f V %.3f us later",
-           from, top, OvRampRate, ramp_at, OvLevel, real'(crossed - ramp_at) / 480.0);
+  $display(
+      "  source %.3f V to %.2f V at %.1f V/us from clock %0d, Vout crossed %.2f V %.3f us later",
+      from, top, OvRampRate, ramp_at, OvLevel, real'(crossed - ramp_at) / 480.0);
   if (history.size() == ClocksPerUs / 2 + 1)
-    $display("  Vout rose at %.2f V/us over the 0.5 us before the crossing",
-             (history[$] - history[0]) / 0.5);
+    $display(
+        "  Vout rose at %.2f V/us over the 0.5 us before the crossing",
+        (history[$] - history[0]) / 0.5
+    );
 
   // Place an edge at the crossing and one at the next Vout conversion, which taints it too
   if (strobe) begin
@@ -1144,10 +1147,15 @@ task automatic ov_trip_check(string what, longint crossed, bit comparator_ignore
   clocks(100);
   ov_samples_scan(crossed);
   if (safe_fine >= 0)
-    $display("  %s: safe state %.3f us after the crossing (limit 2 us), %0d gates were on", what,
-             real'(safe_fine - crossed_fine) / 16.0 / 480.0, gates_high);
-  $display("  first untainted sample above %0d valid %0d clocks after the crossing, run complete %0d clocks after it, %0d tainted samples above",
-           OvSampledThreshold, ov_first_above - crossed, ov_faulting - crossed, ov_tainted_above);
+    $display(
+        "  %s: safe state %.3f us after the crossing (limit 2 us), %0d gates were on",
+        what,
+        real'(safe_fine - crossed_fine) / 16.0 / 480.0,
+        gates_high
+    );
+  $display(
+      "  first untainted sample above %0d valid %0d clocks after the crossing, run complete %0d clocks after it, %0d tainted samples above",
+      OvSampledThreshold, ov_first_above - crossed, ov_faulting - crossed, ov_tainted_above);
   check(safe_fine >= 0 && safe_fine - crossed_fine <= 2 * ClocksPerUs * FineSteps, $sformatf(
         "%s: no safe state within 2 us of the crossing", what));
   check(ov_faulting >= 0, "no run of untainted samples above the threshold");
@@ -1162,13 +1170,16 @@ task automatic ov_trip_check(string what, longint crossed, bit comparator_ignore
              fault_events[i].at - crossed);
     if (fault_events[i].code == FaultOvpFast) fast_seen = 1'b1;
   end
-  check(fault_events.size() >= 1 && fault_events[0].code == FaultOv &&
-          fault_events[0].response == RespLatch, "first event is not FaultOv with the latch response");
+  check(
+      fault_events.size() >= 1 && fault_events[0].code == FaultOv &&
+          fault_events[0].response == RespLatch,
+      "first event is not FaultOv with the latch response");
   if (fault_events.size() >= 1)
     check(fault_events[0].at > crossed, "overvoltage event before Vout crossed the threshold");
   check(!fast_seen, "fast overvoltage event with the comparator out of reach");
   if (comparator_ignored)
-    check(u_comparators.ovp_plant === 1'b1, "fast comparator pin low, so the ignore response was not tested");
+    check(u_comparators.ovp_plant === 1'b1,
+          "fast comparator pin low, so the ignore response was not tested");
   check_eq(fault, 1, "fault_o after the overvoltage");
   clocks(10 * ClocksPerUs);
   if (safe_fine >= 0) check_held(6'h3F, safe_fine, "latch 10 us after the trip");
@@ -1239,16 +1250,22 @@ task automatic fault_ov_sampled_below();
     clocks(longint'((OvBelowTop - from) / OvRampRate + 1.0) * ClocksPerUs);
     vout_min = 1.0e9;
     clocks(OvBelowHoldUs * ClocksPerUs);
-    vout_watch = 1'b0;
+    vout_watch   = 1'b0;
     highest_code = 0;
     foreach (vout_received[i])
     if (!vout_received[i].tainted && vout_received[i].code > highest_code)
       highest_code = vout_received[i].code;
-    $display("  rise and hold: Vout up to %.4f V, lowest in the hold %.4f V, highest untainted code %0d (threshold %0d), %0d fault events",
-             vout_max, vout_min, highest_code, OvSampledThreshold, fault_events.size());
+    $display(
+        "  rise and hold: Vout up to %.4f V, lowest in the hold %.4f V, highest untainted code %0d (threshold %0d), %0d fault events",
+        vout_max, vout_min, highest_code, OvSampledThreshold, fault_events.size());
     foreach (fault_events[i])
-      $display("  event %s phase %0d %s in clock %0d", fault_events[i].code.name(),
-               fault_events[i].phase, fault_events[i].response.name(), fault_events[i].at);
+    $display(
+        "  event %s phase %0d %s in clock %0d",
+        fault_events[i].code.name(),
+        fault_events[i].phase,
+        fault_events[i].response.name(),
+        fault_events[i].at
+    );
     check(vout_max < OvLevel, "Vout reached the threshold before the hold ended");
     check(vout_min > OvBelowFloor, $sformatf(
           "Vout fell below %.2f V during the hold, too far under the threshold", OvBelowFloor));
@@ -1333,10 +1350,11 @@ initial stuck_trace_on = $test$plusargs("STUCK_TRACE");
 function automatic void stuck_trace(longint from);
   if (!stuck_trace_on || cycle < stuck_trace_next) return;
   stuck_trace_next = cycle + 1200;
-  $display("  trace %8.2f us: vref %.2f codes, code %0d, Vout %.4f V, u %0d, duty word %0d, stuck %b, events %0d",
-           real'(cycle - from) / real'(ClocksPerUs), real'(u_dut.seq_ctrl.vref) / 256.0,
-           sample_last_code, vout_volts, comp_last_duty, comp_last_word, u_dut.adc_fault.vout_stuck,
-           fault_events.size());
+  $display(
+      "  trace %8.2f us: vref %.2f codes, code %0d, Vout %.4f V, u %0d, duty word %0d, stuck %b, events %0d",
+      real'(cycle - from) / real'(ClocksPerUs), real'(u_dut.seq_ctrl.vref) / 256.0,
+      sample_last_code, vout_volts, comp_last_duty, comp_last_word, u_dut.adc_fault.vout_stuck,
+      fault_events.size());
 endfunction
 
 // A noiseless steady run of 2 ms shows no ADC fault, and a Vout code stuck at mid-scale
@@ -1371,7 +1389,9 @@ task automatic fault_adc_steady();
   commit_and_wait("reference step under a stuck code");
   stepped_at = regs_commit_at;
   limit = cycle + 1000 * ClocksPerUs;
-  while (events_of('{FaultAdcVout}) == 0 && cycle < limit) begin
+  while (events_of(
+      '{FaultAdcVout}
+  ) == 0 && cycle < limit) begin
     clocks(10);
     stuck_trace(stepped_at);
   end
@@ -1572,7 +1592,7 @@ task automatic measure_slopes(logic [5:0] phases, output int slopes[6]);
 endtask
 
 // Balancing gain of the six-phase saturation run
-localparam logic [31:0] SatBalanceCtrl = 32'h0100_0081;
+localparam logic [31:0] SatBalanceCtrl = 32'h0400_0081;
 
 // Saturation check on the coupled array at six and at four phases, 12 A a phase in both
 task automatic fault_saturation();

@@ -44,6 +44,7 @@ real    vout_max;
 real    vout_sum;
 longint vout_count;
 real    iph_sum              [6];
+real    iph_peak             [6];
 
 always @(posedge clk) begin
   if (vout_watch) begin
@@ -52,6 +53,7 @@ always @(posedge clk) begin
     vout_sum += vout_volts;
     vout_count++;
     foreach (iph_sum[k]) iph_sum[k] += iph_amps[k];
+    foreach (iph_peak[k]) if (iph_amps[k] > iph_peak[k]) iph_peak[k] = iph_amps[k];
   end
 end
 
@@ -71,6 +73,7 @@ function automatic void vout_window();
   vout_sum   = 0.0;
   vout_count = 0;
   foreach (iph_sum[k]) iph_sum[k] = 0.0;
+  foreach (iph_peak[k]) iph_peak[k] = -1.0e9;
   u_comparators.ocp_rises = 0;
   vout_watch = 1'b1;
 endfunction

@@ -28,20 +28,21 @@ bind qd_offset tb_top_obs_offset u_obs_offset (
 );
 
 bind qd_matrix tb_top_obs_matrix u_obs_matrix (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .cfg_i    (cfg_i),
-    .active_i (active_i),
-    .pause_i  (pause_i),
-    .load_i   (load_i),
-    .reload_i (reload_i),
-    .store_o  (store_o),
-    .store_i  (store_i),
-    .ready_o  (ready_o),
-    .current_i(current_i),
-    .codes_i  (codes_i),
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .cfg_i      (cfg_i),
+    .active_i   (active_i),
+    .pause_i    (pause_i),
+    .load_i     (load_i),
+    .reload_i   (reload_i),
+    .store_o    (store_o),
+    .store_i    (store_i),
+    .ready_o    (ready_o),
+    .current_i  (current_i),
+    .codes_i    (codes_i),
     .trim_o     (trim_o),
     .late_o     (late_o),
+    .integ_i    (integ_q),
     .row_write_i(row_write),
     .row_phase_i(row_done_phase),
     .row_mask_i (row_write_mask)
@@ -51,13 +52,13 @@ localparam int RipplePeriodClocks = 1200;
 localparam int RippleTargetPeriods = 300;
 
 // Peak-to-peak total inductor current of every 1,200-clock window
-bit  ripple_watch = 1'b0;
+bit ripple_watch = 1'b0;
 real ripple_low;
 real ripple_high;
-int  ripple_clock;
+int ripple_clock;
 real ripple_periods[$];
-bit  ripple_at_bank[$];
-int  bank_offsets[6];
+bit ripple_at_bank[$];
+int bank_offsets[6];
 
 always @(posedge clk) begin
   if (ripple_watch) begin
@@ -70,7 +71,8 @@ always @(posedge clk) begin
     if (ripple_clock == RipplePeriodClocks) begin
       bit at_bank;
       at_bank = 1'b1;
-      foreach (bank_offsets[k]) if (offset_active[k] && int'(offset_seen[k]) != bank_offsets[k]) at_bank = 1'b0;
+      foreach (bank_offsets[k])
+      if (offset_active[k] && int'(offset_seen[k]) != bank_offsets[k]) at_bank = 1'b0;
       ripple_periods.push_back(ripple_high - ripple_low);
       ripple_at_bank.push_back(at_bank);
       ripple_clock = 0;
@@ -160,7 +162,7 @@ localparam logic [31:0] DitherOn = 32'h0001_1030;
 
 // Shed from six phases to a mask with the optimizer on, and follow the ripple for 400 periods
 task automatic shed_ripple(string name, int mask, real vin, real load, bit dither = 1'b0);
-  int     offsets[6];
+  int     offsets   [6];
   real    six;
   real    even;
   real    at_target;
@@ -215,8 +217,8 @@ task automatic shed_ripple(string name, int mask, real vin, real load, bit dithe
   $display("  ripple %.3f A at six phases, %.3f A after the shed at the bank offsets", six, even);
   $display("  ripple %.3f A at period %0d, %.3f A at period %0d, mean duty %.4f, Vin %.1f V",
            at_target, RippleTargetPeriods, at_end, RippleTargetPeriods + 100, duty, vin);
-  check(offset_active == phase_mask_t'(mask), $sformatf("active mask %b after the shed",
-                                                          offset_active));
+  check(offset_active == phase_mask_t'(mask), $sformatf(
+        "active mask %b after the shed", offset_active));
   check(offset_changes > changes, "offsets never changed after the shed");
   $display("  qd_offset against its model: %0d clocks compared, %0d with a difference",
            offset_compared, offset_errors);
@@ -291,12 +293,12 @@ endtask
 
 // Add every phase back while a candidate is measured, then shed to the same mask again
 task automatic offset_mask_revert();
-  int  offsets[6];
-  int  kept[6];
-  int  trial[6];
-  bit  in_trial;
-  bit  seen;
-  bit  trial_differs;
+  int offsets[6];
+  int kept[6];
+  int trial[6];
+  bit in_trial;
+  bit seen;
+  bit trial_differs;
   case_begin("offset_mask_revert");
   coupled_start(24.0);
   even_offsets(63, offsets);
@@ -356,9 +358,10 @@ task automatic offset_mask_revert();
     check_eq(int'(offset_seen[k]), kept[k], $sformatf("phase %0d offset after the second shed", k));
     if (trial[k] != kept[k]) trial_differs = 1'b1;
   end
-  $display("  offsets after the second shed: %0d, %0d, %0d, %0d (%s the offsets in use at the change)",
-           offset_seen[0], offset_seen[1], offset_seen[2], offset_seen[3],
-           trial_differs ? "unlike" : "equal to");
+  $display(
+      "  offsets after the second shed: %0d, %0d, %0d, %0d (%s the offsets in use at the change)",
+      offset_seen[0], offset_seen[1], offset_seen[2], offset_seen[3],
+      trial_differs ? "unlike" : "equal to");
   $display("  qd_offset against its model: %0d clocks compared, %0d with a difference",
            offset_compared, offset_errors);
   check(offset_compared > 0, "offset model compared nothing");
@@ -373,11 +376,11 @@ localparam int OffsetStepPhase = 2;
 localparam int StepWatchPeriods = 10;
 
 task automatic offset_step_current();
-  int  offsets[6];
+  int offsets[6];
   real settled[6];
   real period_mean[6];
   real worst;
-  int  worst_phase;
+  int worst_phase;
   case_begin("offset_step_current");
   coupled_start(24.0);
   even_offsets(63, offsets);
@@ -427,8 +430,9 @@ task automatic offset_step_current();
       end
     end
   end
-  $display("  largest change of a phase mean current over %0d periods after a %0d-word step of phase %0d: %.3f A (phase %0d)",
-           StepWatchPeriods, OffsetStepWords, OffsetStepPhase, worst, worst_phase);
+  $display(
+      "  largest change of a phase mean current over %0d periods after a %0d-word step of phase %0d: %.3f A (phase %0d)",
+      StepWatchPeriods, OffsetStepWords, OffsetStepPhase, worst, worst_phase);
   check(worst > 0.0, "no phase current measured");
   check_eq(offset_errors, 0, "clocks where qd_offset differs from its model");
   loop_finish();
@@ -436,11 +440,25 @@ task automatic offset_step_current();
 endtask
 
 // Balancing of the natural imbalance of the plant at 45 A with the committed design bank
-localparam int BalanceGain = 256;
+localparam int BalanceGain = 1024;
 localparam int BalanceShift = 8;
 
-// Largest distance of a phase's mean current from the mean of the phases, over a window
-task automatic phase_imbalance(longint length, string what, output real worst);
+// Balancing control word, gain from +BALANCE_GAIN=n when given
+function automatic logic [31:0] balance_ctrl();
+  int gain;
+  if (!$value$plusargs("BALANCE_GAIN=%d", gain)) gain = BalanceGain;
+  return 32'(gain) << 16 | 32'(BalanceShift) << 4 | 32'h1;
+endfunction
+
+// Settled trims against the floating-point integration of the same rows, in duty LSB
+localparam real SettledTrimLimit = 2.0;
+
+// Cycle-by-cycle current limit at the reset threshold of ocp_thr_o
+localparam real CycleLimitAmps = 18.0;
+
+// Largest distance of a phase's mean current from the mean of the phases, over a window, and the
+// highest phase current in it
+task automatic phase_imbalance(longint length, string what, output real worst, output real peak);
   real mean;
   real phase_mean[6];
   vout_window();
@@ -458,9 +476,14 @@ task automatic phase_imbalance(longint length, string what, output real worst);
     if (deviation < 0.0) deviation = -deviation;
     if (deviation > worst) worst = deviation;
   end
-  $display("  %s: phase currents %.3f, %.3f, %.3f, %.3f, %.3f, %.3f A, largest distance from the mean %.3f A",
-           what, phase_mean[0], phase_mean[1], phase_mean[2], phase_mean[3], phase_mean[4],
-           phase_mean[5], worst);
+  peak = 0.0;
+  foreach (iph_peak[k]) if (iph_peak[k] > peak) peak = iph_peak[k];
+  $display(
+      "  %s: phase currents %.3f, %.3f, %.3f, %.3f, %.3f, %.3f A, largest distance from the mean %.3f A",
+      what, phase_mean[0], phase_mean[1], phase_mean[2], phase_mean[3], phase_mean[4],
+      phase_mean[5], worst);
+  $display("  %s: highest phase currents %.2f, %.2f, %.2f, %.2f, %.2f, %.2f A", what, iph_peak[0],
+           iph_peak[1], iph_peak[2], iph_peak[3], iph_peak[4], iph_peak[5]);
 endtask
 
 // Start and print the sampled currents beside the plant's: the window means that qd_matrix
@@ -475,14 +498,14 @@ function automatic void sampled_start();
 endfunction
 
 function automatic void sampled_print(string what);
-  real window_amps[6];
+  real window_amps  [6];
   real midpoint_amps[6];
   matrix_mean_watch = 1'b0;
   foreach (window_amps[k]) begin
-    window_amps[k] = 0.0;
+    window_amps[k]   = 0.0;
     midpoint_amps[k] = 0.0;
     if (matrix_mean_count[k] == 0) continue;
-    window_amps[k] = (matrix_window_mean_sum[k] / real'(matrix_mean_count[k]) - 512.0) * 0.0625;
+    window_amps[k]   = (matrix_window_mean_sum[k] / real'(matrix_mean_count[k]) - 512.0) * 0.0625;
     midpoint_amps[k] = (matrix_midpoint_sum[k] / real'(matrix_mean_count[k]) - 512.0) * 0.0625;
   end
   $display("  %s: window means %.3f, %.3f, %.3f, %.3f, %.3f, %.3f A", what, window_amps[0],
@@ -504,22 +527,8 @@ task automatic matrix_bank_write(int bank);
   for (int i = 0; i < 18; i++) apb.write(AddrStoreData, words[18*bank+i]);
 endtask
 
-task automatic balance_natural();
-  real imbalance_off;
-  real imbalance_on;
-  case_begin("balance_natural");
-  coupled_start(LoadNominal);
-  check(matrix_observers == 1, $sformatf("matrix observers bound: %0d", matrix_observers));
-  clocks(settle_us * ClocksPerUs);
-  sampled_start();
-  phase_imbalance(200 * ClocksPerUs, "balancing off", imbalance_off);
-  sampled_print("balancing off");
-
-  // Design bank of six phases, then balancing on; the commit reloads the bank
-  matrix_bank_write(63);
-  write_config(config_index("MTX_CTRL"), 32'(BalanceGain) << 16 | 32'(BalanceShift) << 4 | 32'h1);
-  commit_and_wait("balancing on");
-  clocks(800 * ClocksPerUs);
+// Start the step checks and the floating-point integration from the integrators in use
+function automatic void float_start();
   matrix_steps = 0;
   matrix_step_worst = 0.0;
   matrix_outside = 0;
@@ -527,25 +536,115 @@ task automatic balance_natural();
   matrix_sum_outside = 0;
   matrix_sum_worst = 0;
   foreach (matrix_drift[k]) matrix_drift[k] = 0.0;
-  sampled_start();
-  phase_imbalance(400 * ClocksPerUs, "balancing on", imbalance_on);
-  sampled_print("balancing on");
-  $display("  trims %0d, %0d, %0d, %0d, %0d, %0d duty LSB", matrix_trim[0], matrix_trim[1],
+  foreach (matrix_float_trim[k]) matrix_float_trim[k] = matrix_integ[k];
+  foreach (matrix_trim_low[k]) begin
+    matrix_trim_low[k]  = int'(matrix_trim[k]);
+    matrix_trim_high[k] = int'(matrix_trim[k]);
+  end
+  matrix_float_rows = 0;
+  matrix_float_skipped = 0;
+  matrix_float_worst = 0.0;
+  matrix_float_watch = 1'b1;
+endfunction
+
+// Stop the integration and compare the settled trims, each taken from the mean of its own set
+function automatic real float_end();
+  real distance;
+  real fixed_mean;
+  real float_mean;
+  int  moved;
+  matrix_float_watch = 1'b0;
+  fixed_mean = 0.0;
+  float_mean = 0.0;
+  moved = 0;
+  foreach (matrix_trim[k]) begin
+    fixed_mean += real'(matrix_trim[k]) / 6.0;
+    float_mean += matrix_float_trim[k] / 6.0;
+    if (matrix_trim_high[k] - matrix_trim_low[k] > moved)
+      moved = matrix_trim_high[k] - matrix_trim_low[k];
+  end
+  distance = 0.0;
+  foreach (matrix_trim[k]) begin
+    real difference;
+    difference = (real'(matrix_trim[k]) - fixed_mean) - (matrix_float_trim[k] - float_mean);
+    if (difference < 0.0) difference = -difference;
+    if (difference > distance) distance = difference;
+  end
+  $display("  settled trims %0d, %0d, %0d, %0d, %0d, %0d duty LSB", matrix_trim[0], matrix_trim[1],
            matrix_trim[2], matrix_trim[3], matrix_trim[4], matrix_trim[5]);
-  $display("  %0d trim steps against the floating-point rows: largest difference %.2f LSB, summed %.1f, %.1f, %.1f, %.1f, %.1f, %.1f LSB",
-           matrix_steps, matrix_step_worst, matrix_drift[0], matrix_drift[1], matrix_drift[2],
-           matrix_drift[3], matrix_drift[4], matrix_drift[5]);
-  $display("  %0d steps outside the rounding bound (largest excess %.2f LSB), %0d sums of the set outside their range, largest sum %0d LSB",
-           matrix_outside, matrix_excess, matrix_sum_outside, matrix_sum_worst);
-  $display("  matrix ports: %0d loads, %0d reloads, %0d reads, %0d answers (%0d nonzero), ready in %0d, paused in %0d, enabled in %0d clocks, %0d clean samples",
-           matrix_loads, matrix_reloads, matrix_reads, matrix_answers, matrix_nonzero,
-           matrix_ready_clocks, matrix_pause_clocks, matrix_enable_clocks, matrix_clean);
+  $display(
+      "  trim ranges over the window: %0d..%0d, %0d..%0d, %0d..%0d, %0d..%0d, %0d..%0d, %0d..%0d duty LSB, largest move %0d LSB",
+      matrix_trim_low[0], matrix_trim_high[0], matrix_trim_low[1], matrix_trim_high[1],
+      matrix_trim_low[2], matrix_trim_high[2], matrix_trim_low[3], matrix_trim_high[3],
+      matrix_trim_low[4], matrix_trim_high[4], matrix_trim_low[5], matrix_trim_high[5], moved);
+  $display(
+      "  floating-point trims %.2f, %.2f, %.2f, %.2f, %.2f, %.2f duty LSB after %0d rows (%0d not mirrored)",
+      matrix_float_trim[0], matrix_float_trim[1], matrix_float_trim[2], matrix_float_trim[3],
+      matrix_float_trim[4], matrix_float_trim[5], matrix_float_rows, matrix_float_skipped);
+  $display(
+      "  settled trims from the floating-point integration: %.2f LSB at the end, %.2f LSB at the worst row",
+      distance, matrix_float_worst);
+  $display(
+      "  %0d trim steps against the floating-point rows: largest difference %.2f LSB, %0d outside the rounding bound",
+      matrix_steps, matrix_step_worst, matrix_outside);
+  return distance;
+endfunction
+
+task automatic balance_natural();
+  real imbalance_off;
+  real imbalance_on;
+  real distance;
+  real peak_off;
+  real peak_on;
+  case_begin("balance_natural");
+  coupled_start(LoadNominal);
+  check(matrix_observers == 1, $sformatf("matrix observers bound: %0d", matrix_observers));
+  clocks(settle_us * ClocksPerUs);
+  sampled_start();
+  phase_imbalance(200 * ClocksPerUs, "balancing off", imbalance_off, peak_off);
+  sampled_print("balancing off");
+
+  // Design bank of six phases, then balancing on; the commit reloads the bank
+  matrix_bank_write(63);
+  write_config(config_index("MTX_CTRL"), balance_ctrl());
+  commit_and_wait("balancing on");
+  clocks(800 * ClocksPerUs);
+  float_start();
+  sampled_start();
+  phase_imbalance(400 * ClocksPerUs, "balancing on", imbalance_on, peak_on);
+  distance = float_end();
+  sampled_print("balancing on");
+  $display(
+      "  %0d trim steps against the floating-point rows: largest difference %.2f LSB, summed %.1f, %.1f, %.1f, %.1f, %.1f, %.1f LSB",
+      matrix_steps, matrix_step_worst, matrix_drift[0], matrix_drift[1], matrix_drift[2],
+      matrix_drift[3], matrix_drift[4], matrix_drift[5]);
+  $display(
+      "  %0d steps outside the rounding bound (largest excess %.2f LSB), %0d sums of the set outside their range, largest sum %0d LSB",
+      matrix_outside, matrix_excess, matrix_sum_outside, matrix_sum_worst);
+  $display(
+      "  matrix ports: %0d loads, %0d reloads, %0d reads, %0d answers (%0d nonzero), ready in %0d, paused in %0d, enabled in %0d clocks, %0d clean samples",
+      matrix_loads, matrix_reloads, matrix_reads, matrix_answers, matrix_nonzero,
+      matrix_ready_clocks, matrix_pause_clocks, matrix_enable_clocks, matrix_clean);
   check(matrix_steps > 0, "no trim step compared");
   check(imbalance_on <= 0.125, $sformatf(
         "phase currents %.3f A from their mean with balancing on (limit 0.125 A)", imbalance_on));
+  check(peak_on < CycleLimitAmps, $sformatf(
+        "highest phase current %.2f A with balancing on (cycle-by-cycle limit %.1f A)",
+        peak_on,
+        CycleLimitAmps
+        ));
+  check(matrix_float_rows > 0, "no row integrated in floating point");
+  check_eq(matrix_float_skipped, 0, "written rows outside the active set or while disabled");
+  check(distance <= SettledTrimLimit, $sformatf(
+        "settled trims %.2f LSB from the floating-point integration (limit %.1f LSB)",
+        distance,
+        SettledTrimLimit
+        ));
   check(matrix_outside == 0, $sformatf(
         "%0d trim steps outside the rounding bound of the floating-point row, by up to %.2f LSB",
-        matrix_outside, matrix_excess));
+        matrix_outside,
+        matrix_excess
+        ));
   check(matrix_sum_outside == 0, $sformatf(
         "%0d rows left the trims of their set off the zero-sum range", matrix_sum_outside));
   check_eq(matrix_late, 0, "late matrix rows");
@@ -559,14 +658,13 @@ localparam real SeriesPhase2Ohms = 0.75e-3;
 localparam real SeriesPhase5Ohms = 1.5e-3;
 localparam real ImbalanceLeast = 0.5;
 localparam real BalanceLimit = 0.125;
-localparam real SettledTrimLimit = 2.0;
 
 task automatic balance_programmed();
   real imbalance_off;
   real imbalance_on;
   real distance;
-  real fixed_mean;
-  real float_mean;
+  real peak_off;
+  real peak_on;
   case_begin("balance_programmed");
   coupled_start(LoadNominal);
   check(matrix_observers == 1, $sformatf("matrix observers bound: %0d", matrix_observers));
@@ -574,14 +672,14 @@ task automatic balance_programmed();
   // Program the imbalance and measure it with balancing off
   tb_plant_series(2, SeriesPhase2Ohms);
   tb_plant_series(5, SeriesPhase5Ohms);
-  $display("  added series resistance: phase 2 %.2f mOhm, phase 5 %.2f mOhm", SeriesPhase2Ohms * 1e3,
-           SeriesPhase5Ohms * 1e3);
+  $display("  added series resistance: phase 2 %.2f mOhm, phase 5 %.2f mOhm",
+           SeriesPhase2Ohms * 1e3, SeriesPhase5Ohms * 1e3);
   clocks(settle_us * ClocksPerUs);
-  phase_imbalance(200 * ClocksPerUs, "balancing off", imbalance_off);
+  phase_imbalance(200 * ClocksPerUs, "balancing off", imbalance_off, peak_off);
 
   // Design bank of six phases, then balancing on
   matrix_bank_write(63);
-  write_config(config_index("MTX_CTRL"), 32'(BalanceGain) << 16 | 32'(BalanceShift) << 4 | 32'h1);
+  write_config(config_index("MTX_CTRL"), balance_ctrl());
   commit_and_wait("balancing on");
   for (int i = 0; i < 4; i++) begin
     clocks(200 * ClocksPerUs);
@@ -590,60 +688,38 @@ task automatic balance_programmed();
              matrix_trim[5]);
   end
 
-  // Steady state, with the floating-point integration started from the trims in use
-  matrix_steps = 0;
-  matrix_step_worst = 0.0;
-  matrix_outside = 0;
-  matrix_excess = 0.0;
-  matrix_sum_outside = 0;
-  matrix_sum_worst = 0;
-  foreach (matrix_drift[k]) matrix_drift[k] = 0.0;
-  foreach (matrix_float_trim[k]) matrix_float_trim[k] = real'(matrix_trim[k]);
-  matrix_float_rows = 0;
-  matrix_float_skipped = 0;
-  matrix_float_worst = 0.0;
-  matrix_float_watch = 1'b1;
-  phase_imbalance(400 * ClocksPerUs, "balancing on", imbalance_on);
-  matrix_float_watch = 1'b0;
-
-  // Compare the settled trims, each taken from the mean of its own set
-  fixed_mean = 0.0;
-  float_mean = 0.0;
-  foreach (matrix_trim[k]) begin
-    fixed_mean += real'(matrix_trim[k]) / 6.0;
-    float_mean += matrix_float_trim[k] / 6.0;
-  end
-  distance = 0.0;
-  foreach (matrix_trim[k]) begin
-    real difference;
-    difference = (real'(matrix_trim[k]) - fixed_mean) - (matrix_float_trim[k] - float_mean);
-    if (difference < 0.0) difference = -difference;
-    if (difference > distance) distance = difference;
-  end
-  $display("  settled trims %0d, %0d, %0d, %0d, %0d, %0d duty LSB", matrix_trim[0], matrix_trim[1],
-           matrix_trim[2], matrix_trim[3], matrix_trim[4], matrix_trim[5]);
-  $display("  floating-point trims %.2f, %.2f, %.2f, %.2f, %.2f, %.2f duty LSB after %0d rows (%0d not mirrored)",
-           matrix_float_trim[0], matrix_float_trim[1], matrix_float_trim[2], matrix_float_trim[3],
-           matrix_float_trim[4], matrix_float_trim[5], matrix_float_rows, matrix_float_skipped);
-  $display("  settled trims from the floating-point integration: %.2f LSB at the end, %.2f LSB at the worst row",
-           distance, matrix_float_worst);
-  $display("  %0d trim steps against the floating-point rows: largest difference %.2f LSB, %0d outside the rounding bound",
-           matrix_steps, matrix_step_worst, matrix_outside);
+  // Steady state, with the floating-point integration started from the integrators in use
+  float_start();
+  phase_imbalance(400 * ClocksPerUs, "balancing on", imbalance_on, peak_on);
+  distance = float_end();
 
   check(imbalance_off >= ImbalanceLeast, $sformatf(
         "programmed imbalance %.3f A from the mean with balancing off (at least %.3f A)",
-        imbalance_off, ImbalanceLeast));
+        imbalance_off,
+        ImbalanceLeast
+        ));
   check(imbalance_on <= BalanceLimit, $sformatf(
-        "phase currents %.3f A from their mean with balancing on (limit %.3f A)", imbalance_on,
-        BalanceLimit));
+        "phase currents %.3f A from their mean with balancing on (limit %.3f A)",
+        imbalance_on,
+        BalanceLimit
+        ));
+  check(peak_on < CycleLimitAmps, $sformatf(
+        "highest phase current %.2f A with balancing on (cycle-by-cycle limit %.1f A)",
+        peak_on,
+        CycleLimitAmps
+        ));
   check(matrix_float_rows > 0, "no row integrated in floating point");
   check_eq(matrix_float_skipped, 0, "written rows outside the active set or while disabled");
   check(distance <= SettledTrimLimit, $sformatf(
-        "settled trims %.2f LSB from the floating-point integration (limit %.1f LSB)", distance,
-        SettledTrimLimit));
+        "settled trims %.2f LSB from the floating-point integration (limit %.1f LSB)",
+        distance,
+        SettledTrimLimit
+        ));
   check(matrix_outside == 0, $sformatf(
         "%0d trim steps outside the rounding bound of the floating-point row, by up to %.2f LSB",
-        matrix_outside, matrix_excess));
+        matrix_outside,
+        matrix_excess
+        ));
   check(matrix_sum_outside == 0, $sformatf(
         "%0d rows left the trims of their set off the zero-sum range", matrix_sum_outside));
   check_eq(matrix_late, 0, "late matrix rows");
@@ -651,13 +727,80 @@ task automatic balance_programmed();
   case_end();
 endtask
 
+// Trim gain at the plant: one trim forced in closed loop at 45 A with balancing off
+localparam int TrimGainPhase = 2;
+localparam int TrimGainStep = 24;
+localparam int TrimGainWindowUs = 50;
+localparam int TrimGainWindows = 60;
+
+// Steady current per trim LSB from the plant: 48 V / 65,536 over the winding of phase 2 and the
+// switches weighted by the 25% duty, with a tolerance for the heating of the winding and the
+// part of the step still to come after 3 ms
+localparam real TrimGainPathOhms = 0.95e-3 + 0.25 * 4.0e-3 + 0.75 * 1.8e-3;
+localparam real TrimGainExpected = 48.0 / 65536.0 / TrimGainPathOhms;
+localparam real TrimGainTolerance = 0.1;
+
+// Mean of every phase current over a window
+task automatic phase_means(longint length, output real means[6]);
+  foreach (means[k]) means[k] = 0.0;
+  for (longint n = 0; n < length; n++) begin
+    clocks(1);
+    foreach (means[k]) means[k] += iph_amps[k] / real'(length);
+  end
+endtask
+
+task automatic balance_trim_gain();
+  real    start_mean[6];
+  real    step_mean[6];
+  real    change;
+  real    differential;
+  real    gain;
+  real    final_change;
+  trim_t  [5:0] forced;
+  case_begin("balance_trim_gain");
+  coupled_start(LoadNominal);
+  clocks(settle_us * ClocksPerUs);
+  phase_means(100 * ClocksPerUs, start_mean);
+  $display("  before the step: phase currents %.3f, %.3f, %.3f, %.3f, %.3f, %.3f A", start_mean[0],
+           start_mean[1], start_mean[2], start_mean[3], start_mean[4], start_mean[5]);
+
+  // Force one trim; the voltage loop takes out the common part, so the phase sees five sixths
+  forced = '0;
+  forced[TrimGainPhase] = trim_t'(TrimGainStep);
+  force u_dut.trim = forced;
+  differential = real'(TrimGainStep) * 5.0 / 6.0;
+  final_change = 0.0;
+  for (int w = 0; w < TrimGainWindows; w++) begin
+    phase_means(TrimGainWindowUs * ClocksPerUs, step_mean);
+    change = step_mean[TrimGainPhase] - start_mean[TrimGainPhase];
+    $display(
+        "  %0d us after the step: phase currents %.3f, %.3f, %.3f, %.3f, %.3f, %.3f A, phase %0d moved %.3f A, %.4f A per trim LSB",
+        (w + 1) * TrimGainWindowUs, step_mean[0], step_mean[1], step_mean[2], step_mean[3],
+        step_mean[4], step_mean[5], TrimGainPhase, change, change / differential);
+    final_change = change;
+  end
+  release u_dut.trim;
+  gain = final_change / differential;
+  $display("  phase %0d current per differential trim LSB after %0d us: %.4f A", TrimGainPhase,
+           TrimGainWindows * TrimGainWindowUs, gain);
+  check(
+      gain >= TrimGainExpected * (1.0 - TrimGainTolerance) &&
+        gain <= TrimGainExpected * (1.0 + TrimGainTolerance),
+      $sformatf(
+      "%.4f A per trim LSB, %.4f A expected from the path resistance", gain, TrimGainExpected));
+  loop_finish();
+  case_end();
+endtask
+
 task automatic test_balance();
   run_case("balance_natural");
   run_case("balance_programmed");
+  run_case("balance_trim_gain");
 endtask
 
 `TB_CASE_PROCESS(balance_natural)
 `TB_CASE_PROCESS(balance_programmed)
+`TB_CASE_PROCESS(balance_trim_gain)
 
 // Load ramp down and up through every phase count with phase management on
 localparam int HalfCodesPerAmp = 32;
@@ -666,18 +809,18 @@ function automatic logic [31:0] pair_word(real low_amps, real high_amps);
   return 32'(int'(high_amps * HalfCodesPerAmp)) << 16 | 32'(int'(low_amps * HalfCodesPerAmp));
 endfunction
 
-int     count_changes = 0;
-int     count_reversals = 0;
-int     count_last = 6;
-int     count_direction = 0;
-int     count_seen_min = 6;
-int     count_seen_max = 0;
-bit     count_watch = 1'b0;
-int     bank_checks = 0;
-int     bank_misses = 0;
-int     bank_check_in = 0;
-logic   [5:0] count_excluded = '0;
-int     excluded_seen = 0;
+int         count_changes = 0;
+int         count_reversals = 0;
+int         count_last = 6;
+int         count_direction = 0;
+int         count_seen_min = 6;
+int         count_seen_max = 0;
+bit         count_watch = 1'b0;
+int         bank_checks = 0;
+int         bank_misses = 0;
+int         bank_check_in = 0;
+logic [5:0] count_excluded = '0;
+int         excluded_seen = 0;
 
 always @(posedge clk) begin
   if (count_watch) begin
@@ -691,9 +834,10 @@ always @(posedge clk) begin
         bank_checks++;
         if (matrix_bank_requested != offset_active || !matrix_ready_now || !offset_ready) begin
           bank_misses++;
-          $display("  [%0d us] mask %b in use with bank %b requested, matrix ready %0b, offset ready %0b",
-                   cycle / ClocksPerUs, offset_active, matrix_bank_requested, matrix_ready_now,
-                   offset_ready);
+          $display(
+              "  [%0d us] mask %b in use with bank %b requested, matrix ready %0b, offset ready %0b",
+              cycle / ClocksPerUs, offset_active, matrix_bank_requested, matrix_ready_now,
+              offset_ready);
         end
       end
     end
@@ -752,12 +896,12 @@ task automatic phase_ramp_counts(string name, real iph_noise_lsb);
   // 45 A to 3 A and back at 20 A/ms
   tb_plant_load(3.0, 0.02);
   clocks(2500 * ClocksPerUs);
-  down_changes = count_changes;
+  down_changes   = count_changes;
   down_reversals = count_reversals;
   tb_plant_load(LoadNominal, 0.02);
   clocks(2500 * ClocksPerUs);
   count_watch = 1'b0;
-  vout_watch = 1'b0;
+  vout_watch  = 1'b0;
   $display("  ramp down: %0d count changes, %0d reversals; ramp up: %0d changes, %0d reversals",
            down_changes, down_reversals, count_changes - down_changes,
            count_reversals - down_reversals);
@@ -770,8 +914,8 @@ task automatic phase_ramp_counts(string name, real iph_noise_lsb);
         "banks of the new set not in use after %0d of %0d changes", bank_misses, count_changes));
   check(down_changes == 5 && count_changes == 10, $sformatf(
         "%0d count changes, expected 5 down and 5 up", count_changes));
-  check(count_reversals == 1, $sformatf("%0d reversals of the count direction, expected 1",
-                                        count_reversals));
+  check(count_reversals == 1, $sformatf(
+        "%0d reversals of the count direction, expected 1", count_reversals));
   check(vout_min > VoutTarget * 0.97 && vout_max < VoutTarget * 1.03,
         "Vout outside 3% during the ramps");
   loop_finish();
@@ -810,8 +954,10 @@ task automatic phase_fault_excluded_run(string name, bit vout_adc_warn);
   tb_plant_winding_fault(4, 0.15);
   for (int i = 0; i < 300 && fault_events.size() == 0; i++) clocks(ClocksPerUs);
   tb_plant_winding_fault(-1, 1.0);
-  check(fault_events.size() >= 1 && fault_events[0].phase == 4 &&
-            fault_events[0].response == RespPhaseOff, "no phase-off of phase 4");
+  check(
+      fault_events.size() >= 1 && fault_events[0].phase == 4 &&
+            fault_events[0].response == RespPhaseOff,
+      "no phase-off of phase 4");
   clocks(100 * ClocksPerUs);
   status_read(status);
   check_eq(status.allowed, 6'h2F, "STATUS.ALLOWED without phase 4");
@@ -835,13 +981,14 @@ task automatic phase_fault_excluded_run(string name, bit vout_adc_warn);
   clocks(2500 * ClocksPerUs);
   count_watch = 1'b0;
   count_excluded = '0;
-  $display("  %0d count changes (%0d down), counts %0d to %0d, phase 4 active in %0d clocks, mask %b at the end",
-           count_changes, down_changes, count_seen_min, count_seen_max, excluded_seen,
-           offset_active);
+  $display(
+      "  %0d count changes (%0d down), counts %0d to %0d, phase 4 active in %0d clocks, mask %b at the end",
+      count_changes, down_changes, count_seen_min, count_seen_max, excluded_seen, offset_active);
   $display("  banks of the new set in use after %0d of %0d changes", bank_checks - bank_misses,
            bank_checks);
   check(excluded_seen == 0, "phase 4 joined a mask after its phase-off");
-  check(count_seen_min == 1 && count_seen_max == 5, "not every count of the five phases was reached");
+  check(count_seen_min == 1 && count_seen_max == 5,
+        "not every count of the five phases was reached");
   check(down_changes == 4 && count_changes == 8, $sformatf(
         "%0d count changes, expected 4 down and 4 up", count_changes));
   check(bank_checks == count_changes && bank_misses == 0, $sformatf(
@@ -849,29 +996,35 @@ task automatic phase_fault_excluded_run(string name, bit vout_adc_warn);
   check_eq(offset_active, 6'h2F, "mask at full load without phase 4");
   check_eq(fault, 0, "fault_o after a phase-off");
   check_eq(u_gates.overlaps, 0, "gate overlaps");
-  $display("  %0d fault events, %0d of them Vout ADC faults", fault_events.size(),
-           events_of('{FaultAdcVout}));
+  $display("  %0d fault events, %0d of them Vout ADC faults", fault_events.size(), events_of(
+           '{FaultAdcVout}));
   foreach (fault_events[i])
-    $display("  event %0d: %s phase %0d %s in clock %0d", i, fault_events[i].code.name(),
-             fault_events[i].phase, fault_events[i].response.name(), fault_events[i].at);
+    $display(
+        "  event %0d: %s phase %0d %s in clock %0d",
+        i,
+        fault_events[i].code.name(),
+        fault_events[i].phase,
+        fault_events[i].response.name(),
+        fault_events[i].at
+    );
   if (!vout_adc_warn) check_eq(events_of('{FaultAdcVout}), 0, "Vout ADC fault events");
   case_end();
 endtask
 
 // A STORE_DATA read of the matrix store that meets the bank load after a commit
 task automatic phase_store_load();
-  logic   [31:0] word;
-  logic   [31:0] data;
-  apb_result_t   result;
-  longint        ended;
-  longint        copy;
-  longint        lead;
-  longint        starts[3];
-  longint        ends[3];
-  longint        ready[3];
-  longint        setup[3];
-  longint        offsets[3];
-  longint        copies[3];
+  logic        [31:0] word;
+  logic        [31:0] data;
+  apb_result_t        result;
+  longint             ended;
+  longint             copy;
+  longint             lead;
+  longint             starts [3];
+  longint             ends   [3];
+  longint             ready  [3];
+  longint             setup  [3];
+  longint             offsets[3];
+  longint             copies [3];
   case_begin("phase_store_load");
   reset_dut();
   regs_model_reset();
@@ -932,8 +1085,8 @@ task automatic phase_store_load();
           "load burst of clocks %0d to %0d is not 18 clocks", starts[round], ends[round]));
     if (round == 0) lead = starts[round] - copy;
     $display("  commit %0d: copy in clock %0d, load burst in clocks %0d to %0d%s", round, copy,
-             starts[round], ends[round], round > 0 ? $sformatf(
-             ", read set up in clock %0d ready in clock %0d", setup[round], ready[round]) : "");
+             starts[round], ends[round], round > 0 ? $sformatf
+             (", read set up in clock %0d ready in clock %0d", setup[round], ready[round]) : "");
   end
 
   // The read waits out the burst, and ends the same number of clocks after it both times
@@ -963,11 +1116,14 @@ task automatic phase_store_load();
   setup[0] = copy + lead + 3;
   apb.align_to(setup[0]);
   apb.transfer(1'b0, AddrStoreData, 32'h0, 4'h0, result);
-  check(result.rdata === ~word, $sformatf("offset store word 0x%08h read during a matrix load, expected 0x%08h",
-                                          result.rdata, ~word));
+  check(result.rdata === ~word, $sformatf(
+        "offset store word 0x%08h read during a matrix load, expected 0x%08h", result.rdata, ~word
+        ));
   check(result.ready_at == setup[0] + 5, $sformatf(
         "offset store read during a matrix load set up in clock %0d ended in clock %0d",
-        setup[0], result.ready_at));
+        setup[0],
+        result.ready_at
+        ));
   case_end();
 endtask
 
@@ -987,11 +1143,11 @@ endtask
 localparam real ZeroCrossClocks = 6.0;
 
 real current_floor[6];
-bit  floor_watch = 1'b0;
+bit floor_watch = 1'b0;
 
 // Trace of Vout, the phase currents and the manager every 50 us while the case runs
-bit  de_trace = 1'b0;
-int  de_trace_clock = 0;
+bit de_trace = 1'b0;
+int de_trace_clock = 0;
 real de_trace_low;
 real de_trace_high;
 real de_trace_iph_low[6];
@@ -1001,14 +1157,15 @@ always @(posedge clk) begin
     if (de_trace_clock == 0 || vout_volts < de_trace_low) de_trace_low = vout_volts;
     if (de_trace_clock == 0 || vout_volts > de_trace_high) de_trace_high = vout_volts;
     foreach (de_trace_iph_low[k])
-      if (de_trace_clock == 0 || iph_amps[k] < de_trace_iph_low[k]) de_trace_iph_low[k] = iph_amps[k];
+    if (de_trace_clock == 0 || iph_amps[k] < de_trace_iph_low[k]) de_trace_iph_low[k] = iph_amps[k];
     de_trace_clock++;
     if (de_trace_clock == 50 * ClocksPerUs) begin
-      $display("  [%0d us] load %.2f A, Vout %.3f to %.3f V, active %b, diode emulation %0b, duty %0d, lowest currents %.2f %.2f %.2f %.2f %.2f %.2f A, fault %0b",
-               cycle / ClocksPerUs, tb_plant_iload(), de_trace_low, de_trace_high,
-               u_dut.phase_ctrl.active, u_dut.phase_ctrl.de_on, u_dut.common_duty.duty,
-               de_trace_iph_low[0], de_trace_iph_low[1], de_trace_iph_low[2], de_trace_iph_low[3],
-               de_trace_iph_low[4], de_trace_iph_low[5], fault);
+      $display(
+          "  [%0d us] load %.2f A, Vout %.3f to %.3f V, active %b, diode emulation %0b, duty %0d, lowest currents %.2f %.2f %.2f %.2f %.2f %.2f A, fault %0b",
+          cycle / ClocksPerUs, tb_plant_iload(), de_trace_low, de_trace_high,
+          u_dut.phase_ctrl.active, u_dut.phase_ctrl.de_on, u_dut.common_duty.duty,
+          de_trace_iph_low[0], de_trace_iph_low[1], de_trace_iph_low[2], de_trace_iph_low[3],
+          de_trace_iph_low[4], de_trace_iph_low[5], fault);
       de_trace_clock = 0;
     end
   end
@@ -1022,12 +1179,26 @@ logic        de_event_on_q = 1'b0;
 phase_mask_t de_event_active_q = '0;
 
 function automatic string de_event_state();
-  return $sformatf("load %.2f A, Vout %.3f V, active %b, de %0b, u %0d, duty %0d, T %0d, mean T %0d, de total %0d, settled %0b, sag %0b, iph %.2f %.2f %.2f %.2f %.2f %.2f A",
-                   tb_plant_iload(), vout_volts, u_dut.phase_ctrl.active, u_dut.phase_ctrl.de_on,
-                   u_dut.common_duty.duty, u_dut.scaled_duty.duty, u_dut.phase_total,
-                   u_dut.phase_mean_total, u_dut.de_total, u_dut.phase_settled, u_dut.phase_sag,
-                   iph_amps[0], iph_amps[1], iph_amps[2], iph_amps[3],
-                   iph_amps[4], iph_amps[5]);
+  return $sformatf(
+      "load %.2f A, Vout %.3f V, active %b, de %0b, u %0d, duty %0d, T %0d, mean T %0d, de total %0d, settled %0b, sag %0b, iph %.2f %.2f %.2f %.2f %.2f %.2f A",
+      tb_plant_iload(),
+      vout_volts,
+      u_dut.phase_ctrl.active,
+      u_dut.phase_ctrl.de_on,
+      u_dut.common_duty.duty,
+      u_dut.scaled_duty.duty,
+      u_dut.phase_total,
+      u_dut.phase_mean_total,
+      u_dut.de_total,
+      u_dut.phase_settled,
+      u_dut.phase_sag,
+      iph_amps[0],
+      iph_amps[1],
+      iph_amps[2],
+      iph_amps[3],
+      iph_amps[4],
+      iph_amps[5]
+  );
 endfunction
 
 initial void'($value$plusargs("DE_TRACE_US=%d", de_event_period));
@@ -1037,10 +1208,18 @@ always @(posedge clk) begin
     if (u_dut.phase_ctrl.de_on != de_event_on_q || u_dut.phase_ctrl.active != de_event_active_q)
       $display("  [%.2f us] mode change: %s", real'(cycle) / ClocksPerUs, de_event_state());
     if (u_dut.preload.valid)
-      $display("  [%.2f us] preload u %0d error %0d (seq %0b, transient %0b, phase %0b): %s",
-               real'(cycle) / ClocksPerUs, u_dut.preload.duty, int'($signed(u_dut.preload.error)),
-               u_dut.seq_preload.valid, u_dut.transient_preload.valid,
-               u_dut.phase_preload.valid, de_event_state());
+      $display(
+          "  [%.2f us] preload u %0d error %0d (seq %0b, transient %0b, phase %0b): %s",
+          real'(cycle) / ClocksPerUs,
+          u_dut.preload.duty,
+          int'($signed(
+              u_dut.preload.error
+          )),
+          u_dut.seq_preload.valid,
+          u_dut.transient_preload.valid,
+          u_dut.phase_preload.valid,
+          de_event_state()
+      );
     if (de_event_period > 0 && ++de_event_clock >= de_event_period * ClocksPerUs) begin
       $display("  [%.2f us] %s", real'(cycle) / ClocksPerUs, de_event_state());
       de_event_clock = 0;
@@ -1053,7 +1232,7 @@ end
 always @(posedge clk) begin
   if (floor_watch) begin
     foreach (current_floor[k])
-      if (offset_active[k] && iph_amps[k] < current_floor[k]) current_floor[k] = iph_amps[k];
+    if (offset_active[k] && iph_amps[k] < current_floor[k]) current_floor[k] = iph_amps[k];
   end
 end
 
@@ -1067,7 +1246,7 @@ endtask
 task automatic diode_emulation_light();
   real allowed;
   real lowest;
-  bit  de_on;
+  bit de_on;
   longint pulses_before[6];
   case_begin("diode_emulation_light");
   coupled_start(LoadNominal);
@@ -1097,8 +1276,8 @@ task automatic diode_emulation_light();
   $display("  %b active at 1.5 A: lowest phase current %.3f A (limit %.3f A), Vout %.4f to %.4f V",
            offset_active, lowest, allowed, vout_min, vout_max);
   check(lowest < 1.0e9, "no active phase observed");
-  check(lowest >= allowed, $sformatf("phase current %.3f A below zero beyond the zero-cross delay",
-                                     lowest));
+  check(lowest >= allowed, $sformatf(
+        "phase current %.3f A below zero beyond the zero-cross delay", lowest));
   check(vout_min > VoutTarget * 0.99 && vout_max < VoutTarget * 1.01,
         "Vout outside 1% in diode emulation");
   diode_emulation_read(de_on);
@@ -1115,9 +1294,14 @@ task automatic diode_emulation_light();
            vout_min, vout_max);
   de_trace = 1'b0;
   foreach (fault_events[i])
-    $display("  fault event %0d: %s phase %0d response %s in clock %0d", i,
-             fault_events[i].code.name(), fault_events[i].phase, fault_events[i].response.name(),
-             fault_events[i].at);
+    $display(
+        "  fault event %0d: %s phase %0d response %s in clock %0d",
+        i,
+        fault_events[i].code.name(),
+        fault_events[i].phase,
+        fault_events[i].response.name(),
+        fault_events[i].at
+    );
   check(!de_on, "diode emulation still on at 10 A");
   foreach (pulses_before[k])
     if (offset_active[k])

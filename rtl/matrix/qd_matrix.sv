@@ -309,14 +309,16 @@ module qd_matrix
   );
 
   // Row pipeline
-  trim_t       [NumPhases-1:0] trim_q;
-  logic                        bank_read;
-  logic                        row_write;
-  phase_mask_t                 row_write_mask;
-  trim_t       [NumPhases-1:0] row_value;
+  matrix_integ_t [NumPhases-1:0] integ_q;
+  matrix_row_t   [NumPhases-1:0] last_q;
+  logic                          bank_read;
+  logic                          row_write;
+  phase_mask_t                   row_write_mask;
+  matrix_integ_t [NumPhases-1:0] row_value;
+  matrix_row_t                   row_result;
 
   // Register the gain, because the configuration word is far from the step multiplier
-  logic        [         15:0] gain_q;
+  logic          [         15:0] gain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -341,16 +343,48 @@ module qd_matrix
       .gain_i       (gain_q),
       .shift_i      (cfg_i.gain_shift),
       .limit_i      (trim_limit_i),
-      .trim_i       (trim_q),
+      .integ_i      (integ_q),
+      .last_i       (last_q),
       .bank_read_o  (bank_read),
       .done_o       (row_done),
       .done_phase_o (row_done_phase),
       .write_o      (row_write),
       .write_mask_o (row_write_mask),
-      .write_value_o(row_value)
+      .write_value_o(row_value),
+      .write_row_o  (row_result)
   );
 
-  // Trims, every one of the row's set written together
+  // Integrators, every one of the row's set written together, and the row result of each
+  // phase's last written row
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      integ_q <= '0;
+      last_q  <= '0;
+    end else begin
+      for (int k = 0; k < NumPhases; k++) begin
+        if (!cfg_i.enable || !active_i[k]) begin
+          integ_q[k] <= '0;
+          last_q[k]  <= '0;
+        end else if (row_write && row_write_mask[k]) begin
+          integ_q[k] <= row_value[k];
+          if (row_done_phase == phase_idx_t'(k)) begin
+            last_q[k] <= row_result;
+          end
+        end
+      end
+    end
+  end
+
+  // Round the integrators to whole duty LSBs
+  trim_t [NumPhases-1:0] trim_q;
+  matrix_integ_t [NumPhases-1:0] integ_half;
+
+  always_comb begin
+    for (int k = 0; k < NumPhases; k++) begin
+      integ_half[k] = integ_q[k] + (matrix_integ_t'(1) <<< (TrimFracW - 1));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trim_q <= '0;
@@ -358,14 +392,23 @@ module qd_matrix
       for (int k = 0; k < NumPhases; k++) begin
         if (!cfg_i.enable || !active_i[k]) begin
           trim_q[k] <= '0;
-        end else if (row_write && row_write_mask[k]) begin
-          trim_q[k] <= row_value[k];
+        end else begin
+          trim_q[k] <= trim_t'(integ_half[k] >>> TrimFracW);
         end
       end
     end
   end
 
   assign trim_o = trim_q;
+
+  // The rounding drops the fraction bits
+  logic unused_fraction;
+  always_comb begin
+    unused_fraction = 1'b0;
+    for (int k = 0; k < NumPhases; k++) begin
+      unused_fraction ^= ^integ_half[k][TrimFracW-1:0];
+    end
+  end
 
   // Late rows
   phase_mask_t late_q;
@@ -396,11 +439,12 @@ module qd_matrix
   `QD_ASSERT_KNOWN(TrimKnown_A, {trim_o, late_o, ready_o})
 
   for (genvar k = 0; k < NumPhases; k++) begin : gen_trim_checks
-    `QD_ASSERT_NEXT(TrimInactiveZero_A, !active_i[k] || !cfg_i.enable, trim_o[k] == '0)
+    `QD_ASSERT_NEXT(TrimInactiveZero_A, !active_i[k] || !cfg_i.enable,
+                    trim_o[k] == '0 && integ_q[k] == '0 && last_q[k] == '0)
     `QD_ASSERT_NEXT(TrimWithinLimit_A,
-                    row_write && row_write_mask[k] && active_i[k] && cfg_i.enable, $signed(trim_o[k]
-                    ) <= $signed({1'b0, $past(trim_limit_i)}) && $signed(trim_o[k]) >= -$signed(
-                    {1'b0, $past(trim_limit_i)}))
+                    row_write && row_write_mask[k] && active_i[k] && cfg_i.enable, $signed(
+                    integ_q[k]) <= $signed({1'b0, $past(trim_limit_i), TrimFracW'(0)}) && $signed(
+                    integ_q[k]) >= -$signed({1'b0, $past(trim_limit_i), TrimFracW'(0)}))
   end
 
 endmodule

@@ -7,25 +7,27 @@ module qd_matrix_row
 #(
     parameter int unsigned SumW = IphCodeW + 1
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        issue_i,
-    input  logic         [PhaseIdxW-1:0]                issue_phase_i,
-    input  logic         [NumPhases-1:0][     SumW-1:0] issue_sums_i,
-    input  phase_mask_t                                 issue_mask_i,
-    input  logic                                        issue_good_i,
-    input  phase_mask_t                                 keep_i,
-    input  matrix_coef_t [NumPhases-1:0][NumPhases-1:0] bank_i,
-    input  logic         [         15:0]                gain_i,
-    input  logic         [          3:0]                shift_i,
-    input  logic         [    TrimW-2:0]                limit_i,
-    input  trim_t        [NumPhases-1:0]                trim_i,
-    output logic                                        bank_read_o,
-    output logic                                        done_o,
-    output logic         [PhaseIdxW-1:0]                done_phase_o,
-    output logic                                        write_o,
-    output phase_mask_t                                 write_mask_o,
-    output trim_t        [NumPhases-1:0]                write_value_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         issue_i,
+    input  logic          [PhaseIdxW-1:0]                issue_phase_i,
+    input  logic          [NumPhases-1:0][     SumW-1:0] issue_sums_i,
+    input  phase_mask_t                                  issue_mask_i,
+    input  logic                                         issue_good_i,
+    input  phase_mask_t                                  keep_i,
+    input  matrix_coef_t  [NumPhases-1:0][NumPhases-1:0] bank_i,
+    input  logic          [         15:0]                gain_i,
+    input  logic          [          3:0]                shift_i,
+    input  logic          [    TrimW-2:0]                limit_i,
+    input  matrix_integ_t [NumPhases-1:0]                integ_i,
+    input  matrix_row_t   [NumPhases-1:0]                last_i,
+    output logic                                         bank_read_o,
+    output logic                                         done_o,
+    output logic          [PhaseIdxW-1:0]                done_phase_o,
+    output logic                                         write_o,
+    output phase_mask_t                                  write_mask_o,
+    output matrix_integ_t [NumPhases-1:0]                write_value_o,
+    output matrix_row_t                                  write_row_o
 );
 
   localparam int unsigned CountW = 3;
@@ -42,18 +44,18 @@ module qd_matrix_row
   localparam int unsigned TermW = MatrixCoefW + ErrW;
   localparam int unsigned RowSumW = 31;
   localparam int unsigned RowShift = 15;
-  localparam int unsigned RowW = RowSumW - RowShift;
   localparam logic signed [RowSumW-1:0] RowHalf = RowSumW'(1) <<< (RowShift - 1);
+  localparam int unsigned BlendW = MatrixRowW + MatrixPropShift + 2;
   localparam int unsigned GainSignedW = 17;
-  localparam int unsigned StepProductW = RowW + GainSignedW;
-  localparam int unsigned StepSatW = 22;
+  localparam int unsigned StepProductW = BlendW + GainSignedW;
+  localparam int unsigned StepSatW = 29;
   localparam int unsigned NewTrimW = StepSatW + 2;
   localparam int unsigned ColumnW = 3;
-  localparam int unsigned TrimPairW = TrimW + 1;
-  localparam int unsigned TrimTotalW = TrimW + 3;
+  localparam int unsigned TrimPairW = MatrixIntegW + 1;
+  localparam int unsigned TrimTotalW = MatrixIntegW + 3;
   localparam int unsigned MeanProductW = TrimTotalW + RecipSignedW;
   localparam int unsigned MeanShift = 16;
-  localparam int unsigned MeanW = TrimW + 1;
+  localparam int unsigned MeanW = MatrixIntegW + 1;
   localparam int unsigned ShareProductW = StepSatW + RecipSignedW;
 
   typedef logic [PhaseIdxW-1:0] phase_idx_t;
@@ -329,24 +331,45 @@ module qd_matrix_row
     end
   end
 
-  // Integration step u_k * G
-  logic signed [        RowW-1:0] row_value;
+  // Blend the row result with 2^6 times its change since the phase's last written row, which
+  // adds the proportional part, and keep the result of each phase's row in flight
+  matrix_row_t                 row_value;
+  logic signed [   BlendW-1:0] blend_q;
+  row_tag_t                    blend_tag_q;
+  matrix_row_t [NumPhases-1:0] flight_q;
+
+  assign row_value = row_sum_q[RowShift+:MatrixRowW];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blend_q     <= '0;
+      blend_tag_q <= '0;
+      flight_q    <= '0;
+    end else begin
+      blend_tag_q <= keep_row(sum_tag_q, keep_i);
+      if (sum_tag_q.valid) begin
+        blend_q <= BlendW'(row_value) + (BlendW'(row_value) <<< MatrixPropShift) -
+            (BlendW'(last_i[sum_tag_q.phase]) <<< MatrixPropShift);
+        flight_q[sum_tag_q.phase] <= row_value;
+      end
+    end
+  end
+
+  // Multiply the blend by G
   logic signed [StepProductW-1:0] step_product;
   logic                           step_valid;
   row_tag_t                       step_tag1_q;
   row_tag_t                       step_tag2_q;
 
-  assign row_value = row_sum_q[RowShift+:RowW];
-
   qd_mul_2s #(
-      .AWidth      (RowW),
+      .AWidth      (BlendW),
       .BWidth      (GainSignedW),
       .ProductWidth(StepProductW)
   ) u_step_mul (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .valid_i  (sum_tag_q.valid),
-      .a_i      (row_value),
+      .valid_i  (blend_tag_q.valid),
+      .a_i      (blend_q),
       .b_i      ($signed({1'b0, gain_i})),
       .valid_o  (step_valid),
       .product_o(step_product)
@@ -357,58 +380,62 @@ module qd_matrix_row
       step_tag1_q <= '0;
       step_tag2_q <= '0;
     end else begin
-      step_tag1_q <= keep_row(sum_tag_q, keep_i);
+      step_tag1_q <= keep_row(blend_tag_q, keep_i);
       step_tag2_q <= keep_row(step_tag1_q, keep_i);
     end
   end
 
-  // Register the shift and its rounding half, so that the decode stays off the rounding add
-  logic        [             3:0] shift_q;
-  logic signed [StepProductW-1:0] step_half_q;
+  // Register the shift less one and its zero flag, so that the decode stays off the shift
+  logic [3:0] shift_less_q;
+  logic       shift_zero_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shift_q     <= '0;
-      step_half_q <= '0;
+      shift_less_q <= '0;
+      shift_zero_q <= 1'b1;
     end else begin
-      shift_q     <= shift_i;
-      step_half_q <= (shift_i == '0) ? '0 : (StepProductW'(1) <<< (shift_i - 4'd1));
+      shift_less_q <= shift_i - 4'd1;
+      shift_zero_q <= shift_i == '0;
     end
   end
 
-  // Round, one clock ahead of the shift because the add alone fills most of a clock
-  logic signed [StepProductW-1:0] rounded_q;
-  logic        [             3:0] round_shift_q;
-  row_tag_t                       round_tag_q;
+  // Round as floor((floor(P / 2^(sh - 1)) + 1) / 2), which equals floor((P + h) / 2^sh) and
+  // leaves an increment in place of the wide rounding add. With sh = 0 the product is doubled.
+  logic signed [StepProductW:0] halved_q;
+  row_tag_t                     round_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rounded_q     <= '0;
-      round_shift_q <= '0;
-      round_tag_q   <= '0;
+      halved_q    <= '0;
+      round_tag_q <= '0;
     end else begin
       round_tag_q <= keep_row(step_tag2_q, keep_i);
       if (step_tag2_q.valid) begin
-        rounded_q     <= step_product + step_half_q;
-        round_shift_q <= shift_q;
+        halved_q <= shift_zero_q ? ((StepProductW + 1)'(step_product) <<< 1) :
+            ((StepProductW + 1)'(step_product) >>> shift_less_q);
       end
     end
   end
 
-  // Shift by the gain exponent and saturate to 22 bits ahead of the share multiply, which keeps
-  // that multiply's final add within one carry chain. A step this large drives every trim of the
-  // set to the same limit with or without the saturation, and with one phase the share cancels
-  // the step exactly.
+  // Finish the rounding and saturate to 29 bits ahead of the share multiply. A step this large
+  // drives every trim of the set to its limit with or without the saturation, and with one phase
+  // the share cancels the step exactly.
+  logic signed [  StepProductW:0] halved_up;
   logic signed [StepProductW-1:0] delta;
   logic                           step_over;
   logic signed [    StepSatW-1:0] step_sat_q;
   logic        [      RecipW-1:0] set_recip_q;
   row_tag_t                       delta_tag_q;
 
-  assign delta = rounded_q >>> round_shift_q;
+  assign halved_up = halved_q + (StepProductW + 1)'(1);
+  assign delta = halved_up[StepProductW:1];
   assign step_over = delta[StepProductW-1:StepSatW-1] != {(StepProductW - StepSatW + 1) {
     delta[StepProductW-1]
   }};
+
+  // The increment drops the half bit
+  logic unused_half;
+  assign unused_half = halved_up[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -426,13 +453,13 @@ module qd_matrix_row
   end
 
   // Trims of the row's set, read once the previous row is written
-  logic signed [           2:0][TrimPairW-1:0] trim_pair_q;
-  logic signed [TrimTotalW-1:0]                trim_total_q;
-  trim_t       [ NumPhases-1:0]                trim_masked;
+  logic signed   [           2:0][TrimPairW-1:0] trim_pair_q;
+  logic signed   [TrimTotalW-1:0]                trim_total_q;
+  matrix_integ_t [ NumPhases-1:0]                trim_masked;
 
   always_comb begin
     for (int j = 0; j < NumPhases; j++) begin
-      trim_masked[j] = step_tag2_q.mask[j] ? $signed(trim_i[j]) : '0;
+      trim_masked[j] = step_tag2_q.mask[j] ? $signed(integ_i[j]) : '0;
     end
   end
 
@@ -539,7 +566,7 @@ module qd_matrix_row
       new_trim_tag_q <= keep_row(hold2_tag_q, keep_i);
       if (hold2_tag_q.valid) begin
         for (int j = 0; j < NumPhases; j++) begin
-          new_trim_q[j] <= NewTrimW'($signed(trim_i[j])) - NewTrimW'(mean) + NewTrimW'(share) -
+          new_trim_q[j] <= NewTrimW'($signed(integ_i[j])) - NewTrimW'(mean) + NewTrimW'(share) -
               (phase_idx_t'(j) == hold2_tag_q.phase ? NewTrimW'(step_hold2_q) : '0);
         end
       end
@@ -550,17 +577,19 @@ module qd_matrix_row
   logic signed [NewTrimW-1:0] limit_high;
   logic signed [NewTrimW-1:0] limit_low;
 
-  assign limit_high = $signed({{(NewTrimW - TrimW + 1) {1'b0}}, limit_i});
-  assign limit_low  = -limit_high;
+  assign limit_high = $signed(
+      {{(NewTrimW - TrimW + 1 - TrimFracW) {1'b0}}, limit_i, TrimFracW'(0)}
+  );
+  assign limit_low = -limit_high;
 
   always_comb begin
     for (int j = 0; j < NumPhases; j++) begin
       if ($signed(new_trim_q[j]) > limit_high) begin
-        write_value_o[j] = trim_t'(limit_high);
+        write_value_o[j] = matrix_integ_t'(limit_high);
       end else if ($signed(new_trim_q[j]) < limit_low) begin
-        write_value_o[j] = trim_t'(limit_low);
+        write_value_o[j] = matrix_integ_t'(limit_low);
       end else begin
-        write_value_o[j] = trim_t'(new_trim_q[j]);
+        write_value_o[j] = matrix_integ_t'(new_trim_q[j]);
       end
     end
   end
@@ -569,6 +598,7 @@ module qd_matrix_row
   assign done_phase_o = new_trim_tag_q.phase;
   assign write_o      = new_trim_tag_q.valid && new_trim_tag_q.good && keep_i[new_trim_tag_q.phase];
   assign write_mask_o = new_trim_tag_q.mask;
+  assign write_row_o  = flight_q[new_trim_tag_q.phase];
 
   // Pipeline checks
   `QD_ASSERT_IMPL(

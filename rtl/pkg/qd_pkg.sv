@@ -36,6 +36,12 @@ package qd_pkg;
   localparam int unsigned DeadW = 8;
   localparam int unsigned MinTimeW = 12;
   localparam int unsigned MatrixCoefW = 16;
+  localparam int unsigned MatrixRowW = 16;
+  localparam int unsigned TrimFracW = 8;
+  localparam int unsigned MatrixIntegW = TrimW + TrimFracW;
+
+  // Balancing weighs the change of a row result 2^6 times the result itself
+  localparam int unsigned MatrixPropShift = 6;
 
   // ADC macro limits
   localparam int unsigned VoutReqSpacing = 96;
@@ -132,6 +138,8 @@ package qd_pkg;
   typedef logic [DeadW-1:0] dead_t;
   typedef logic [MinTimeW-1:0] min_time_t;
   typedef logic signed [MatrixCoefW-1:0] matrix_coef_t;
+  typedef logic signed [MatrixRowW-1:0] matrix_row_t;
+  typedef logic signed [MatrixIntegW-1:0] matrix_integ_t;
   typedef logic [15:0] slope_t;
   typedef logic [VinRatioW-1:0] vin_ratio_t;
   typedef logic [VinGainW-1:0] vin_gain_t;

@@ -17,6 +17,8 @@ sys.path.insert(0, SCRIPTS)
 import plant_model as pm  # noqa: E402
 
 RECIPROCAL = [0, 65536, 32768, 21845, 16384, 13107, 10923]
+FRAC = 8
+PROP_SHIFT = 6
 PERIOD_S = pm.PERIOD_CLOCKS * pm.T_CLK
 VOUT = 12.0
 RIPPLE_A = 2.0
@@ -47,7 +49,7 @@ def read_banks(path):
     return banks
 
 
-def trims_step(trim, sums, mask, bank, gain, shift, limit):
+def trims_step(integ, last, sums, mask, bank, gain, shift, limit):
     """One row of every active phase in phase order, with the fixed-point rules of the matrix unit."""
     active = np.array([(mask >> k) & 1 for k in range(6)], dtype=bool)
     count = int(active.sum())
@@ -55,19 +57,27 @@ def trims_step(trim, sums, mask, bank, gain, shift, limit):
 
     # Rounded error of each active phase against the active mean
     error = np.where(active, ((2 * (count * sums - total) + count) * RECIPROCAL[count]) >> 17, 0)
-    trim = trim.copy()
+    integ = integ.copy()
+    last = last.copy()
     for k in np.flatnonzero(active):
-        # Rounded row result and step
+        # Rounded row result, its blend with the change since the last row, and the step
         row = ((1 << 14) + int(bank[k] @ error)) >> 15
-        step = (row * gain + ((1 << (shift - 1)) if shift > 0 else 0)) >> shift
+        blend = row + ((row - int(last[k])) << PROP_SHIFT)
+        step = (blend * gain + ((1 << (shift - 1)) if shift > 0 else 0)) >> shift
+        last[k] = row
 
         # Mean of the set taken out, the step spread over the set
-        mean = (int(trim[active].sum()) * RECIPROCAL[count]) >> 16
+        mean = (int(integ[active].sum()) * RECIPROCAL[count]) >> 16
         share = (step * RECIPROCAL[count]) >> 16
-        trim[active] += share - mean
-        trim[k] -= step
-        trim[active] = np.clip(trim[active], -limit, limit)
-    return trim
+        integ[active] += share - mean
+        integ[k] -= step
+        integ[active] = np.clip(integ[active], -(limit << FRAC), limit << FRAC)
+    return integ, last
+
+
+def trims_of(integ):
+    """Integrators rounded to whole duty LSBs."""
+    return (integ + (1 << (FRAC - 1))) >> FRAC
 
 
 def open_loop(mask, load=40.0):
@@ -87,18 +97,21 @@ def run(mask, bank, gain, shift, periods, limit=LIMIT, load=40.0, balance=True):
     resistance = pm.dcr()[active] + 0.25 * pm.R_HS + 0.75 * pm.R_LS
     current = np.full(n, load / n)
     common = VOUT / pm.VIN_NOM
+    integ = np.zeros(6, dtype=np.int64)
+    last = np.zeros(6, dtype=np.int64)
     trim = np.zeros(6, dtype=np.int64)
     sums = np.zeros(6, dtype=np.int64)
     history = []
     for _ in range(periods):
+        # Integrate the trims, one row per phase, from the codes of the period before
+        if balance:
+            integ, last = trims_step(integ, last, sums, mask, bank, gain, shift, limit)
+            trim = trims_of(integ)
+
         # Take the peak and valley codes of every active phase
         valley = np.clip(pm.IPH_ZERO + np.round((current - RIPPLE_A / 2) / pm.IPH_LSB), 0, 1023)
         peak = np.clip(pm.IPH_ZERO + np.round((current + RIPPLE_A / 2) / pm.IPH_LSB), 0, 1023)
         sums[active] = (valley + peak).astype(np.int64)
-
-        # Integrate the trims, one row per phase
-        if balance:
-            trim = trims_step(trim, sums, mask, bank, gain, shift, limit)
 
         # Average the winding voltages over the period, the common duty holds the load
         duty = common + (SKEW[active] + trim[active]) / 65536.0
@@ -113,7 +126,7 @@ def run(mask, bank, gain, shift, periods, limit=LIMIT, load=40.0, balance=True):
 def main():
     parser = argparse.ArgumentParser(description='Balancing loop on the averaged coupled array')
     parser.add_argument('--banks', default=os.path.join(SCRIPTS, 'gen', 'matrix_banks.hex'))
-    parser.add_argument('--gain', type=int, default=256)
+    parser.add_argument('--gain', type=int, default=1024)
     parser.add_argument('--shift', type=int, default=8)
     parser.add_argument('--periods', type=int, default=3000)
     args = parser.parse_args()

@@ -58,7 +58,8 @@ the known-issues list below names them.
   times, spread-spectrum dither and 1/16-clock edge placement. Offset and period changes are
   volt-second neutral over the changed period and the one after it.
 - Current balancing through a 6x6 Q1.15 decoupling matrix with one bank per active phase set, on
-  each phase's mean over every edge-cluster sample of its period.
+  each phase's mean over every edge-cluster sample of its period, with a proportional-integral
+  trim that damps the loop through the winding inductance.
 - Ripple-cancelling phase offsets by bounded coordinate descent on the peak-to-peak total current
   measured at the edge clusters, scaled to the nominal period, with repeated improving steps, a
   revert of the trial in progress at a mask change and a serial candidate check.
@@ -117,6 +118,7 @@ requirements.
 | 10% full-scale spikes at inverter edges, Vout within 0.5% over 2 ms, no false trip | Vout 11.986 to 12.011 V (largest deviation 0.12%), no fault event, with `qd_fault` active | `make test` (top_fault_spike) |
 | Real 15% overvoltage during spikes trips within 2 us | fast comparator: safe state 0.014 us after a 15 V source is connected, also with an inverter strobe at the same time (`fault_spike_target`). Raw-sample rule alone, with the fast comparator out of reach and Vout rising through 13.8 V behind a 1 V/us source: safe state 0.409 us after the crossing, 0.562 us with inverter edges at the crossing, and no trip with Vout held at 13.60 to 13.73 V for 50 us (`fault_ov_sampled_*`) | `make run-top_fault_spike` |
 | Steady-state duty within 2 LSB of the floating-point model | with the input feed-forward, every duty word latched over 120 master periods within 0.568 LSB (48 V, 10 A), 0.559 LSB (48 V, 45 A), 0.551 LSB (36 V, 45 A), 0.739 LSB (60 V, 45 A), 0.454 LSB (36 V, 10 A) and 0.170 LSB (60 V, 10 A) of the floating-point compensator and feed-forward fed with the same samples, Vin samples and preloads, and within 0.360 LSB at 48 V and 60 A, which the case reaches by a load ramp from 45 A | `make test` (top_float_*) |
+| Balancing trims within 2 LSB of the floating-point matrix integration of the same rows | 0.85 LSB with 0.75 mOhm added to phase 2 and 1.5 mOhm to phase 5 at 45 A, the phases 0.006 A from their mean (2.062 A with balancing off, limit 0.125 A), and 0.62 LSB at 45 A with the plant as it is (0.013 A, 0.352 A off); the trims move by at most 3 LSB over the 400 us window. A forced trim moves its phase by 0.219 A per LSB after 3 ms (time constant 700 us) | `make run-top_balance` (balance_programmed, balance_natural, balance_trim_gain) |
 | 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 114.5 mV at 36 V, 116.1 mV at 60 V and 119.1 mV at 40 V with the slowest Vout conversion (after a source step from 48 V, with the extrapolating Vin filter), and 102.1 mV at 48 V from two active phases (`xient_two_phases`), Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 211.0 mV and 21.6 us at 36 V, 187.1 mV and 23.4 us at 60 V, 134.0 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 38.3 us at 60 V (`xient_vin_high`), the reasons being given in the transient document under Release recovery | `make test` (top_trn_step, top_xient) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps. After a load step in soft start 84 fine steps from the pin and 92 from the faulting sample's valid, 88 from the pin in load steps 10 us apart | `make test` (top_fault, top_audit) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 2.676 A, 1.123 times the minimum (1.055 times with dither, met). Four phases at 40 V 1.040 times, 1.107 times with dither (missed), three phases 1.003 times. Five phases 1.179 times and 1.800 times with dither (missed). On the tree of the descent and DPWM changes alone the same cases gave 1.073, 1.055, 1.072, 1.087, 1.774 and 1.367 times | `make run-top_ripple` (last `.ci/run`) |
@@ -219,12 +221,6 @@ Open cases, all kept in `dv/known_issues.txt`:
   point the design is not meant to reach. `loop_settled`, `loop_reference_step` and the settled
   checks of `loopcheck` and `loopsteady` judge the band instead and pass, and the 2 LSB target is
   measured against the floating-point compensator.
-- Balancing: with 0.75 mOhm added to phase 2 and 1.5 mOhm to phase 5 at 45 A, balancing brings
-  the phase means from 2.062 A to 0.101 A off their mean (limit 0.125 A), but the trims never
-  settle. They move by up to 507 LSB within 400 us and end 6.85 LSB from a floating-point
-  integration of the same rows (limit 2 LSB, `balance_programmed`). With balancing on, the highest
-  phase current rises to 15.4 to 17.1 A, against the 18 A cycle-by-cycle limit, in this case and in
-  `balance_natural`, which passes because it checks neither.
 
 Not done:
 
