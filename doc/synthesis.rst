@@ -210,6 +210,21 @@ The worst path of ``qd_matrix`` ran from the gain shift of the active configurat
 longer, so ``trim_o`` changes 22 clocks after a row is accepted instead of 21. The matrix
 document gives the new clock of every step. The worst path is now the rounding add itself.
 
+After the run above, ``qd_matrix`` gained the blend stage and the integrators of its
+proportional-integral trims (see the matrix document, Choosing the gain). The step product grows
+to 41 bits and the integrators, their mean and the step share to 24, 25 and 29 bits. The unit
+alone was synthesized with the synthesis step of ``make pnr PNR_UNIT=matrix`` (41,613 cells) and
+timed with ``syn/sta.tcl`` before placement. A 41-bit rounding add of the step left +427.7 ps
+at SS, so the step is now shifted by ``sh - 1`` and then incremented and halved, which gives the
+same result. With that change the worst register-to-register path at SS has +496.9 ps, from the
+reciprocal of the set into the first stage of the share multiplier, followed by the mean
+multiplier (+507.4 ps) and the sum of the new integrators (+509.0 ps). The worst path of the unit
+alone starts at the ``trim_limit_i`` port with its input delay and ends in the clamp of the
+write-back (+336.9 ps at SS, +906.6 ps at FF, hold -18.9 ps and -19.2 ps before the clock
+tree). In ``qd_top`` that input comes from a configuration register. The share multiplier lies
+3.1 ps below the 500 ps line above and has not been pipelined, and the whole design was not
+synthesized again, so the tables above hold the earlier ``qd_matrix``.
+
 The worst path of ``qd_transient`` started at the gain register of ``qd_comp``, which feeds the
 output, limit and dead-time multipliers, and about 300 ps of the path were spent in its buffer
 tree. With the local register the load term follows the gain of four clocks before instead of

@@ -124,7 +124,7 @@ requirements.
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 2.676 A, 1.123 times the minimum (1.055 times with dither, met). Four phases at 40 V 1.040 times, 1.107 times with dither (missed), three phases 1.003 times. Five phases 1.179 times and 1.800 times with dither (missed). On the tree of the descent and DPWM changes alone the same cases gave 1.073, 1.055, 1.072, 1.087, 1.774 and 1.367 times | `make run-top_ripple` (last `.ci/run`) |
 | Coverage: 90% of the RTL's lines and branches, every cover point | lines 97.7% (4,990 of 5,108), branches 97.0% (8,924 of 9,198), 32 of 32 cover points hit | `make coverage` after `make test` |
 | Every mutant row killed or proved equal, at most two waived | 31 killed, 3 proved equal by `make mutant-equiv`, 1 waived (row 32), 0 survived of 35 rows | `make mutants` (last `.ci/run`) |
-| 480 MHz at the slow ASAP7 corner | 230,777 cells with the units kept, 35,399.5 um2 with the three bank macros; setup slack +580.4 ps at the slow corner and +1,091.8 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -18.9 ps and -28.3 ps, not meaningful before the clock tree). The run includes the rounding stage of `qd_matrix` (478.8 ps before, 597.9 ps after) and the registered Vin gain of `qd_transient` (487.5 ps before, 734.0 ps after). Per-unit table and worst path per unit in `doc/synthesis.rst` | `make synth` |
+| 480 MHz at the slow ASAP7 corner | 230,777 cells with the units kept, 35,399.5 um2 with the three bank macros; setup slack +580.4 ps at the slow corner and +1,091.8 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -18.9 ps and -28.3 ps, not meaningful before the clock tree). The run includes the rounding stage of `qd_matrix` (478.8 ps before, 597.9 ps after) and the registered Vin gain of `qd_transient` (487.5 ps before, 734.0 ps after). Per-unit table and worst path per unit in `doc/synthesis.rst`. `qd_matrix` changed after this run and was synthesized alone (+496.9 ps register to register at the slow corner, same document) | `make synth` |
 | Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | Passes for three of the four units run and fails for `qd_fault`. `qd_phase`: 3,183 cells, 353.4 um2, 3,252 of 3,252 nets routed, 0 routing violations, setup +82.3 ps (slow) and +635.4 ps (fast), hold +40.4 ps and +16.2 ps. `qd_dpwm_timebase`: 1,630 cells, 177.0 um2, 1,503 of 1,503 nets routed, 0 routing violations, setup +874.7 ps and +1,165.9 ps, hold +31.2 ps and +14.3 ps. `qd_seq`: 8,084 cells, 968.3 um2, 8,227 of 8,227 nets routed, 0 routing violations, setup +328.9 ps and +910.7 ps, hold +39.3 ps and +14.4 ps. `qd_fault` (10,847 cells after synthesis) stops in clock tree synthesis, where hold repair reaches its buffer limit after 2,586 buffers with the worst hold slack at +15.3 ps against the 20 ps margin, so it is not routed. The layout of `qd_comp` was stopped during global routing and has no result. The other nine layout units were not laid out | `make pnr PNR_UNIT=phase`, `make pnr PNR_UNIT=dpwm_timebase`, `make pnr PNR_UNIT=seq`, `make pnr PNR_UNIT=fault` |
 
 ## Known issues
