@@ -343,10 +343,11 @@ applies:
    taps keep their values.
 
 The taps hold their new values from clock a + 1. The escape makes sure that a real step of Vin
-larger than J is followed after three master periods. The reset value of J, 1500 codes (24 V), is
-the width of the specification's input range from 36 V to 60 V, so any step of the source within
-that range is taken at once. A rejected step leaves the duty word on the old input for three
-master periods, which after a step from 40 V to 60 V is half as large again as the input needs.
+larger than J is followed after three Vin samples, half a master period. The reset value of J,
+1500 codes (24 V), is the width of the specification's input range from 36 V to 60 V, so any
+step of the source within that range is taken at once. A rejected step leaves the duty word on
+the old input for three samples, which after a step from 40 V to 60 V is half as large again as
+the input needs.
 
 Reset sets every tap to 3000 and clears the jump count. The value in use follows the taps
 through two registers, with these values in clock t::
@@ -365,9 +366,10 @@ same amount. The lower limit is the input undervoltage threshold, and never belo
 the first entry of the table. The upper limit, 3750, is the top of the specification's input
 range (60 V). Reset loads M with 0, N with 3000, L with 1016 and Vu with 3000.
 
-The newest clean sample is used, carried forward by half a sample of its trend. Vin is converted
-once per master period, so a sample is between 0 and one master period old when a duty word
-uses it, half a period on average. On a steady ramp both steps are equal and the extrapolation
+The newest clean sample is used, carried forward by half a sample of its trend. ``qd_sample``
+converts Vin at every even grid point, six times per master period (see the sampling unit
+document), so a sample is between 0 and about P / 6 old when a duty word uses it, half of that
+on average. On a steady ramp both steps are equal and the extrapolation
 removes that average lag, so the duty word follows a ramp of Vin without the loop having to
 move u. The trend is the smaller of the two newest steps and is zero when they point in
 opposite directions. A single step of the source (one step and one flat step) and a code that

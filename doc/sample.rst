@@ -3,7 +3,8 @@ Sampling unit
 
 ``qd_sample`` owns every conversion request of the block. It places the Vout conversions on a
 uniform grid locked to the master period, converts every active current ADC at the valley and peak
-instants of every active phase, and converts Vin and temperature once per master period or less.
+instants of every active phase, converts Vin with every Vout conversion and temperature once per
+master period or less.
 It marks each sample that was taken inside a blanking window as tainted, filters the Vout stream
 with a median-of-three and a slew check, replaces rejected and missing Vout samples with a periodic
 predictor, and detects stuck and missing converters. Everything runs on ``clk_i`` and every
@@ -191,8 +192,8 @@ new period is dropped. This keeps the ADC limit, because the gap to the last poi
 period is ``ceil(P / 12) - (old - new)``, which can fall below 96 clocks. A grid point is also
 dropped when fewer than 96 clocks have passed since the previous Vout request, which only happens
 for P below 1152. A dropped point issues no request and takes no tag. It still enters the predictor
-history as a slot without an accepted measurement, and the auxiliary request planned for its clock
-still goes out.
+history as a slot without an accepted measurement. Only at point 1 does the auxiliary request of
+its clock still go out (see `Auxiliary sampling`_).
 
 Tags and due tag
 ~~~~~~~~~~~~~~~~
@@ -338,14 +339,24 @@ request that leaves in clock L are valid in clock L + 2.
 Auxiliary sampling
 ------------------
 
-The auxiliary ADC converts Vin in every master period, at the clock of grid point 0 (also when
-that Vout point is dropped). It converts temperature at the clock of grid point 1 in one master
-period of every ``temp_every + 1``. A period counter, 0 after reset, decides this in the clock
-before grid point 1: the period converts temperature when the counter is 0, and the counter then
-becomes 0 if it was at least ``temp_every`` and increments otherwise. The requests are at least 48 clocks apart, and at least 96 clocks apart for P of 1152 and above. A request waits for its valid in clocks r + 1 to r + 40 like the Vout ADC.
+The auxiliary ADC converts at the clocks of the Vout grid. At grid point 1 it converts
+temperature in one master period of every ``temp_every + 1`` and Vin in the others, also when
+that Vout point is dropped. At every other grid point it converts Vin together with the Vout
+request, and a dropped point converts nothing. A period counter, 0 after reset, decides the
+channel in the clock before grid point 1: the period converts temperature when the counter is 0,
+and the counter then becomes 0 if it was at least ``temp_every`` and increments otherwise. The
+requests are therefore as far apart as the Vout requests, at least 96 clocks for P of 1152 and
+above, and at least 48 clocks for P of 576 and above. A request waits for its valid in clocks
+r + 1 to r + 40 like the Vout ADC.
 ``aux_sample_o`` is valid in clock 2 after the valid, with the channel, the code and ``tainted``.
 A missing auxiliary sample produces no ``aux_sample_o`` and pulses ``adc_fault_o.aux_missing`` in
 clock r + 43. ``event_o.aux_reject`` pulses with a tainted auxiliary sample.
+
+Vin is converted about twelve times per master period so that the input feed-forward of
+``qd_comp`` follows a fast dip or return of the source. A Vin conversion whose instant lies in an
+own-edge window is tainted like any other, and the compensator ignores it. With the duty near its
+clamp the edges of six phases can block every second grid point for the whole dip (with the grid
+at a fixed position, for example), and the conversions at the other points then still carry Vin.
 
 Stuck and missing converters
 ----------------------------

@@ -503,18 +503,16 @@ void qd_sched_step(qd_sched_t *state, const qd_sched_in_t *in, qd_sched_out_t *o
     req->own = qd_sched_own(state, t);
   }
 
-  /* auxiliary request at grid points 0 and 1 */
-  if (in->grid_point == 0) {
-    out->aux_req = 1;
-    out->aux_chan = QD_AUX_VIN;
-  } else if (in->grid_point == 1) {
+  /* temperature or Vin at point 1, Vin at every other point with a Vout request */
+  if (in->grid_point == 1) {
     int convert = state->temp_counter == 0;
     state->temp_counter =
         state->temp_counter >= state->temp_every_before ? 0 : state->temp_counter + 1;
-    if (convert) {
-      out->aux_req = 1;
-      out->aux_chan = QD_AUX_TEMP;
-    }
+    out->aux_req = 1;
+    out->aux_chan = convert ? QD_AUX_TEMP : QD_AUX_VIN;
+  } else if (in->grid_point >= 0) {
+    out->aux_req = 1;
+    out->aux_chan = QD_AUX_VIN;
   }
   if (out->aux_req) {
     state->aux_waiting = 1;

@@ -826,8 +826,9 @@ static void test_sched_aux(void) {
   CHECK_EQ("vin channel", sched_out[100].aux_chan, QD_AUX_VIN);
   CHECK_EQ("temp at period 0", sched_out[200].aux_req, 1);
   CHECK_EQ("temp channel", sched_out[200].aux_chan, QD_AUX_TEMP);
-  CHECK_EQ("no temp at period 1", sched_out[600].aux_req, 0);
-  CHECK_EQ("no temp at period 2", sched_out[1000].aux_req, 0);
+  CHECK_EQ("vin at point 1 of period 1", sched_out[600].aux_req, 1);
+  CHECK_EQ("no temp at period 1", sched_out[600].aux_chan, QD_AUX_VIN);
+  CHECK_EQ("no temp at period 2", sched_out[1000].aux_chan, QD_AUX_VIN);
   CHECK_EQ("temp at period 3", sched_out[1400].aux_req, 1);
   CHECK_EQ("temp at period 6", sched_out[2600].aux_req, 1);
   CHECK_EQ("vin sample", sched_out[112].aux_valid, 1);
@@ -841,7 +842,24 @@ static void test_sched_aux(void) {
   CHECK_EQ("strobe taints aux", sched_out[1322].aux_tainted, 1);
   CHECK_EQ("aux reject", sched_out[1322].aux_reject, 1);
   CHECK_EQ("vin with no valid is missing", sched_out[1743].aux_missing, 1);
-  CHECK_EQ("aux samples", sched.count_aux, 10);
+  CHECK_EQ("aux samples", sched.count_aux, 14);
+
+  /* Vin at every point with a Vout request, and at point 1 when no temperature is due */
+  sched_begin(0x00);
+  grid_plan[100] = 0;
+  grid_plan[200] = 1;
+  grid_plan[300] = 2;
+  grid_plan[400] = 11;
+  grid_plan[600] = 1;
+  sched_run(800);
+  CHECK_EQ("temp at point 1", sched_out[200].aux_chan, QD_AUX_TEMP);
+  CHECK_EQ("vin at point 2", sched_out[300].aux_req, 1);
+  CHECK_EQ("vin channel at point 2", sched_out[300].aux_chan, QD_AUX_VIN);
+  CHECK_EQ("vin at point 11", sched_out[400].aux_req, 1);
+  CHECK_EQ("nothing off the grid", sched_out[500].aux_req, 0);
+  CHECK_EQ("vin at point 1 without temp", sched_out[600].aux_req, 1);
+  CHECK_EQ("vin channel at point 1", sched_out[600].aux_chan, QD_AUX_VIN);
+  CHECK_EQ("aux requests", sched.count_aux, 5);
 
   /* rail codes count per channel: run 3 */
   sched_begin(0x00);

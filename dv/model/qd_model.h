@@ -194,7 +194,8 @@ typedef struct {
   int now;
   int active;
   int strobe_pin;
-  int grid_point; /* -1 or the grid point index whose clock this is */
+  int grid_point; /* -1, or the index of the grid point of this clock: point 1 always, any
+                    other point only when its Vout request goes out */
   int iph_valid;
   int iph_code[QD_PHASES];
   int aux_valid;

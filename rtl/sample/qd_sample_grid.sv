@@ -259,7 +259,7 @@ module qd_sample_grid
     end
   end
 
-  // Issue auxiliary conversions at grid points 0 and 1
+  // Issue temperature or Vin at point 1 and Vin with every other Vout request
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aux_req_q    <= 1'b0;
@@ -269,11 +269,11 @@ module qd_sample_grid
     end else begin
       aux_req_q  <= 1'b0;
       aux_chan_q <= AuxVin;
-      if (point_d && (seg_next == SegW'(0))) begin
+      if (point_d && !drop_d) begin
         aux_req_q <= 1'b1;
       end
       if (point_d && (seg_next == SegW'(1))) begin
-        aux_req_q  <= temp_count_q == '0;
+        aux_req_q  <= 1'b1;
         aux_chan_q <= (temp_count_q == '0) ? AuxTemp : AuxVin;
         if (temp_count_q >= temp_every_i) begin
           temp_count_q <= '0;

@@ -628,15 +628,10 @@ module qd_sample_tb;
     if (position != last_position) positions_seen++;
     last_position = position;
 
-    // auxiliary requests
-    grid_point_at[period_start[m]+longint'(position)+longint'(period_grid[m][0])] = 0;
-    grid_point_at[period_start[m]+longint'(position)+longint'(period_grid[m][1])] = 1;
     temp_now = temp_counter == 0;
     temp_counter = (temp_counter >= int'(cfg_sample.temp_every)) ? 0 : temp_counter + 1;
-    expect_aux[period_start[m]+longint'(position)+longint'(period_grid[m][0])] = 1;
-    if (temp_now) expect_aux[period_start[m]+longint'(position)+longint'(period_grid[m][1])] = 2;
 
-    // Vout grid points
+    // Vout grid points, with temperature or Vin at point 1 and Vin at every other request
     for (int point = 0; point < GridPoints; point++) begin
       entry_t item;
       point_clock = period_start[m] + longint'(position) + longint'(period_grid[m][point]);
@@ -647,6 +642,13 @@ module qd_sample_tb;
       item.dropped = (point == 0 && m > 0 && position < period_pos[m-1]) ||
           (point_clock - last_expected_request < 96);
       if (!item.dropped) last_expected_request = point_clock;
+      if (point == 1) begin
+        grid_point_at[point_clock] = point;
+        expect_aux[point_clock] = temp_now ? 2 : 1;
+      end else if (!item.dropped) begin
+        grid_point_at[point_clock] = point;
+        expect_aux[point_clock] = 1;
+      end
       if (entry_tail - entry_head >= MaxEntries) fail("entry table full");
       entries[entry_tail%MaxEntries] = item;
       entry_tail++;
