@@ -262,8 +262,8 @@ none        otherwise
 
 ``P`` takes the sample's u at the same commit. The margin keeps the hold when the Vin code in use
 moves up by a few codes. At the reset ``duty_max`` one Vin code moves ``u_max`` by about 15 LSB,
-and the trend of the Vin filter can move the code in use by 15 codes between master periods at
-the end of a fall. A hold that ended at such a step would let the next falls of the error in
+and at the end of a fall the code in use moves up by half a step of the source when the
+extrapolation stops (about 10 codes for the fall of ``vin_dip``). A hold that ended at such a step would let the next falls of the error in
 again. Within the margin, u cannot fall while ``e > 0``, and the rises of the filter take it up to
 the raised limit. In regulation u lies far outside both margins.
 
@@ -273,7 +273,7 @@ under rule 4 (frozen) leaves ``hold`` and ``P`` as they are, and a frozen sample
 the hold to its own output.
 
 Note that the held value is ``P`` and not the limit of the present sample. When Vin returns while
-``hold`` is high, ``u_max`` rises by more than ``M`` within one master period. The next sample
+``hold`` is high, ``u_max`` rises by more than ``M`` within a few Vin samples. The next sample
 then gives at least ``P`` and less than ``u_max - M`` unless the filter reaches it, so
 ``input_limited_o`` clears, the hold ends, and the filter continues from ``P`` with both signs of
 its answer. Following the raised limit instead would apply ``duty_max`` at the higher input until
@@ -293,11 +293,14 @@ leaves u at 17,587 with the flag set for every sample. In closed loop at 16.5 V 
 240 duty words over 50 us are exactly ``duty_max`` (45,875) and input-limited
 (``hiccup_clamp_restart`` of ``make run-top_hiccup``).
 
-Note that a held clamp stays in force at the start of a return of Vin, until the Vin in use
-follows, which takes up to one master period. In ``vin_dip`` of ``make run-top_vin`` (16.5 V back
-to 48 V in 20 us at 45 A) the duty word was still 45,755 when Vin had risen to 20.4 V, and with
-the phase peaks already at the 18 A cycle-by-cycle limit in the dip an overcurrent hiccup
-followed 10.9 us into the rise. This case is listed as a known issue.
+Note that a held clamp stays in force at the start of a return of Vin until the Vin in use
+follows, which takes about two Vin samples. In ``vin_dip`` of ``make run-top_vin`` (16.5 V back
+to 48 V in 20 us at 45 A) the Vin in use was 20.448 V at 20.441 V, and the rise passed with no
+overcurrent event. The recovery is still too slow for its figure (see Recovery after an input
+dip). The held u (15,767) lies 653 LSB below the u before the dip (16,420). The hold ends at the
+first rise of ``u_max``, the filter then answers the rising Vout with a fall of u to 13,948 within
+5 us, and the small integral gain of the banks in use brings Vout back within 1% only 298.7 us
+after the end of the rise (266.8 us in ``fault_vin_dip``). Both cases are listed as known issues.
 
 Input feed-forward
 ------------------
@@ -343,7 +346,7 @@ applies:
    taps keep their values.
 
 The taps hold their new values from clock a + 1. The escape makes sure that a real step of Vin
-larger than J is followed after three Vin samples, half a master period. The reset value of J,
+larger than J is followed after three Vin samples, a quarter of a master period. The reset value of J,
 1500 codes (24 V), is the width of the specification's input range from 36 V to 60 V, so any
 step of the source within that range is taken at once. A rejected step leaves the duty word on
 the old input for three samples, which after a step from 40 V to 60 V is half as large again as
@@ -367,9 +370,9 @@ the first entry of the table. The upper limit, 3750, is the top of the specifica
 range (60 V). Reset loads M with 0, N with 3000, L with 1016 and Vu with 3000.
 
 The newest clean sample is used, carried forward by half a sample of its trend. ``qd_sample``
-converts Vin at every even grid point, six times per master period (see the sampling unit
-document), so a sample is between 0 and about P / 6 old when a duty word uses it, half of that
-on average. On a steady ramp both steps are equal and the extrapolation
+converts Vin with every Vout conversion, about 100 clocks apart (see the sampling unit document),
+so a sample is between 0 and about P / 12 old when a duty word uses it, half of that on
+average. On a steady ramp both steps are equal and the extrapolation
 removes that average lag, so the duty word follows a ramp of Vin without the loop having to
 move u. The trend is the smaller of the two newest steps and is zero when they point in
 opposite directions. A single step of the source (one step and one flat step) and a code that
@@ -455,7 +458,22 @@ within 20 us and Vout must be back within 1% of the reference within 100 us, wit
 than 1% above it. The transient unit must not enter in the dip or the recovery, and no fault may
 be raised while Vin stays above the input undervoltage threshold. ``vin_dip`` of
 ``make run-top_vin`` (45 A, 48 V to 16.5 V and back) and ``fault_vin_dip`` of
-``make run-top_fault_long`` check these figures.
+``make run-top_fault_long`` check these figures. With Vin converted at every Vout conversion they
+measure as follows, and both cases fail the 100 us figure.
+
+=================  ==========  ==================  ===========  ===============  ==============
+Case               Lowest      Fault events in     Flag clear   Within 1% after  Transient
+                   Vout        dip and recovery                 the rise         entries
+=================  ==========  ==================  ===========  ===============  ==============
+``vin_dip``        11.179 V    none                0.0 us       298.7 us         2, in the fall
+``fault_vin_dip``  11.150 V    none                0.0 us       266.8 us         unit off
+=================  ==========  ==================  ===========  ===============  ==============
+
+The two entries of ``vin_dip`` come about 9 us and 19 us into the fall, while u rises from
+16,420 to 16,855 to hold Vout up and Vout sags to 11.93 V. The Vin in use is then within 0.35 V
+(about 1%) of Vin, so the sag does not come from the conversion rate. A duty word acts on pulses that start up
+to a period after its Vin sample and last up to 0.7 of a period, and on a falling input these
+pulses see less voltage than the word was computed for.
 
 Timing of a sample
 ------------------

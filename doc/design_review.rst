@@ -448,9 +448,9 @@ the input feed-forward of the compensator.
      - ``vin_dip`` in ``top_vin``: 48 V to 16.5 V and back at 45 A, no transient entry, the flag
        clears within 20 us and Vout is within 1% within 100 us of Vin's return. Unit bench
        ``input_limited`` and ``limit_hold`` pass. ``vin_dip`` fails: u is held at its limit
-       through the dip and Vout falls only to 11.0 V, but the unit enters once early in the fall,
-       while the Vin in use still lags, and an overcurrent hiccup follows early in the return of
-       Vin, while the duty stays at its clamp until the Vin in use catches up (known issue).
+       through the dip and Vout falls only to 11.2 V, and with Vin converted at every Vout
+       conversion the return of Vin passes with no fault event, but the unit enters twice in the
+       fall and Vout is back within 1% only 298.7 us after the return (known issue).
    * - 38
      - The Vin converter sticks at 4095 while Vin is 48 V. The rail codes pass the filter, the
        ratio falls to about 0.6 and the duty drops like a 40% line step, and the hold then keeps

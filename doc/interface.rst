@@ -113,6 +113,11 @@ Valids per request                         at most one, in request order
 A valid that does not arrive within 40 clocks of its request is treated as missing. A missing Vout
 sample is replaced by the predictor on time, flagged missing and counted.
 
+The auxiliary ADC converts in the same clocks as the Vout ADC. Every Vout request except the one
+of grid point 1 comes with a Vin request. Grid point 1 converts temperature once every
+``SMP_STUCK_ON.TEMP_EVERY`` + 1 master periods and Vin in the others, so Vin is converted about
+12 times per master period. The sampling document gives the exact rule.
+
 Comparators and inverter strobe
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

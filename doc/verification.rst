@@ -885,9 +885,11 @@ vin_source_load_step   The same source steps 2 us into a load step from 10 A to 
 =====================  ===========================================================================
 
 The bound on u in ``vin_ramp`` is derived, not measured. A Vin in use that lags the ramp by one
-master period (2.5 us, the interval of the Vin conversions) needs u to move by u times the ramp
-rate times 2.5 us over Vin, once on the way up and once on the way down. At 36 V, 80 mV/us and
-u of 16,419 that is 182.4 LSB. The dead band lets the loop rest anywhere within one Vout code,
+master period (2.5 us) needs u to move by u times the ramp rate times 2.5 us over Vin, once on
+the way up and once on the way down. One master period was the interval of the Vin conversions
+when the bound was set. Vin is now converted about every 0.21 us, but a duty word still acts on
+pulses up to about a period after its Vin sample, so the bound keeps its lag. At 36 V, 80 mV/us
+and u of 16,419 that is 182.4 LSB. The dead band lets the loop rest anywhere within one Vout code,
 which is 5.5 LSB of u at 48 V. The case rounds the sum up to 188 LSB. It judges the mean of the
 last 12 words of u, one master period, because a single word also carries the proportional
 response to each new clean code (15 LSB per code of the window sum), which does not depend on
@@ -930,6 +932,31 @@ vin_source_load_step   Passes. 110.3 mV and never outside 1% for the step to 50 
                        676.2 mV, because the step to 60 V was held off for three master periods
 float_nominal          Passes. 720 latched duties within 0.559 LSB of the floating-point duty word
                        (48 V), whose replay runs the same Vin filter, and ``loop_float`` passes
+=====================  ===========================================================================
+
+With Vin converted at every Vout conversion (see the sampling document, Auxiliary sampling) the
+cases of ``top_vin`` were run again, each shard with the arguments of ``make run-top_vin@i`` on
+one top-level build, with these figures.
+
+=====================  ===========================================================================
+Case                   Figures
+=====================  ===========================================================================
+vin_ramp               Passes. Vout 11.9749 V to 12.0164 V, duty word 21,892 at 36 V and 13,134
+                       at 60 V (duty word times Vin 0.9999 of its 36 V value). The mean of u over
+                       a master period moved from 16,345.6 to 16,528.8 (183.2 LSB, bound 188),
+                       single words from 16,267 to 16,591
+vin_dip                Fails. No fault event, but two transient entries in the fall and Vout
+                       within 1% only 298.7 us after the rise (see the compensator document,
+                       Recovery after an input dip, and the known issues)
+vin_rail_high,         Pass. Auxiliary ADC warning 3.3 us after the code stuck (16 rail codes at
+vin_rail_low           about 12 Vin conversions per master period), duty word 16,359 to 16,482,
+                       Vout 11.9792 V to 12.0073 V
+vin_source_steps       Passes. 48 V to 40 V: 65.1 mV, never outside 1%. 40 V to 60 V: 142.7 mV,
+                       9.7 us
+vin_source_load_step   Passes. 110.3 mV and never outside 1% for the step to 50 A with the source
+                       to 40 V, 160.5 mV and 28.3 us (limit 30 us) for the release to 10 A with
+                       the source to 60 V, against 134.1 mV and 2.0 us with one Vin conversion per
+                       master period
 =====================  ===========================================================================
 
 The banks of the design script (see the compensator document, Bank design) were run only in two

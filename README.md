@@ -166,14 +166,15 @@ Open cases, all kept in `dv/known_issues.txt`:
 
 - Input feed-forward (`top_vin`): in a dip from 48 V to 16.5 V in 20 us at 45 A the duty word
   reaches its clamp with the input-limited flag set and u is held at its limit through the dip,
-  so Vout falls only to 11.0 V. The transient unit still enters once early in the fall, while the
-  Vin in use lags by about one master period, and an overcurrent hiccup follows 10.9 us into the
-  return of Vin, because the duty stays at its clamp until the Vin in use catches up and the phase
-  peaks already touch the 18 A limit in the dip (`vin_dip`). The 36 V to 60 V ramp (`vin_ramp`), the
-  source steps in regulation (`vin_source_steps`, 65.1 mV for 48 V to 40 V and 142.7 mV and
-  9.7 us for 40 V to 60 V) and during load steps (`vin_source_load_step`, 134.1 mV and 2.0 us for
-  the release with the source to 60 V) pass, and so does the Vin converter stuck at a rail
-  (`vin_rail_high`).
+  so Vout falls only to 11.2 V. Vin is converted with every Vout conversion, so the Vin in use
+  follows the fall and the return within about 0.35 V and the return passes with no fault event.
+  The transient unit still enters twice in the fall, and Vout is back within 1% only 298.7 us
+  after the return against 100 us, because u held in the dip lies 653 LSB below its value before
+  the dip and the banks in use have a small integral gain (`vin_dip`). The 36 V to 60 V ramp
+  (`vin_ramp`), the source steps in regulation (`vin_source_steps`, 65.1 mV for 48 V to 40 V and
+  142.7 mV and 9.7 us for 40 V to 60 V) and during load steps (`vin_source_load_step`, 160.5 mV
+  and 28.3 us against 30 us for the release with the source to 60 V) pass, and so does the Vin
+  converter stuck at a rail (`vin_rail_high`, `vin_rail_low`).
 - Sequencing: in `seq_track_margin` the output settles slowly after every reference move
   (11.924 V 200 us after margining down to 11.88 V), because the regulate bank's zeros at 3 and
   4 kHz leave it a small integral gain. A version of `dv/scripts/comp_design.py` that also
@@ -210,9 +211,9 @@ Open cases, all kept in `dv/known_issues.txt`:
   release slower with the unit (23.3 us) than without it (17.3 us, `trn_step_10_50` with
   `+TRN_OFF`), as the transient document explains under Release recovery.
   The expectation FSM now agrees with the restart ramp starts of that case.
-- Protection: in `fault_vin_dip` the duty word reaches its clamp 17.7 us into the fall to
-  16.5 V and Vout falls only to 10.960 V, but an overcurrent latch follows 9.9 us into the return
-  of Vin, for the reason given for `vin_dip`.
+- Protection: in `fault_vin_dip` the duty word reaches its clamp 18.7 us into the fall to
+  16.5 V and Vout falls only to 11.150 V, and the return of Vin passes with no fault event, but
+  Vout is back within 1% only 266.8 us after it, for the reason given for `vin_dip`.
 - The loop checks that compare each duty with the plant's exact operating point (`loop_steady`,
   the largest-duty check of `loopsteady` and the settled duty of `loopcheck`) sit up to 14.35 LSB
   away, because the dead band lets the loop rest anywhere within half a code. They compare with a
