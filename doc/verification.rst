@@ -1002,7 +1002,8 @@ regs_reset_traffic     Reset during an access and during a held write, an      R
 regs_header            Register header against the register map, header CRC    Registers              top-regs
                        accepted by the block
 regs_telemetry         Filtered Vin and temperature against the documented     Telemetry              top-regs
-                       recurrence, also after a Vin step
+                       recurrence, also after a Vin step, and one Vin or
+                       temperature conversion per Vout conversion
 loop_steady            Regulation at 45 A, duty in use of every phase within   Acceptance, closed     top-loop
                        2 LSB of the plant's operating point                    loop
 loop_settled           Mean clean code within half a code of the reference     Dead band, closed      top-loop

@@ -848,6 +848,7 @@ task automatic regs_telemetry();
   int               step_code;
   int               shift;
   int               temp_every;
+  int               temp_span;
   case_begin("regs_telemetry");
 
   // Reset between auxiliary conversions, so that no stale valid answers a new request
@@ -911,15 +912,26 @@ task automatic regs_telemetry();
       $display("  waited %0d clocks after reset: %0d Vin, %0d temperature, %0d Vout samples",
                cycle - reset_release, vin_codes.size(), temp_codes.size(), vout_codes.size());
 
-      // Check the temperature rate against the Vin rate
+      // Check the auxiliary rates against the Vout grid: every grid point converts Vin or
+      // temperature, and temperature takes point 1 of one master period in temp_every + 1
       check(
-          temp_codes.size() * (temp_every + 1) >= vin_codes.size() - (temp_every + 1) &&
-                temp_codes.size() * (temp_every + 1) <= vin_codes.size() + (temp_every + 1),
+          vin_codes.size() + temp_codes.size() >= vout_codes.size() - 2 &&
+                vin_codes.size() + temp_codes.size() <= vout_codes.size() + 2,
           $sformatf(
-          "%0d temperature samples for %0d Vin samples, one in %0d expected",
-          temp_codes.size(),
+          "%0d Vin and %0d temperature samples for %0d Vout samples, one each expected",
           vin_codes.size(),
-          temp_every + 1
+          temp_codes.size(),
+          vout_codes.size()
+          ));
+      temp_span = (temp_every + 1) * int'(GridPoints);
+      check(
+          temp_codes.size() * temp_span >= vout_codes.size() - temp_span &&
+                temp_codes.size() * temp_span <= vout_codes.size() + temp_span,
+          $sformatf(
+          "%0d temperature samples for %0d Vout samples, one in %0d expected",
+          temp_codes.size(),
+          vout_codes.size(),
+          temp_span
           ));
 
       // Read the filtered values. A sample whose valid came up to 8 clocks before a read may not
