@@ -263,9 +263,10 @@ none        otherwise
 ``P`` takes the sample's u at the same commit. The margin keeps the hold when the Vin code in use
 moves up by a few codes. At the reset ``duty_max`` one Vin code moves ``u_max`` by about 15 LSB,
 and at the end of a fall the code in use moves up by half a step of the source when the
-extrapolation stops (about 10 codes for the fall of ``vin_dip``). A hold that ended at such a step would let the next falls of the error in
-again. Within the margin, u cannot fall while ``e > 0``, and the rises of the filter take it up to
-the raised limit. In regulation u lies far outside both margins.
+extrapolation stops (about 10 codes for the fall of ``vin_dip``). A hold that ended at such a step
+would let the next falls of the error in again. Within the margin, u cannot fall while ``e > 0``,
+and the rises of the filter take it up to the raised limit. In regulation u lies far outside both
+margins.
 
 A preload starts the filter afresh, so its rewrite sets ``hold`` to none when it writes the
 state, at a commit under rule 1 as well as in a preload run of its own. A commit
@@ -346,11 +347,11 @@ applies:
    taps keep their values.
 
 The taps hold their new values from clock a + 1. The escape makes sure that a real step of Vin
-larger than J is followed after three Vin samples, a quarter of a master period. The reset value of J,
-1500 codes (24 V), is the width of the specification's input range from 36 V to 60 V, so any
-step of the source within that range is taken at once. A rejected step leaves the duty word on
-the old input for three samples, which after a step from 40 V to 60 V is half as large again as
-the input needs.
+larger than J is followed after three Vin samples, a quarter of a master period. The reset value of
+J, 1500 codes (24 V), is the width of the specification's input range from 36 V to 60 V, so any
+step of the source within that range is taken at once. A rejected step leaves the duty word on the
+old input for three samples, which after a step from 40 V to 60 V is half as large again as the
+input needs.
 
 Reset sets every tap to 3000 and clears the jump count. The value in use follows the taps
 through two registers, with these values in clock t::
@@ -371,13 +372,12 @@ range (60 V). Reset loads M with 0, N with 3000, L with 1016 and Vu with 3000.
 
 The newest clean sample is used, carried forward by half a sample of its trend. ``qd_sample``
 converts Vin with every Vout conversion, about 100 clocks apart (see the sampling unit document),
-so a sample is between 0 and about P / 12 old when a duty word uses it, half of that on
-average. On a steady ramp both steps are equal and the extrapolation
-removes that average lag, so the duty word follows a ramp of Vin without the loop having to
-move u. The trend is the smaller of the two newest steps and is zero when they point in
-opposite directions. A single step of the source (one step and one flat step) and a code that
-alternates between neighbouring values are therefore not extrapolated, and the first sample
-after the end of a ramp ends the extrapolation.
+so a sample is between 0 and about P / 12 old when a duty word uses it, half of that on average. On
+a steady ramp both steps are equal and the extrapolation removes that average lag, so the duty word
+follows a ramp of Vin without the loop having to move u. The trend is the smaller of the two newest
+steps and is zero when they point in opposite directions. A single step of the source (one step and
+one flat step) and a code that alternates between neighbouring values are therefore not
+extrapolated, and the first sample after the end of a ramp ends the extrapolation.
 
 Ratio and gain
 ~~~~~~~~~~~~~~
@@ -469,9 +469,9 @@ Case               Lowest      Fault events in     Flag clear   Within 1% after 
 ``fault_vin_dip``  11.150 V    none                0.0 us       266.8 us         unit off
 =================  ==========  ==================  ===========  ===============  ==============
 
-The two entries of ``vin_dip`` come about 9 us and 19 us into the fall, while u rises from
-16,420 to 16,855 to hold Vout up and Vout sags to 11.93 V. The Vin in use is then within 0.35 V
-(about 1%) of Vin, so the sag does not come from the conversion rate. A duty word acts on pulses that start up
+The two entries of ``vin_dip`` come about 9 us and 19 us into the fall, while u rises from 16,420
+to 16,855 to hold Vout up and Vout sags to 11.93 V. The Vin in use is then within 0.35 V (1.5%)
+of Vin, so the sag does not come from the conversion rate. A duty word acts on pulses that start up
 to a period after its Vin sample and last up to 0.7 of a period, and on a falling input these
 pulses see less voltage than the word was computed for.
 
