@@ -388,10 +388,11 @@ MUTANT_TIMEOUT ?= 900
 MUTANT_ONLY ?=
 
 # The log stays outside $(LOGS), which make test clears, so both can run at once. The last line
-# gives the counts of the run.
+# gives the counts of the run. Python is kept from setting LC_CTYPE when the locale is C, as in CI,
+# because ccache hashes the locale and every copy would then miss the main tree's objects.
 mutants:
 	@mkdir -p $(BUILD)/mutants
-	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
+	PYTHONCOERCECLOCALE=0 $(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
 	  --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_ONLY),--only $(MUTANT_ONLY)) $(MUTANT_UNITS) 2>&1 | tee $(BUILD)/mutants/mutants.log; \
 	  $(TALLY) $(BUILD)/mutants/mutants.log; status=$$?; \
 	  grep '^mutant counts:' $(BUILD)/mutants/mutants.log || { echo "mutant counts: missing"; status=1; }; \

@@ -149,7 +149,9 @@ def make_env(work, build_root):
     env.setdefault("CCACHE_DIR", os.path.join(os.path.dirname(build_root), "ccache"))
     env["CCACHE_DIR"] = os.path.abspath(env["CCACHE_DIR"])
     # Drop the parent's base so that the copy's make takes its own tree as the base. The cache
-    # then sees the same relative paths as in the main tree, and an unchanged file hits.
+    # then sees the same relative paths as in the main tree, and an unchanged file hits. The
+    # locale variables must also match the main build's, as ccache hashes them, so make mutants
+    # runs this script with PYTHONCOERCECLOCALE=0.
     env.pop("CCACHE_BASEDIR", None)
     # Count this copy's compiles apart from the other copies that share the cache
     env["CCACHE_STATSLOG"] = os.path.abspath(os.path.join(work, "build", "ccache.stats"))
