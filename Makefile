@@ -108,18 +108,13 @@ RAND = +verilator+rand+reset+2 +verilator+coverage+file+$(LOGS)/cov_$@.dat
 # Extra plusargs of a run, such as +CASE=name to run one case
 PLUSARGS ?=
 
-# Every build that the tests run. The macro build changes the testbench's class header, which
-# every generated file includes, so it finds little in the cache and runs beside the others.
+# Every build that the tests run, the longest first. The macro build changes the testbench's class
+# header, which every generated file includes, so it finds little in the cache.
 SIM_BUILDS := build-top build-macro build-standin build-model build-plant build-comp build-sample \
   build-dpwm build-matrix build-offset build-fault $(BUILD)/tb/loop_expect.txt
 
 builds:
 	$(MAKE) --no-print-directory -j4 $(SIM_BUILDS)
-
-# A run depends on its own build, except in make test, which builds every bench before the first
-# run. Make starts the parts that wait on a shared build in no set order once it ends, so the
-# longest parts would not start first.
-built = $(if $(PREBUILT),,build-$1)
 
 # The long top-level tests run in shards side by side. Shard i of n (run-top_NAME@i) takes
 # every n-th case of the test from the i-th and leaves its own log.
@@ -141,22 +136,29 @@ test_parts = $(if $($1_SHARDS),$(addprefix $1@,$(wordlist 1,$($1_SHARDS),$(SHARD
 TEST_PARTS = $(foreach test,$(TESTS),$(call test_parts,$(test)))
 SHARD_PARTS = $(filter-out $(TESTS),$(TEST_PARTS))
 
-# Start the longest runs first, so that none of them starts late and holds up the end of
-# make test. The others follow in the order of TESTS.
+# Parts on builds other than the top level, which run while it compiles, the longest first
+UNIT_PARTS := macro_regs sample_s1 sample_s3 dpwm offset_s1 offset_s2 matrix_s1 matrix_s2 comp_s1 \
+  comp_s2 fault_sat top_models model plant loopcheck loopsteady matrix_loop
+
+# Start the longest runs on the top-level builds first, so that none of them starts late and holds
+# up the end of make test. The others follow in the order of TESTS.
 FIRST_PARTS := top_phase@3 top_phase@2 top_fault_long@1 top_loop@3 top_fault_long@5 \
   top_fault_long@2 top_loop@1 top_loop@2 top_loop@4 top_loop@5 top_fault_spike@1 top_fault_long@3 \
   top_fault_long@4 top_balance@1 top_balance@2 top_seq@1 top_ripple@1 top_ripple@2 top_ripple@3 top_ripple@4 \
-  top_ripple@5 macro_regs top_audit@14 top_audit@11 top_hiccup@1 top_reset top_spike top_xient@5 \
+  top_ripple@5 top_audit@14 top_audit@11 top_hiccup@1 top_reset top_spike top_xient@5 \
   top_xient@1 top_xient@2 top_xient@3 top_xient@4 top_xient@6 top_xient@7 top_xient@8 top_xient@9 \
   top_phase@1 top_float_nominal top_float_vin_low top_float_vin_high top_float_light top_float_full \
   top_float_light_vin_low top_float_light_vin_high
-RUN_ORDER = $(filter $(TEST_PARTS),$(FIRST_PARTS)) $(filter-out $(FIRST_PARTS),$(SHARD_PARTS)) \
-  $(filter-out $(FIRST_PARTS),$(filter $(TESTS),$(TEST_PARTS)))
+RUN_ORDER = $(UNIT_PARTS) $(filter $(TEST_PARTS),$(FIRST_PARTS)) \
+  $(filter-out $(UNIT_PARTS) $(FIRST_PARTS),$(SHARD_PARTS) $(filter $(TESTS),$(TEST_PARTS)))
 
+# One make runs every build and part, and the Verilator builds compile in its job slots. The three
+# testbench builds start first, and each part waits on its own build only. When a build ends, make
+# starts the parts that wait on it in the order of RUN_ORDER, but from where it stands in that
+# list, so the parts of the top-level build come after every other part and start longest first.
 test:
 	@rm -rf $(LOGS) && mkdir -p $(LOGS)
-	-@$(MAKE) --no-print-directory builds
-	-@$(MAKE) --no-print-directory -k PREBUILT=1 $(addprefix run-,$(RUN_ORDER))
+	-@$(MAKE) --no-print-directory -k build-top build-macro build-standin $(addprefix run-,$(RUN_ORDER))
 	@$(TALLY) $(addsuffix .log,$(addprefix $(LOGS)/,$(TEST_PARTS)))
 
 # Lines, branches and cover points of the RTL over every run of the last make test
@@ -172,7 +174,7 @@ build-model:
 	gcc $(CFLAGS_MODEL) dv/model/model_test.c dv/model/model_sample.c dv/model/model_comp.c \
 	  dv/model/model_duty.c -o $(BUILD)/model/model_test
 
-run-model: $(call built,model)
+run-model: build-model
 	@mkdir -p $(LOGS)
 	$(BUILD)/model/model_test > $(LOGS)/model.log 2>&1; $(TALLY) $(LOGS)/model.log
 
@@ -185,17 +187,17 @@ build-plant:
 	gcc $(CFLAGS_PLANT) -Idv/plant -Idv/scripts/gen -o $(BUILD)/plant/plant_loopcheck \
 	  dv/plant/plant_loopcheck.c dv/plant/qd_plant.c -lm
 
-run-plant: $(call built,plant)
+run-plant: build-plant
 	@mkdir -p $(LOGS)
 	$(BUILD)/plant/plant_selftest > $(LOGS)/plant.log 2>&1; $(TALLY) $(LOGS)/plant.log
 
-run-loopcheck: $(call built,plant)
+run-loopcheck: build-plant
 	@mkdir -p $(LOGS)
 	duty=$$($(PYTHON) dv/scripts/comp_response.py --load 10 --dead-rise 1 --dead-fall 1 --no-balance \
 	  --print-duty) && $(BUILD)/plant/plant_loopcheck $$duty > $(LOGS)/loopcheck.log 2>&1; \
 	  $(TALLY) $(LOGS)/loopcheck.log
 
-run-loopsteady: $(call built,plant)
+run-loopsteady: build-plant
 	@mkdir -p $(LOGS)
 	duty=$$($(PYTHON) dv/scripts/comp_response.py --load 45 --dead-rise 6 --dead-fall 4 --no-balance \
 	  --print-duty) && $(BUILD)/plant/plant_loopcheck --steady 45 6 4 $$duty > $(LOGS)/loopsteady.log 2>&1; \
@@ -208,7 +210,7 @@ build-comp:
 	  dv/unit/comp/qd_comp_tb.sv dv/model/model_comp.c > $(BUILD)/comp_tb.build.log 2>&1 || \
 	  { tail -30 $(BUILD)/comp_tb.build.log; exit 1; }
 
-run-comp_s%: $(call built,comp)
+run-comp_s%: build-comp
 	@mkdir -p $(LOGS)
 	$(BUILD)/comp_tb/qd_comp_tb +seed=$* +verilator+seed+$* $(RAND) $(PLUSARGS) > $(LOGS)/comp_s$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/comp_s$*.log
@@ -220,7 +222,7 @@ build-sample:
 	  -f rtl/sample/qd_sample.f dv/unit/sample/qd_sample_tb.sv dv/model/model_sample.c \
 	  > $(BUILD)/sample_tb.build.log 2>&1 || { tail -30 $(BUILD)/sample_tb.build.log; exit 1; }
 
-run-sample_s%: $(call built,sample)
+run-sample_s%: build-sample
 	@mkdir -p $(LOGS)
 	$(BUILD)/sample_tb/qd_sample_tb +seed=$* +verilator+seed+$* $(RAND) $(PLUSARGS) > $(LOGS)/sample_s$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/sample_s$*.log
@@ -232,7 +234,7 @@ build-matrix:
 	  -f rtl/matrix/qd_matrix.f dv/unit/common/tb_store_model.sv dv/unit/matrix/qd_matrix_tb.sv dv/model/model_matrix.c \
 	  > $(BUILD)/matrix_tb.build.log 2>&1 || { tail -30 $(BUILD)/matrix_tb.build.log; exit 1; }
 
-run-matrix_s%: $(call built,matrix)
+run-matrix_s%: build-matrix
 	@mkdir -p $(LOGS)
 	$(BUILD)/matrix_tb/qd_matrix_tb +seed=$* +verilator+seed+$* $(RAND) $(PLUSARGS) > $(LOGS)/matrix_s$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/matrix_s$*.log
@@ -249,7 +251,7 @@ build-offset:
 	  -f rtl/offset/qd_offset.f dv/unit/common/tb_store_model.sv dv/unit/offset/qd_offset_tb.sv dv/model/model_offset.c \
 	  > $(BUILD)/offset_tb.build.log 2>&1 || { tail -30 $(BUILD)/offset_tb.build.log; exit 1; }
 
-run-offset_s%: $(call built,offset)
+run-offset_s%: build-offset
 	@mkdir -p $(LOGS)
 	$(BUILD)/offset_tb/qd_offset_tb +seed=$* +verilator+seed+$* $(RAND) $(PLUSARGS) > $(LOGS)/offset_s$*.log 2>&1; \
 	  $(TALLY) $(LOGS)/offset_s$*.log
@@ -261,7 +263,7 @@ build-fault:
 	  -f rtl/fault/qd_fault.f dv/unit/fault/qd_fault_sat_tb.sv dv/model/model_fault_sat.c \
 	  > $(BUILD)/fault_tb.build.log 2>&1 || { tail -30 $(BUILD)/fault_tb.build.log; exit 1; }
 
-run-fault_sat: $(call built,fault)
+run-fault_sat: build-fault
 	@mkdir -p $(LOGS)
 	$(BUILD)/fault_tb/qd_fault_sat_tb +seed=1 +verilator+seed+1 $(RAND) $(PLUSARGS) > $(LOGS)/fault_sat.log 2>&1; \
 	  $(TALLY) $(LOGS)/fault_sat.log
@@ -278,7 +280,7 @@ build-dpwm:
 	  -CFLAGS "-I$(CURDIR)/dv/model" > $(BUILD)/dpwm_tb/build.log 2>&1 || \
 	  { tail -30 $(BUILD)/dpwm_tb/build.log; exit 1; }
 
-run-dpwm: $(call built,dpwm)
+run-dpwm: build-dpwm
 	@mkdir -p $(LOGS)
 	$(BUILD)/dpwm_tb/obj/tb_dpwm $(RAND) $(PLUSARGS) > $(LOGS)/dpwm.log 2>&1; $(TALLY) $(LOGS)/dpwm.log
 
@@ -319,13 +321,13 @@ $(BUILD)/tb/loop_expect.txt: dv/tb/tb_loop_expect.py dv/scripts/gen/comp_coeffs.
 TOP_ARGS = $(RAND) $(PLUSARGS) +verilator+seed+1 +verilator+error+limit+10000 \
   +LOOP_EXPECT=$(BUILD)/tb/loop_expect.txt
 
-run-top_models: $(call built,standin)
+run-top_models: build-standin
 	@mkdir -p $(LOGS)
 	$(BUILD)/tb/standin/tb_standin +TEST=models $(TOP_ARGS) > $(LOGS)/top_models.log 2>&1; \
 	  $(TALLY) $(LOGS)/top_models.log
 
 # Settled closed loop at an operating point, replayed through the floating-point compensator
-run-top_float_%: $(call built,top) $(BUILD)/tb/loop_expect.txt
+run-top_float_%: build-top $(BUILD)/tb/loop_expect.txt
 	@mkdir -p $(LOGS)
 	$(BUILD)/tb/top/tb_top +TEST=float +POINT=$* +FLOAT_RECORD=$(LOGS)/top_float_$*.rec $(TOP_ARGS) \
 	  > $(LOGS)/top_float_$*.sv.log 2>&1; \
@@ -337,13 +339,13 @@ run-top_float_%: $(call built,top) $(BUILD)/tb/loop_expect.txt
 # shard holds at least one shed case, so each leaves ripple figures of its own.
 RIPPLE_PARTS = $(filter top_ripple@%,$(SHARD_PARTS))
 
-run-top_ripple: $(call built,top) $(BUILD)/tb/loop_expect.txt
+run-top_ripple: build-top $(BUILD)/tb/loop_expect.txt
 	rm -f $(BUILD)/tb/ripple_results.txt
 	$(BUILD)/tb/top/tb_top +TEST=ripple $(TOP_ARGS) +RIPPLE_OUT=$(BUILD)/tb/ripple_results.txt \
 	  > $(LOGS)/top_ripple.log 2>&1; $(PYTHON) dv/tb/tb_ripple_check.py $(BUILD)/tb/ripple_results.txt \
 	  $(LOGS)/top_ripple.log >> $(LOGS)/top_ripple.log 2>&1; $(TALLY) $(LOGS)/top_ripple.log
 
-$(addprefix run-,$(RIPPLE_PARTS)): run-top_ripple@%: $(call built,top) $(BUILD)/tb/loop_expect.txt
+$(addprefix run-,$(RIPPLE_PARTS)): run-top_ripple@%: build-top $(BUILD)/tb/loop_expect.txt
 	@mkdir -p $(LOGS)
 	rm -f $(BUILD)/tb/ripple_results@$*.txt
 	$(BUILD)/tb/top/tb_top +TEST=ripple +SHARD=$*/$(top_ripple_SHARDS) $(TOP_ARGS) \
@@ -352,11 +354,11 @@ $(addprefix run-,$(RIPPLE_PARTS)): run-top_ripple@%: $(call built,top) $(BUILD)/
 	  >> $(LOGS)/top_ripple@$*.log 2>&1; $(TALLY) $(LOGS)/top_ripple@$*.log
 
 # Every top-level run reads the loop expectations through TOP_ARGS
-run-top_%: $(call built,top) $(BUILD)/tb/loop_expect.txt
+run-top_%: build-top $(BUILD)/tb/loop_expect.txt
 	@mkdir -p $(LOGS)
 	$(BUILD)/tb/top/tb_top +TEST=$* $(TOP_ARGS) > $(LOGS)/top_$*.log 2>&1; $(TALLY) $(LOGS)/top_$*.log
 
-$(addprefix run-,$(filter-out $(RIPPLE_PARTS),$(SHARD_PARTS))): run-top_%: $(call built,top) \
+$(addprefix run-,$(filter-out $(RIPPLE_PARTS),$(SHARD_PARTS))): run-top_%: build-top \
   $(BUILD)/tb/loop_expect.txt
 	@mkdir -p $(LOGS)
 	$(BUILD)/tb/top/tb_top +TEST=$(firstword $(subst @, ,$*)) \
