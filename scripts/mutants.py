@@ -36,7 +36,11 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"\b(if|case|else)\b|state|valid|ready|start|kill|pending|run|_en\b|==|!=|&&|\|\|")
-CONNECTION = re.compile(r"^\s*\.\w+\s*\(")
+# A fault on a parameter of an instance (named in CamelCase) gives that module a class of its own,
+# which every generated file of the bench includes, so its copy compiles cold. Such a copy
+# compiles its fast files at -O0, as the macro build does, which takes about a third of the CPU.
+PARAMETER = re.compile(r"^\s*\.[A-Z]\w*\s*\(")
+COLD_VOPT = "VOPT=OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|"
                   r"logic|function|endfunction|end|begin|default|always|assign\s+unused|for\s*\(|genvar)")
 
@@ -226,13 +230,18 @@ def run_command(command, env=None, timeout=None):
     return process.returncode, output
 
 
+def make_options(row):
+    """Give the build options of a row's copy: the same as the main tree's unless it compiles cold."""
+    return [COLD_VOPT] if PARAMETER.match(row["old"]) else []
+
+
 def run_test(row, work, env, args, plusargs):
     """Run the row's test in a copy; return (killed, message), killed None when it did not run."""
     log = os.path.join(env["BUILD"], "logs", f"{row['test']}.log")
     if os.path.exists(log):
         os.remove(log)
     command = ["make", "-C", work, f"BUILD={env['BUILD']}", f"run-{row['test']}",
-               f"PLUSARGS={plusargs}"]
+               f"PLUSARGS={plusargs}"] + make_options(row)
     returncode, output = run_command(command, env, args.timeout)
     if returncode is None:
         return None, "wall-clock time-out, not a kill"
@@ -276,7 +285,7 @@ def run_one(row, files, args):
         return "survived", error
     env = make_env(work, args.build)
     returncode, output = run_command(["make", "-C", work, f"BUILD={env['BUILD']}",
-                                      f"build-{row['test']}"], env)
+                                      f"build-{row['test']}"] + make_options(row), env)
     built = time.monotonic()
     cache = cache_summary(env["CCACHE_STATSLOG"])
     if returncode != 0:
@@ -311,11 +320,10 @@ def run(args):
                            check=True).stdout.split()
     args.build = os.path.abspath(args.build)
 
-    # Start the top-level rows first, as they take longest. Among them, a fault on the port or
-    # parameter list of an instance goes first: a changed parameter gives the module a class
-    # header of its own, which every generated file includes, so that copy compiles cold.
+    # Start the top-level rows first, as they take longest, and among them the rows whose copies
+    # compile cold
     rows.sort(key=lambda row: (not row["test"].startswith("top_"),
-                               not CONNECTION.match(row["old"]), int(row["id"])))
+                               not PARAMETER.match(row["old"]), int(row["id"])))
     print(f"running {len(rows)} of the {len(table)} mutant rows, {args.jobs} at a time", flush=True)
     if left_out and not args.only:
         print(f"rows not run: {', '.join(left_out)}", flush=True)
