@@ -208,12 +208,25 @@ S survived, T total``.
 Every Verilator build compiles each generated C++ file on its own (``--output-groups 0``) through
 ccache, whose cache is ``build/ccache``. Each make takes its own tree as the ccache base
 (``CCACHE_BASEDIR``), so a mutant copy sees the same relative paths as the main tree and shares
-its cache. Run ``make builds`` before ``make mutants`` so that the copies find the main tree's
-objects there. A fault on one RTL line then changes only a few of the generated C++ files of the
-top-level testbench, and a mutant build verilates the tree, compiles those few files and links.
-A fault that changes a parameter of an instance (row 17) gives the testbench a class header of its
-own, which every file includes, so that copy compiles cold. Without ccache on the path, every
-build still runs, only slower.
+its cache. Run ``make builds`` or ``make test`` before ``make mutants`` so that the copies find the
+main tree's objects there. A fault on one RTL line then changes only a few of the generated C++
+files of the top-level testbench (two for row 5), and a mutant build verilates the tree, compiles
+those few files and links.
+
+ccache also hashes the locale variables (``LANG``, ``LC_ALL``, ``LC_CTYPE`` and
+``LC_MESSAGES``). When the locale is C, as with the empty environment of CI, Python sets
+``LC_CTYPE=C.UTF-8`` for itself and every process it starts, so the copies, which
+``scripts/mutants.py`` builds, missed every object of the main tree, built from the shell, and
+found only those of the copies before them. That is why the first copies of each bench compiled
+cold in the earlier CI runs. ``make mutants`` therefore runs the script with
+``PYTHONCOERCECLOCALE=0``. In a clone run with an empty environment, the copy of row 8 took 0 of
+its 23 compiles from the cache before this change, and the copy of row 9 took 22 of 23 after it.
+
+A fault that changes a parameter of an instance (row 17) gives the module a class of its own,
+which changes the class header that every generated file includes, so that copy compiles cold
+whatever the cache holds. The script finds such rows by a parameter name in CamelCase at the start
+of the line, starts them first, and compiles their copies with ``OPT_FAST=-O0`` as in the macro
+build. Without ccache on the path, every build still runs, only slower.
 
 Results
 ~~~~~~~
@@ -341,26 +354,37 @@ check: its start and run time in seconds from the end of the package setup, and 
 =====  =========================================================================================
 Stage  Checks
 =====  =========================================================================================
-1      ``make builds`` (every simulation build, ``VJOBS`` set to the number of cores). ``make
-       lint``, ``make elab`` and ``make formal`` start beside it and run on into stage two.
-2      ``make test`` with ``-j`` set to three quarters of the cores, and beside it ``make
-       mutants`` with three eighths of them as rows (``MUTANT_JOBS``), each copy built with
-       ``VJOBS`` set to half the cores
+1      ``make test`` with ``-j`` set to the number of cores, and beside it ``make lint``, ``make
+       elab`` and ``make formal``
+2      ``make mutants``, started once ``make test`` has linked the top-level testbench, with three
+       eighths of the cores as rows (``MUTANT_JOBS``) and each copy built with ``VJOBS`` set to
+       half the cores. It runs beside ``make test``.
 3      ``make coverage`` over the runs of ``make test``
 =====  =========================================================================================
 
-On two cores the tests take two jobs and the mutants one. Every build of the main tree in a run
-uses the same ``VJOBS``, because Verilator verilates again whenever its command line changes. A
-``make test`` with another ``VJOBS`` than the builds would verilate every bench again before the
-first run (78 s for the top level), while with the same one every build is up to date.
+On two cores the mutants run one row at a time. ``make test`` runs every build and every part in
+one make, so the compiles of the Verilator builds and the test runs share its job slots. Verilator
+passes no ``-j`` of its own to the make of a build when it runs under a make with job slots, and
+that make then takes its jobs from the outer one, so ``VJOBS`` only sets the verilation threads
+there. The former ``make builds`` stage ran four builds at a time in a make of four slots, so its
+compiles shared four slots on eight cores whatever ``VJOBS`` was. ``make builds`` still does so
+outside CI.
 
-``make test`` runs ``make builds`` first and then every part with ``PREBUILT=1``, which takes the
-builds out of the runs' prerequisites. It starts the parts named in ``FIRST_PARTS`` first, longest
-first, then the other shards and the remaining tests in the order of ``TESTS``. A new test runs
-after them unless you add it to ``FIRST_PARTS``. When every top-level part still waited on the
-shared ``build-top``, make started them in no set order once that build ended: in a CI run the
-parts of ``FIRST_PARTS`` had not started eight minutes into ``make test``, while ``top_regs``,
-``top_latency``, ``top_missed`` and ``top_dead`` ran. The long top-level tests run in shards:
+The three testbench builds start first, and each part waits on its own build only, so the unit
+benches, ``macro_regs`` and ``top_models`` run while the top level compiles. When a build ends,
+make starts the parts that wait on it in the order of ``RUN_ORDER``, but from where it stands in
+that list: a part whose build ends while make is starting later parts waits until make has
+started them all. ``RUN_ORDER`` therefore names the parts on other builds (``UNIT_PARTS``) first
+and the parts of the top-level build after them, those of ``FIRST_PARTS`` first, longest first,
+then the other shards and the remaining tests in the order of ``TESTS``. A new test runs last
+unless you add it to one of the two lists. When the top-level parts came after unit parts in the
+order of ``TESTS``, a CI run had not started the parts of ``FIRST_PARTS`` eight minutes into
+``make test``, while ``top_regs``, ``top_latency``, ``top_missed`` and ``top_dead`` ran. For the
+same reason ``macro_regs`` starts only after every top-level part if the macro build ends after
+the top-level one, which it has not done in a CI run, as it compiles at -O0.
+
+The mutants wait for the top-level binary, because a copy that compiles before the main tree's
+objects are in the cache compiles cold. The long top-level tests run in shards:
 ``top_loop`` in 5, ``top_fault`` in 4, ``top_fault_spike`` in 2, ``top_fault_long`` in 5,
 ``top_seq`` in 5, ``top_hiccup`` in 2, ``top_trn_step`` in 4, ``top_xient`` in 9, ``top_audit`` in
 14 and ``top_phase`` in 4, so every shard but those of ``top_fault`` and the first of
