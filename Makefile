@@ -411,8 +411,7 @@ FORMAL_SIMS := seq fault phase
 
 .PHONY: formal
 formal:
-	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal $(LOGS)
-	@rm -f $(LOGS)/formal.log
+	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
 	@passed=0; failed=0; \
 	for proof in $(PROOFS); do \
 	  unit=$${proof%%:*}; task=$${proof##*:}; name=$${unit}_$${task}; \
@@ -424,11 +423,11 @@ formal:
 	  status=$$(cat $(BUILD)/formal/$$name/status 2>/dev/null | cut -d' ' -f1); \
 	  if [ "$$status" = PASS ]; then \
 	    passed=$$((passed + 1)); \
-	    echo "PASS formal_$$name ($${seconds} s)" | tee -a $(LOGS)/formal.log; \
+	    echo "PASS formal_$$name ($${seconds} s)" | tee -a $(BUILD)/formal/formal.log; \
 	  else \
 	    failed=$$((failed + 1)); \
 	    echo "FAIL formal_$$name ($${status:-ERROR}, $${seconds} s, see $(BUILD)/formal/$$name.log)" \
-	      | tee -a $(LOGS)/formal.log; \
+	      | tee -a $(BUILD)/formal/formal.log; \
 	    grep -h "failed assertion" $(BUILD)/formal/$$name.log | sed 's/^/  /'; \
 	  fi; \
 	done; \
@@ -441,7 +440,7 @@ formal:
 	      $$(grep -v 'incdir\|_pkg.sv' rtl/$$unit/qd_$$unit.f) dv/formal/qd_$${unit}_formal.sv \
 	      dv/formal/tb_formal.sv > $(BUILD)/formal/$$name.log 2>&1; then \
 	    failed=$$((failed + 1)); \
-	    echo "FAIL $$name (build, see $(BUILD)/formal/$$name.log)" | tee -a $(LOGS)/formal.log; \
+	    echo "FAIL $$name (build, see $(BUILD)/formal/$$name.log)" | tee -a $(BUILD)/formal/formal.log; \
 	    continue; \
 	  fi; \
 	  for seed in 1 2 3; do \
@@ -452,19 +451,19 @@ formal:
 	  broken=$$(grep -o 'assertion [A-Za-z0-9_]* failed' $(BUILD)/formal/$$name.log | sort -u | cut -d' ' -f2); \
 	  if [ "$$(grep -c 'clocks done' $(BUILD)/formal/$$name.log)" != 3 ]; then \
 	    failed=$$((failed + 1)); \
-	    echo "FAIL $$name (run ended early, see $(BUILD)/formal/$$name.log)" | tee -a $(LOGS)/formal.log; \
+	    echo "FAIL $$name (run ended early, see $(BUILD)/formal/$$name.log)" | tee -a $(BUILD)/formal/formal.log; \
 	  elif [ -n "$$broken" ]; then \
 	    for assertion in $$broken; do \
 	      failed=$$((failed + 1)); \
-	      echo "FAIL $${name}_$$assertion" | tee -a $(LOGS)/formal.log; \
+	      echo "FAIL $${name}_$$assertion" | tee -a $(BUILD)/formal/formal.log; \
 	    done; \
 	  else \
 	    passed=$$((passed + 1)); \
-	    echo "PASS $$name" | tee -a $(LOGS)/formal.log; \
+	    echo "PASS $$name" | tee -a $(BUILD)/formal/formal.log; \
 	  fi; \
 	done; \
-	echo "$$passed passed, $$failed failed" | tee -a $(LOGS)/formal.log
-	@$(TALLY) $(LOGS)/formal.log
+	echo "$$passed passed, $$failed failed" | tee -a $(BUILD)/formal/formal.log
+	@$(TALLY) $(BUILD)/formal/formal.log
 
 # Proof that a mutant row leaves every output of its module unchanged from reset on
 ROW ?=

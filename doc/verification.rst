@@ -232,55 +232,59 @@ Results
 ~~~~~~~
 
 The table below is the mutant stage of the last ``.ci/run`` on a clean clone (``make mutants``
-with ``MUTANT_JOBS=3`` and ``VJOBS=4``, beside ``make test`` on the eight cores). Build is the
-time of the row's own bench build, with the compiles of it that came from the cache, and run is
-the time of its runs, or of its proof for an ``equiv`` row. The stage took 1,432 s.
+with ``MUTANT_JOBS=3`` and ``VJOBS=4``, beside ``make test`` on the eight cores, while other
+simulations shared the machine at a load average of about 30). Build is the time of the row's own
+bench build, with the compiles of it that came from the cache, and run is the time of its runs, or
+of its proof for an ``equiv`` row. The stage took 1,039 s.
 
 ===  =========  =============================================  ========  ==================  ============
 Row  Unit       Test and case                                  Verdict   Build, cache hits   Run
 ===  =========  =============================================  ========  ==================  ============
-1    dpwm       ``dpwm``                                       killed    138 s, 6 of 44      12 s
-2    dpwm       ``dpwm``                                       killed    116 s, 40 of 44     8 s
-3    dpwm       ``dpwm``                                       killed    119 s, 40 of 44     9 s
-4    dpwm       ``dpwm``                                       killed    12 s, 42 of 44      37 s
-5    regs       ``top_regs`` ``regs_crc``                      killed    571 s, 5 of 130     2 s
-6    regs       ``top_regs`` ``regs_crc``                      killed    568 s, 0 of 130     3 s
-7    regs       ``top_regs`` ``regs_access``                   killed    60 s, 126 of 130    2 s
-8    comp       ``comp_s1``                                    killed    24 s, 6 of 23       7 s
-9    comp       ``comp_s1``                                    killed    17 s, 17 of 23      0 s
-10   comp       ``comp_s1``                                    killed    15 s, 19 of 23      7 s
-11   comp       ``equiv``                                      proved                        8 s proof
-12   sample     ``sample_s1``                                  killed    24 s, 6 of 23       68 s
-13   sample     ``sample_s1``                                  killed    23 s, 7 of 23       66 s
-14   sample     ``sample_s1``                                  killed    19 s, 11 of 23      62 s
-15   sample     ``sample_s1``                                  killed    13 s, 20 of 23      70 s
-16   telem      ``equiv``                                      proved                        59 s proof
-17   telem      ``top_regs`` ``regs_telemetry``                killed    572 s, 5 of 130     19 s
-18   matrix     ``matrix_s1``                                  killed    9 s, 18 of 21       13 s
-19   matrix     ``matrix_s1``                                  killed    19 s, 6 of 21       10 s
-20   offset     ``offset_s1``                                  killed    20 s, 6 of 21       48 s
-21   offset     ``offset_s1`` ``run_after_taint``              killed    10 s, 18 of 21      3 s
-22   offset     ``offset_s1``                                  killed    8 s, 20 of 21       36 s
-23   fault      ``top_fault`` ``fault_ov_warn``                killed    58 s, 125 of 130    3 s
-24   fault      ``top_fault`` ``fault_adciph_hiccup``          killed    47 s, 128 of 130    4 s
-25   fault      ``fault_sat`` ``exact_limit``                  killed    18 s, 6 of 22       0 s
-26   phase      ``top_phase`` ``phase_load_ramp``              killed    51 s, 129 of 130    203 s
-27   phase      ``top_phase`` ``phase_store_load``             killed    51 s, 129 of 130    2 s
-28   transient  ``top_trn_step`` ``trn_step_10_50``            killed    52 s, 129 of 130    108 s
-29   transient  ``top_trn_step`` ``trn_step_10_50``            killed    50 s, 129 of 130    107 s
-30   comp       ``equiv``                                      proved                        8 s proof
-31   seq        ``top_seq`` ``seq_prebias_below``              killed    58 s, 128 of 130    15 s
-32   seq        ``top_reset`` ``reset_closed_loop``            waived    53 s, 128 of 130    146 s
-33   fault      ``top_fault`` ``fault_ov_latch``               killed    49 s, 128 of 130    3 s
-34   offset     ``offset_s1``                                  killed    7 s, 19 of 21       47 s
-35   transient  ``top_trn_step`` ``trn_step_10_50``            killed    48 s, 129 of 130    108 s
+1    dpwm       ``dpwm``                                       killed    19 s, 41 of 44      10 s
+2    dpwm       ``dpwm``                                       killed    16 s, 41 of 44      7 s
+3    dpwm       ``dpwm``                                       killed    17 s, 42 of 44      9 s
+4    dpwm       ``dpwm``                                       killed    15 s, 42 of 44      40 s
+5    regs       ``top_regs`` ``regs_crc``                      killed    71 s, 141 of 143    2 s
+6    regs       ``top_regs`` ``regs_crc``                      killed    69 s, 140 of 143    2 s
+7    regs       ``top_regs`` ``regs_access``                   killed    60 s, 141 of 143    3 s
+8    comp       ``comp_s1``                                    killed    13 s, 21 of 23      8 s
+9    comp       ``comp_s1``                                    killed    10 s, 22 of 23      1 s
+10   comp       ``comp_s1``                                    killed    13 s, 20 of 23      7 s
+11   comp       ``equiv``                                      proved                        16 s proof
+12   sample     ``sample_s1``                                  killed    10 s, 22 of 24      49 s
+13   sample     ``sample_s1``                                  killed    10 s, 22 of 24      43 s
+14   sample     ``sample_s1``                                  killed    9 s, 22 of 24       43 s
+15   sample     ``sample_s1``                                  killed    9 s, 23 of 24       41 s
+16   telem      ``equiv``                                      proved                        133 s proof
+17   telem      ``top_regs`` ``regs_telemetry``                killed    535 s, 12 of 143    88 s
+18   matrix     ``matrix_s1``                                  killed    8 s, 19 of 21       7 s
+19   matrix     ``matrix_s1``                                  killed    13 s, 19 of 21      8 s
+20   offset     ``offset_s1``                                  killed    7 s, 19 of 21       28 s
+21   offset     ``offset_s1`` ``run_after_taint``              killed    7 s, 20 of 21       1 s
+22   offset     ``offset_s1``                                  killed    8 s, 20 of 21       28 s
+23   fault      ``top_fault`` ``fault_ov_warn``                killed    65 s, 140 of 143    3 s
+24   fault      ``top_fault`` ``fault_adciph_hiccup``          killed    74 s, 141 of 143    4 s
+25   fault      ``fault_sat`` ``exact_limit``                  killed    6 s, 21 of 22       0 s
+26   phase      ``top_phase`` ``phase_load_ramp``              killed    75 s, 142 of 143    231 s
+27   phase      ``top_phase`` ``phase_store_load``             killed    66 s, 142 of 143    3 s
+28   transient  ``top_trn_step`` ``trn_step_10_50``            killed    70 s, 142 of 143    127 s
+29   transient  ``top_trn_step`` ``trn_step_10_50``            killed    70 s, 141 of 143    116 s
+30   comp       ``equiv``                                      proved                        15 s proof
+31   seq        ``top_seq`` ``seq_prebias_below``              killed    66 s, 141 of 143    17 s
+32   seq        ``top_reset`` ``reset_closed_loop``            waived    66 s, 141 of 143    180 s
+33   fault      ``top_fault`` ``fault_ov_latch``               killed    68 s, 141 of 143    3 s
+34   offset     ``offset_s1``                                  killed    8 s, 19 of 21       28 s
+35   transient  ``top_trn_step`` ``trn_step_10_50``            killed    69 s, 142 of 143    128 s
 ===  =========  =============================================  ========  ==================  ============
 
 In all, 31 rows were killed, 3 were proved equal to the design, 1 was waived and none survived,
-of 35. Every row built only the bench of its test. The first three top-level copies (rows 5, 6
-and 17) compiled nearly cold, about 570 s each, and every later top-level copy took at least 125
-of its 130 compiles from the cache. Row 17 changes a parameter and is expected to compile cold,
-but rows 5 and 6 are not, and the cause was not found.
+of 35. Every row built only the bench of its test. Every copy but that of row 17 took all but one
+to three of its compiles from the cache, the first copy of each bench included, and a top-level
+copy took 60 to 75 s, mostly verilation. Row 17 changes a parameter and compiled cold at -O0 in
+535 s, and its case ran in 88 s. In the run of the tree before these changes, on the same loaded
+machine, the copies of rows 5, 6 and 17 took 0 to 3 of their 143 compiles from the cache and built
+in 1,088 to 1,096 s each, row 17 at -O1, and the first copy of each unit bench took 6 or 7 of its
+compiles from it.
 
 Row 32 is the one waived row. It moves the negative saturation bound of the sequencer's preload
 error by two, so of every preload error only -131071 changes (to -131072, one LSB of ``sat_18``
@@ -354,8 +358,8 @@ check: its start and run time in seconds from the end of the package setup, and 
 =====  =========================================================================================
 Stage  Checks
 =====  =========================================================================================
-1      ``make test`` with ``-j`` set to the number of cores, and beside it ``make lint``, ``make
-       elab`` and ``make formal``
+1      ``make test`` with ``-j`` set to the number of cores and at a lower priority (``nice -n
+       10``), and beside it ``make lint``, ``make elab`` and ``make formal``
 2      ``make mutants``, started once ``make test`` has linked the top-level testbench, with three
        eighths of the cores as rows (``MUTANT_JOBS``) and each copy built with ``VJOBS`` set to
        half the cores. It runs beside ``make test``.
@@ -381,7 +385,7 @@ unless you add it to one of the two lists. When the top-level parts came after u
 order of ``TESTS``, a CI run had not started the parts of ``FIRST_PARTS`` eight minutes into
 ``make test``, while ``top_regs``, ``top_latency``, ``top_missed`` and ``top_dead`` ran. For the
 same reason ``macro_regs`` starts only after every top-level part if the macro build ends after
-the top-level one, which it has not done in a CI run, as it compiles at -O0.
+the top-level one. It compiles at -O0 and ended first in both runs below.
 
 The mutants wait for the top-level binary, because a copy that compiles before the main tree's
 objects are in the cache compiles cold. The long top-level tests run in shards:
@@ -391,6 +395,25 @@ objects are in the cache compiles cold. The long top-level tests run in shards:
 ``top_xient`` holds one case. Shard i of n (``make run-top_NAME@i``, ``+SHARD=i/n``) takes every
 n-th case of the test from the i-th, leaves its own log, and the closing line counts the cases of
 every shard. ``make run-top_NAME`` still runs the whole test in one process.
+
+Two whole runs of ``.ci/run`` on a clean clone with an empty home folder were made on the
+eight-core machine while other simulations and builds ran on it (load average 23 to 41),
+so the wall times below are several times those of an idle machine and depend on that load more
+than on the flow. The run of the tree before these changes took 6,397 s: package setup 14 s,
+``make builds`` 979 s, then ``make test`` 5,413 s beside the mutants 2,017 s, and coverage 5 s.
+The run with one make for the builds and tests, the locale fix and the cold row at -O0 took
+6,445 s: package setup 43 s, ``make test`` 6,440 s from the start, the mutants 1,039 s from
+2,301 s (when the top level was linked), coverage 5 s, lint 103 s, elab 66 s and formal 1,028 s.
+Its test tally was 892 passed and 0 failed, with the 14 listed cases failing as listed, as in the
+run before, and coverage gave the same figures. Every part on the unit benches had ended before
+the top level was linked, and the top-level parts started in the order of ``FIRST_PARTS``. Formal
+failed in that run: ``phase_mask`` reached its 240 s time-out after 92 s of solver time, while the
+builds of ``make test`` ran beside it at the same priority. In the run before, formal took 70 s
+in all, and ``make formal`` run alone afterwards, at a load average of about 23, passed every
+check in 87 s with ``phase_mask`` in 14 s. ``make test`` has run at ``nice -n 10`` since, and
+``.ci/run`` has not been run whole after that change. ``make formal`` now writes its summary to
+``build/formal/formal.log``, because ``make test`` clears ``build/logs`` when it starts and the two
+now start together.
 
 The testbench draws the plant seed of each case from the random sequence of the run, so a case that
 moved to the head of a shard with these counts meets another seed than before. Of those cases,
@@ -480,8 +503,9 @@ the 14 listed cases failing as listed. The first three top-level mutant copies c
 side and cold (about 800 s each), and every later top-level copy found 139 to 141 of its 142
 objects in the cache. A run that held the other top-level rows back until the first (row 17)
 was done still saw rows 5, 6 and 7 compile nearly cold (12 to 40 of 143 objects from the
-cache), so that scheduling was taken back. Why these copies miss the objects of the main build
-and of each other is not known.
+cache), so that scheduling was taken back. These copies missed the main build's objects because
+Python had set ``LC_CTYPE`` for them, which ccache hashes (see Running the table), and the later
+copies hit the objects of the first ones.
 
 The figures below come from single builds and runs on the same machine while a whole CI run and
 other builds shared it (27 runnable processes on eight cores), so only the CPU times compare. The

@@ -76,9 +76,9 @@ the known-issues list below names them.
 
 | Command | What it does |
 |---|---|
-| `make test` | Every simulation build, then the unit and top-level tests, longest first, closing with `N passed, N failed` |
+| `make test` | Every simulation build and the unit and top-level tests in one pool of job slots, each test once its own build is done, longest first, closing with `N passed, N failed` |
 | `make formal` | SymbiYosys proofs of the sequencer, fault manager and phase manager, and the same properties in Verilator |
-| `make mutants` | Runs every row of the mutant table against the case that kills it, or its equivalence proof, and ends with the counts of killed, proved, waived and survived rows (after `make builds`, so that the copies find the cache warm) |
+| `make mutants` | Runs every row of the mutant table against the case that kills it, or its equivalence proof, and ends with the counts of killed, proved, waived and survived rows (after `make builds` or `make test`, so that the copies find the cache warm) |
 | `make builds` | Every simulation build, the top level first |
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make elab` | Yosys elaboration of `qd_top`, failing on latches, loops and bad nets |
@@ -87,9 +87,11 @@ the known-issues list below names them.
 | `make synth` | Synthesis in the OpenROAD flow with the units kept, per-unit figures and timing at both corners |
 | `make pnr` | Layout unit by unit (`PNR_UNIT=<name>` for one), with routing and two-corner slack checks |
 
-`bash .ci/run` installs what the checks need and runs the simulation builds beside lint, elab and
-formal, then the mutants beside `make test`, then `make coverage`, and ends its log with the start,
-run time and exit status of every check.
+`bash .ci/run` installs what the checks need and starts `make test` beside lint, elab and formal.
+`make test` runs the builds and the tests in one pool of job slots, so the unit benches run while
+the top level compiles. The mutants start once the top-level testbench is linked and run beside
+the tests, then `make coverage` follows, and the log ends with the start, run time and exit status
+of every check.
 NumPy and SciPy come from PyPI into `build/venv`.
 
 ## Documents
@@ -142,14 +144,16 @@ Missed targets:
   and then with every active phase above it. Both departures from the architecture's one-phase
   descent are written up in the offset optimizer document, "Trial budget", and have not had the
   review that the requirements ask for a change of the architecture.
-- A run of `.ci/run` on a clean clone with the whole mutant table took 2,593 s on eight cores
-  (builds 609 s, then `make test` 1,976 s beside the mutants 1,654 s, coverage 8 s; stage times
-  at the end of its log), inside the 45-minute limit but over the 30-minute aim. Its tally was
-  892 passed and 0 failed, with the 14 listed cases failing as listed. The first three top-level mutant
-  copies compiled cold side by side (about 800 s each) while the later ones found 139 of 142
-  objects in the compiler cache. Holding the other top-level rows back until the first was done
-  was tried in the next run and did not help (rows 5, 6 and 7 still took 12 to 40 of 143 objects
-  from the cache after row 17), so it was taken back; the cause is not known.
+- The 30-minute aim for `.ci/run` is not shown. Its last run on a clean clone took 6,445 s on
+  eight cores that other builds and simulations loaded to a load average of 23 to 41 (`make test` 6,440 s from
+  the start, the mutants 1,039 s beside it from 2,301 s, coverage 5 s), and the run of the tree
+  before the current flow took 6,397 s on the same machine, so neither figure measures the flow.
+  The test tally was 892 passed and 0 failed, with the 14 listed cases failing as listed. Formal
+  failed in that run on a wall-clock time-out of the `phase_mask` proof while the builds filled
+  the cores, and `make test` now runs at a lower priority. The whole run has not been repeated
+  since. Every mutant copy now finds its unchanged objects in the compiler cache, except row 17,
+  which changes a parameter. The first top-level copies had compiled cold (about 1,090 s each in
+  the run before) because Python set `LC_CTYPE` for them, which ccache hashes.
 - An offset or period change is volt-second neutral over two periods, not one: the period that
   starts at the changed boundary carries the duty times the actual length of the changed period
   plus the nominal one, because a period's on-time is fixed at its update point, before the plan
