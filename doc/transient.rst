@@ -376,7 +376,10 @@ is about 350 LSB lower. The resistance of the phases adds about 40 LSB between 1
 with ``U_ref`` and ``L_ref`` of the entry (both follow the older block while the unit is idle).
 Before two blocks of u have been averaged, H is ``TRN_HANDBACK.DUTY``. H is registered every
 clock (``pin_duty``). H in clock t follows L of clock t - 1 and ``U_ref`` and ``L_ref`` of clock
-t - 2. H is frozen by the final preload (see Handback).
+t - 2. H is frozen by the final preload (see Handback). Even at a steady load, H therefore
+differs from the averaged u by the change of L since the sixteenth value of the older block, which
+was up to 2 LSB at the settled 10 A and 50 A points before the steps of ``top_trn_step``. A check
+of H against earlier values of u must allow for exactly that change.
 
 Load term
 ~~~~~~~~~
@@ -537,6 +540,17 @@ The part that belongs to the unit is therefore the late end of drive, the share 
 removes and the pinned wait. A hold that removed 1.5 times its present share would have removed
 62% and 63% of the swing in this trace, against the 64% and 60% that lie beyond the load, but
 that factor comes from one operating point and has not been run.
+
+Drive ends late because the clean stream lags the output while the phases are forced. The median
+of three of ``qd_sample`` rejects every sample of a monotone swing, so in the 10 A to 50 A step of
+``xient_repeat`` the clean stream repeated the entry code 2973 for two samples while the untainted
+raw codes were 2984 and 2988. A drive that followed the raw stream ended 99 clocks after the entry
+instead of 304, but then the error never went below zero, hold ended at once, and the release
+handed back 36 A under the load. A handback at the first word of handback, with the compensator
+running while the unit waits for the currents, brought every release of ``top_trn_step`` within
+1% after at most 2.6 us when a second preload added the change of the load term, limited to the
+handback duty of the new load. The releases at 36 V and 40 V then entered a second time, so the
+change was not kept. The known issues list gives the figures of each try.
 
 Interaction with qd_dpwm
 ------------------------

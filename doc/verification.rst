@@ -1396,11 +1396,16 @@ the compensator would form if the next sample repeated the newest clean code. Th
 after each preload must give the output of the rewritten state, computed from the preload duty,
 its error, the sample's window error and the coefficients as written, and it must equal the
 preload duty when the sample repeats the newest code. The first preload after an entry must lie
-within the duty words of the 96 idle words before the entry, leaving out the newest 16. Where the
-plant's source has moved since a word, the bound on that side is scaled by the ratio of the two
-input voltages and widened by the dead-time duty of 327 LSB times the change of that ratio and
-by 2 LSB, because the handback duty follows the input voltage, its load term is not scaled and
-the voltage ratio is rounded.
+within the duty words of the 96 idle words before the entry, leaving out the newest 16, moved by
+the change of the load term. The handback duty is the averaged u minus the load term of its block
+plus the present load term (transient document, Handback duty), so the testbench forms the load
+term from the current samples at the ports of ``qd_top`` as that document gives it. It records the
+term with every idle word and over the last 12 clocks before the preload, and it moves the lower
+bound by the lowest term at the preload minus the highest term of the words, and the upper bound
+by the highest term at the preload minus the lowest term of the words. Where the plant's source
+has moved since a word, the bound on that side is also scaled by the ratio of the two input
+voltages and widened by the dead-time duty of 327 LSB times the change of that ratio and by
+2 LSB. Each check prints the preload duty, the bounds and both ranges of the load term.
 
 ================  ==========================================================================
 Case              What it checks

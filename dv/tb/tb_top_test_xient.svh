@@ -37,13 +37,13 @@ always @(posedge clk) begin
 end
 
 // Entries and exits of the transient response at the port of qd_transient
-logic xient_active_q = 1'b0;
-longint xient_entries[$];
-longint xient_exits[$];
+logic         xient_active_q = 1'b0;
+longint       xient_entries         [$];
+longint       xient_exits           [$];
 
-longint xient_state_at[$];
-int     xient_state_seen[$];
-logic [1:0] xient_state_q = '0;
+longint       xient_state_at        [$];
+int           xient_state_seen      [$];
+logic   [1:0] xient_state_q = '0;
 
 always @(posedge clk) begin
   logic active;
@@ -76,6 +76,20 @@ always @(posedge clk) begin
         u_dut.u_transient.ctrl_o.force_on, u_dut.u_transient.ctrl_o.force_off,
         u_dut.u_transient.cbc_i, u_dut.u_comp.duty_o.duty, u_dut.u_comp.scaled_duty_o.duty);
   end
+end
+
+// Trace the clean and the raw Vout stream through a step window, with +TRN_TRACE
+always @(posedge clk) begin
+  if (trn_trace && (xient_watch || band_watch) && u_dut.vout_clean.valid === 1'b1)
+    $display(
+        "    sample %0d: clean %0d substituted %b missing %b",
+        cycle,
+        u_dut.vout_clean.code,
+        u_dut.vout_clean.substituted,
+        u_dut.vout_clean.missing
+    );
+  if (trn_trace && (xient_watch || band_watch) && u_dut.vout_raw.valid === 1'b1)
+    $display("    sample %0d: raw %0d", cycle, u_dut.vout_raw.code);
 end
 
 // Power good only in regulation
@@ -138,6 +152,8 @@ longint      xient_preloads = 0;
 longint      xient_preload_errors = 0;
 longint      xient_word_errors = 0;
 int          xient_idle_words                [$];
+longint      xient_idle_loads                [$];
+longint      xient_entry_loads               [$];
 int          xient_entry_words               [$];
 real         xient_idle_vin                  [$];
 real         xient_entry_vin                 [$];
@@ -203,6 +219,65 @@ function automatic int xient_rewrite_output(int bank, int duty, int handback_err
   if (y < low) return int'(low);
   return int'(y);
 endfunction
+
+// Load term of the transient document (Load term), formed from the current samples at the port
+// of qd_top, so the handback duty check can allow for the change of the load between the
+// averaged block and the preload
+int     xient_valley_kept[6] = '{512, 512, 512, 512, 512, 512};
+int     xient_peak_kept  [6] = '{512, 512, 512, 512, 512, 512};
+longint xient_load_recent[$];
+
+function automatic longint xient_load_term();
+  longint sum;
+  longint count;
+  longint negative;
+  longint recip;
+  longint mean;
+  longint resist;
+  longint dead;
+  longint slot;
+  longint dead_duty;
+  longint term;
+  sum = 0;
+  count = 0;
+  negative = 0;
+  for (int k = 0; k < 6; k++) begin
+    if (u_dut.active_mask[k] !== 1'b1) continue;
+    count++;
+    sum += longint'(xient_peak_kept[k] + xient_valley_kept[k] - 1024);
+    if (xient_valley_kept[k] < 512) negative++;
+  end
+  recip  = (count == 0) ? 0 : ((longint'(1) << 16) / count + 1) / 2;
+  mean   = (sum * recip) >>> 15;
+  resist = (((mean * 435) >>> 4) * 22370) >>> 22;
+  dead   = longint'(regs_cfg.dpwm.dead_rise);
+  if (dead < 16) dead = 16;
+  slot = longint'(regs_cfg.dpwm.period) / 32;
+  if (slot < 16) slot = 16;
+  dead_duty = ((((dead * ((longint'(1) << 21) / (32 * slot + 16) + 1) / 2) * negative) >>> 8) *
+               recip) >>> 15;
+  term = resist - ((dead_duty * longint'(u_dut.vin_gain)) >>> 16);
+  return xient_sat(term, 16);
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    foreach (xient_valley_kept[k]) begin
+      xient_valley_kept[k] = 512;
+      xient_peak_kept[k]   = 512;
+    end
+    xient_load_recent.delete();
+  end else begin
+    xient_load_recent.push_back(xient_load_term());
+    while (xient_load_recent.size() > 12) void'(xient_load_recent.pop_front());
+    for (int k = 0; k < 6; k++) begin
+      if (u_dut.phase_current[k].valid === 1'b1 && u_dut.phase_current[k].valley_tainted === 1'b0)
+        xient_valley_kept[k] = int'(u_dut.phase_current[k].valley);
+      if (u_dut.phase_current[k].valid === 1'b1 && u_dut.phase_current[k].peak_tainted === 1'b0)
+        xient_peak_kept[k] = int'(u_dut.phase_current[k].peak);
+    end
+  end
+end
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -272,14 +347,22 @@ always @(posedge clk) begin
       if (xient_reference_pending && xient_comp_check) begin
         xient_reference_pending = 1'b0;
         if (xient_entry_words.size() >= 64) begin
-          int  low;
-          int  high;
-          real ratio_low;
-          real ratio_high;
+          int     low;
+          int     high;
+          real    ratio_low;
+          real    ratio_high;
+          longint load_low;
+          longint load_high;
+          longint term_low;
+          longint term_high;
           low        = 1 << 30;
           high       = -1;
           ratio_low  = 1.0;
           ratio_high = 1.0;
+          load_low   = longint'(1) << 30;
+          load_high  = -(longint'(1) << 30);
+          term_low   = longint'(1) << 30;
+          term_high  = -(longint'(1) << 30);
 
           // Scale the range to the present source, as the handback duty follows Vout over Vin.
           // The load term is not scaled, so the dead-time duty (327 LSB) widens the range, and
@@ -289,14 +372,28 @@ always @(posedge clk) begin
             if (i < 0) continue;
             if (xient_entry_words[i] < low) low = xient_entry_words[i];
             if (xient_entry_words[i] > high) high = xient_entry_words[i];
+            if (xient_entry_loads[i] < load_low) load_low = xient_entry_loads[i];
+            if (xient_entry_loads[i] > load_high) load_high = xient_entry_loads[i];
             ratio = xient_entry_vin[i] / vin_volts;
             if (ratio < ratio_low) ratio_low = ratio;
             if (ratio > ratio_high) ratio_high = ratio;
           end
-          if (ratio_low < 1.0)
-            low = int'($floor(low * ratio_low - 327.0 * (1.0 - ratio_low))) - 2;
+          if (ratio_low < 1.0) low = int'($floor(low * ratio_low - 327.0 * (1.0 - ratio_low))) - 2;
           if (ratio_high > 1.0)
             high = int'($ceil(high * ratio_high + 327.0 * (ratio_high - 1.0))) + 2;
+
+          // Move the range by the change of the load term from the averaged block to the
+          // preload, H = U_ref - L_ref + L. The load term of the last clocks before the preload
+          // covers the pipeline of the unit.
+          foreach (xient_load_recent[j]) begin
+            if (xient_load_recent[j] < term_low) term_low = xient_load_recent[j];
+            if (xient_load_recent[j] > term_high) term_high = xient_load_recent[j];
+          end
+          low  = low + int'(term_low - load_high);
+          high = high + int'(term_high - load_low);
+          $display(
+              "  clock %0d: handback duty %0d, idle words with the load term %0d to %0d (term %0d to %0d before, %0d to %0d at the preload)",
+              cycle, duty, low, high, load_low, load_high, term_low, term_high);
           xient_reference_checks++;
           if (duty < low || duty > high) begin
             xient_reference_errors++;
@@ -342,7 +439,9 @@ always @(posedge clk) begin
       if (!xient_active_q && regs_seq_state == SeqRegulate) begin
         xient_idle_words.push_back(duty);
         xient_idle_vin.push_back(vin_volts);
+        xient_idle_loads.push_back(xient_load_recent.size() > 0 ? xient_load_recent[$] : 0);
         while (xient_idle_words.size() > 256) void'(xient_idle_words.pop_front());
+        while (xient_idle_loads.size() > 256) void'(xient_idle_loads.pop_front());
         while (xient_idle_vin.size() > 256) void'(xient_idle_vin.pop_front());
       end
     end
@@ -350,6 +449,7 @@ always @(posedge clk) begin
     // Freeze the idle words at an entry
     if (u_dut.u_transient.ctrl_o.active === 1'b1 && !xient_active_q) begin
       xient_entry_words = xient_idle_words;
+      xient_entry_loads = xient_idle_loads;
       xient_entry_vin = xient_idle_vin;
       xient_reference_pending = 1'b1;
     end
@@ -635,8 +735,8 @@ task automatic xient_repeat();
   longint stepped;
   real    deviation;
   real    settle_us;
-  longint steps     [5];
-  bit     busy      [5];
+  longint steps        [5];
+  bit     busy         [5];
   case_begin("xient_repeat");
   xient_start_up(48.0, ok);
   if (ok) begin
@@ -668,12 +768,21 @@ task automatic xient_repeat();
       end
       check_eq(count, 1, $sformatf("transient entries of step %0d", n));
       if (answer >= 0)
-        $display("  step %0d to %.0f A in clock %0d: entry %0d clocks after it", n,
-                 n % 2 == 0 ? XientLoadHigh : XientLoadLow, steps[n], answer - steps[n]);
+        $display(
+            "  step %0d to %.0f A in clock %0d: entry %0d clocks after it",
+            n,
+            n % 2 == 0 ? XientLoadHigh : XientLoadLow,
+            steps[n],
+            answer - steps[n]
+        );
       else
-        $display("  step %0d to %.0f A in clock %0d: no entry within 10 us, unit %s at the step",
-                 n, n % 2 == 0 ? XientLoadHigh : XientLoadLow, steps[n],
-                 busy[n] ? "active" : "idle");
+        $display(
+            "  step %0d to %.0f A in clock %0d: no entry within 10 us, unit %s at the step",
+            n,
+            n % 2 == 0 ? XientLoadHigh : XientLoadLow,
+            steps[n],
+            busy[n] ? "active" : "idle"
+        );
     end
     clocks((XientWindowUs - 10) * ClocksPerUs);
     xient_watch = 1'b0;
@@ -806,7 +915,7 @@ endtask
 // Load step while a shed is pending
 task automatic xient_shed();
   bit     ok;
-  int     offsets   [6];
+  int     offsets         [6];
   longint requested;
   longint limit;
   longint stepped;
@@ -834,11 +943,12 @@ task automatic xient_shed();
     xient_active_seen.delete();
     xient_active_at.delete();
     xient_phase_watch = 1'b1;
-    settled_entries = xient_entries.size();
+    settled_entries   = xient_entries.size();
     clocks(200 * ClocksPerUs);
-    $display("  three phases at %.0f A: Vout %.4f V, duty %0d, active 0x%02h, %0d transient entries",
-             XientLoadLow, vout_volts, comp_last_duty, regs_active,
-             xient_entries.size() - settled_entries);
+    $display(
+        "  three phases at %.0f A: Vout %.4f V, duty %0d, active 0x%02h, %0d transient entries",
+        XientLoadLow, vout_volts, comp_last_duty, regs_active,
+        xient_entries.size() - settled_entries);
     foreach (xient_active_seen[i])
     $display("    active 0x%02h from clock %0d", xient_active_seen[i], xient_active_at[i]);
     check_eq(regs_active, 6'h07, "active mask before the shed request");
@@ -974,7 +1084,7 @@ endtask
 // Step target from a shed state: two active phases at 10 A, then 10 A to 50 A
 task automatic xient_two_phases();
   bit     ok;
-  int     offsets       [6];
+  int     offsets   [6];
   longint limit;
   longint requested;
   longint entry;
