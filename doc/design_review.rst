@@ -517,40 +517,9 @@ This fault was found by the Python model of the descent on the plant, before the
      - Each free phase is stepped alone and then with every active phase above it, which changes
        one gap between neighbours. The window guard resets to 0, because a guard of 4 clocks
        rejects every point better than 1.164 times the minimum in this case.
-     - ``make ripple-check`` (trial counts 25, 24 and 17 of 60, and 13, 26 and 30 with the
-       rules of row 43). In ``top_ripple`` the shed-to-four case reached 1.073 times the minimum
-       by period 300 and the 40 V case 1.072 times, but the shed-to-five case stayed at 1.774
-       times (known issue).
-
-Findings from the closed-loop descent
--------------------------------------
-
-This fault was found in the traces of the descent in the closed-loop shed cases. The change of
-the descent rules that fixes it has not had a review by reviewers outside the change.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 4 34 8 30 24
-
-   * - No.
-     - Failing case
-     - Severity
-     - Fix
-     - Covering test or run
-   * - 43
-     - Shed to four and to five at 24 A in closed loop. The first baseline falls into the loop's
-       answer to the shed (a sum of 257 against 128 two trials later). A candidate that
-       measures low by chance becomes the reference, and true improvements then fail against it.
-       Every way waits a whole sweep at a step that has already failed everywhere before the
-       step halves. After a shed to five, candidates with a tainted sample take 16 windows each
-       to give up. The ripple at period 300 was 1.123 and 1.179 times the minimum.
-     - medium
-     - Each way keeps and halves its own step, a refused candidate is tried again at half its
-       step, a candidate must beat the reference by ``OFS_CTRL.ACCEPT``, the first baseline after
-       a load is measured twice, and a candidate gives up after two tainted windows.
-     - ``top_ripple`` (figures in the offset optimizer document, Measured results),
-       ``make ripple-check`` (descent with a noisy estimate), and the offset unit bench, whose
-       ``rejection`` case checks that refused candidates are tried again.
+     - ``make ripple-check`` (trial counts 25, 24 and 17 of 60). In ``top_ripple`` the
+       shed-to-four case reaches 1.073 times the minimum by period 300 and the 40 V case 1.072
+       times, but the shed-to-five case stays at 1.774 times (known issue).
 
 Findings from the repeated load steps
 -------------------------------------

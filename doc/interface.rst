@@ -472,7 +472,7 @@ Word  Address  Name          Reset
 28    0x1B8    CMP_B1_A2     0x00000000
 29    0x1BC    CMP_B1_A3     0x00000000
 30    0x1C0    MTX_CTRL      0x00000080
-31    0x1D0    OFS_CTRL      0x04020010
+31    0x1D0    OFS_CTRL      0x04020000
 32    0x1D4    OFS_STEP      0x004003FF
 33    0x1D8    OFS_BOUND     0x00001000
 34    0x1E0    TRN_CTRL      0x09600000
@@ -564,7 +564,6 @@ MTX_CTRL      7:4      SHIFT         8           ``matrix.gain_shift``
 MTX_CTRL      31:16    GAIN          0           ``matrix.gain``
 OFS_CTRL      0        EN            0           ``offset.enable``
 OFS_CTRL      1        WRITEBACK     0           ``offset.writeback``
-OFS_CTRL      7:4      ACCEPT        1           ``offset.accept_margin``
 OFS_CTRL      13:8     SETTLE        0           ``offset.settle_periods``
 OFS_CTRL      21:16    MEASURE       2           ``offset.measure_periods``
 OFS_CTRL      31:24    MARGIN        4           ``offset.repeat_margin``

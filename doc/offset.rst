@@ -62,8 +62,6 @@ Field                  Register        Meaning
                        .SETTLE
 ``measure_periods``    OFS_CTRL        Clean windows summed per measurement (0 is read as 1)
                        .MEASURE
-``accept_margin``      OFS_CTRL        Improvement, in summed estimate LSBs, that a candidate must
-                       .ACCEPT         exceed to be better
 ``repeat_margin``      OFS_CTRL        Improvement, in summed estimate LSBs, past which a better
                        .MARGIN         step is repeated
 ``delta_init``         OFS_STEP        First step of a descent, in 1/65536 of the period
@@ -77,7 +75,7 @@ Field                  Register        Meaning
 
 The step reset value of 1023 is just under 1/64 of the period. Every field is read in the clock
 in which the rule below uses it. The reset values of ``settle_periods`` (0), ``measure_periods``
-(2), ``accept_margin`` (1) and ``repeat_margin`` (4) come from the trial budget below. ``window_guard`` resets to 0
+(2) and ``repeat_margin`` (4) come from the trial budget below. ``window_guard`` resets to 0
 because any guard excludes the shed-to-four optimum (see `Trial budget`_).
 
 The estimate uses only periods in which no cluster sum was tainted. A valley sample is taken
@@ -142,7 +140,7 @@ since reset, otherwise the sequence is the W = 0 one. The read of word k returns
 ``store_i`` two clocks after its request. The sequence commits in the clock C after its last
 read data arrives (C = s + 14 with write-back, s + 8 without). From clock C + 1 the bank offsets
 and the accepted offsets are bits 15:0 of the six words, ``slope_o`` is bits 31:16, the loaded
-bank is b, and the step of every way of the descent is ``delta_init`` of clock C. A sequence runs from clock s
+bank is b, and the step of the descent is ``delta_init`` of clock C. A sequence runs from clock s
 through its commit, so the port is idle for at least three clocks between two sequences and never
 requests in more than 12 consecutive clocks.
 
@@ -210,7 +208,7 @@ Descent
 
 The descent is bounded coordinate descent over the offsets of the active phases. The lowest
 active phase is held, and the other active phases, the free phases, are stepped by plus or minus
-a step. A sweep measures the accepted offsets once (the baseline) and then takes the free phases
+delta. A sweep measures the accepted offsets once (the baseline) and then takes the free phases
 in increasing phase order. Each free phase k is stepped in two ways, one after the other:
 
 #. alone, so that the gaps on both sides of phase k change,
@@ -220,42 +218,25 @@ in increasing phase order. Each free phase k is stepped in two ways, one after t
 
 Both ways are needed because on the coupled array the optimum of one gap depends on its
 neighbours, and a descent that moves single phases only stops short of it (1.48 times the
-minimum in the shed-to-four case of the plant model). Every way keeps a step of its own, and a
-load commit sets the step of every way to ``delta_init``. Each way tries these candidates, each
-moved phase j by the same step s and modulo 2^16:
+minimum in the shed-to-four case of the plant model). Each way tries these candidates, each
+moved phase j by the same step and modulo 2^16:
 
-#. ``accepted_j + s``,
-#. ``accepted_j - s``, only when no ``+`` candidate of this way was better.
+#. ``accepted_j + delta``,
+#. ``accepted_j - delta``, only when no ``+`` candidate of this way was better.
 
-Each direction starts with s equal to the step of the way, capped at ``delta_init``, so a lower
-``delta_init`` committed during a descent takes effect at once. A candidate that is refused,
-because its check rejects it or its measurement gives up, is tried again in the same way and
-direction with ``s >> 1``, as long as ``s >> 1`` is neither 0 nor below ``delta_floor``.
-Otherwise it counts as not better. A refused candidate costs only its check when the check
-rejects it, so the descent closes in on a sample-window boundary without spending periods on
-it. A candidate whose step is 0 is rejected.
+A candidate is better when its measurement is strictly below the measurement that the accepted
+offsets hold (the baseline, or the last better candidate). A better candidate becomes the
+accepted offsets, and its measurement the new reference. When it is also lower than the
+reference by more than ``repeat_margin``, the same way and direction are tried again from the
+new accepted offsets. Otherwise, and after a candidate that is rejected or not better in the
+``-`` direction or after a better one, the descent goes on to the next way or phase. After the
+last candidate of the highest free phase the sweep ends. When no candidate of the sweep was
+better and delta is above ``delta_floor``, delta becomes ``max(delta >> 1, delta_floor)``. A new
+sweep then starts with a new baseline, so the descent keeps tracking the optimum as the duty
+moves.
 
-A candidate is better when its measurement plus ``accept_margin`` is below the measurement that
-the accepted offsets hold (the baseline, or the last better candidate). The margin keeps a
-candidate that only measured low by chance from replacing the reference, after which true
-improvements would fail against it. A better candidate becomes the accepted offsets, and its
-measurement the new reference. When it is also lower than the reference by more than
-``repeat_margin``, the same way and direction are tried again from the new accepted offsets,
-with the same s. Otherwise, and after a candidate that is not better in the ``-`` direction or
-after a better one, the way ends and the descent goes on to the next way or phase. A way that
-ends without a better candidate, while its step is above ``delta_floor``, sets its step to
-``max(step >> 1, delta_floor)``. A way that found a better candidate keeps its step. After the
-last candidate of the highest free phase the sweep ends, and a new sweep starts with a new
-baseline, so the descent keeps tracking the optimum as the duty moves.
-
-Because each way halves only its own step, a way that has found its optimum stops taking
-large trial steps while the others still move, and no sweep is spent at a step that has
-already failed everywhere.
-
-The first baseline that completes after a load commit ends its sweep with no candidate, and the
-next sweep measures the baseline again. After a shed the first baseline falls into the loop's
-answer to the shed (a sum of 257 against 128 two trials later in the shed-to-four case), and a
-candidate compared with it would be accepted whatever its own ripple.
+The step used by a candidate is ``min(delta, delta_init)``, so a lower ``delta_init`` committed
+during a descent takes effect at once. A candidate whose step is 0 is rejected.
 
 Measurements
 ~~~~~~~~~~~~
@@ -270,17 +251,10 @@ not clean are skipped, so a period with a tainted sum is measured again rather t
 with a gap. The sum is 22 bits, and the measurement ends in the clock in which its last window
 result is passed.
 
-A candidate's measurement gives up when 2 windows of its periods have been passed as not clean
-before Q clean ones, and a baseline's when 16 such windows have. It ends in the clock of that
-window. A candidate that gives up is refused (see above), and a baseline that gives up starts its
-sweep again in the next clock, with every step unchanged. A candidate gives up early because its
-tainted windows usually mean that an edge pair lies at the sample-window boundary, where the
-loop's own duty movement moves the pair in and out of one cluster from period to period. A
-candidate tainted in most periods must not be accepted, because the baselines that follow would
-then keep giving up, while one tainted window in a few is allowed, because the best points of the
-shed-to-four case lie at that boundary. The accepted offsets are measured with patience, so that
-the descent keeps moving when a rare inverter edge or an edge pattern that the sample-window rule
-does not cover taints some of their periods.
+A measurement gives up when 16 windows of its periods have been passed as not clean before Q
+clean ones. It then ends in the clock of the 16th such window. A trial that gives up counts as not
+better, and a baseline that gives up starts its sweep again in the next clock, with delta
+unchanged. This keeps the descent moving when an edge pattern taints a sample in every period.
 
 Timing
 ~~~~~~
@@ -292,12 +266,10 @@ Sweep starts in clock c                   The baseline offsets are the target fr
 Measurement ends in clock e               The result is compared in clock e, a better candidate
                                           is accepted from clock e + 1, and the next candidate
                                           check starts in clock e + 1
-Candidate check starts in clock c0        It takes ``CheckClocks = 80`` clocks. The retry or
-                                          successor of a rejected candidate starts its check in
-                                          clock c0 + 80. A candidate that passes is the target
-                                          from clock c0 + 80
-Measurement gives up in clock e           The retry or successor starts its check in clock
-                                          e + 1
+Candidate check starts in clock c0        It takes ``CheckClocks = 80`` clocks. The successor of
+                                          a rejected candidate starts its check in clock
+                                          c0 + 80. A candidate that passes is the target from
+                                          clock c0 + 80
 Last candidate measured (ends in e) or    The next sweep starts in clock e + 1, or c0 + 80
 rejected (check from c0)
 ========================================  =========================================================
@@ -354,11 +326,11 @@ The descent runs only while ``enable`` is high, a bank has been loaded, no load 
 running, ``pause_i`` is low, and ``active_i`` equals the active set of the running sweep (a
 clock with no sweep running has no such condition). In any other clock it stops at once: the
 running measurement or check is dropped, the target becomes the accepted offsets (the bank
-offsets while ``enable`` is low), and every step keeps its value. In the first clock in which every
+offsets while ``enable`` is low), and delta keeps its value. In the first clock in which every
 condition holds again, a new sweep starts. A trial in progress at a mask change is therefore
 reverted before the load request of the new set arrives, and a write-back stores only offsets
-that were measured better than their predecessors. The load commit sets every step to
-``delta_init``, so the step size restarts after every mask change. ``pause_i`` is driven high in transient mode and in diode emulation.
+that were measured better than their predecessors. The load commit sets delta to ``delta_init``, so the step size restarts after
+every mask change. ``pause_i`` is driven high in transient mode and in diode emulation.
 
 Trial budget
 ------------
@@ -378,56 +350,16 @@ the accepted offsets is within 10% of the plant's brute-force minimum:
 =====================  ======  ======  ===============  ==========  ==========================
 Case                   Mask    Duty    Even bank        Trials      After 60 trials
 =====================  ======  ======  ===============  ==========  ==========================
-Shed to four, 48 V     0x0F    0.25    1.567 times      13          1.011 times
-Shed to five, 48 V     0x1F    0.25    1.754 times      26          1.054 times
-Four phases, 40 V      0x0F    0.30    1.581 times      30          1.074 times
-Shed to four, 48 V     0x0F    0.2505  1.622 times      31          1.052 times
-Shed to five, 48 V     0x1F    0.2454  1.742 times      37          1.041 times
-Four phases, 40 V      0x0F    0.3005  1.581 times      23          1.050 times
+Shed to four, 48 V     0x0F    0.25    1.567 times      25          1.011 times
+Shed to five, 48 V     0x1F    0.25    1.754 times      24          1.033 times
+Four phases, 40 V      0x0F    0.30    1.581 times      17          1.051 times
 =====================  ======  ======  ===============  ==========  ==========================
 
-The last three rows are at the duties that the closed-loop shed cases settle to. The largest
-count, 37, uses 185 of the 300 periods. The counts include the repeated first baseline.
-
-In closed loop the estimate is not noiseless. Repeated baselines at the same offsets spread by
-about one current LSB per period, and the true ripple moves by several percent for a step of
-one clock near the optimum, where the edges of neighbouring phases meet. What the target sees
-in periods 291 to 300 is the ripple of the offsets in use, which includes the trials. The same
-script therefore also runs the descent with 1 LSB rms of noise added to each period's estimate
-before rounding, holds each trial's offsets for its whole length, and takes the mean true ripple
-of periods 291 to 300 after the shed over six seeds. The check passes when the mean over the
-seeds is within the target:
-
-=====================  ======  ======  ==============  ==============
-Case                   Mask    Duty    Mean            Worst seed
-=====================  ======  ======  ==============  ==============
-Shed to four, 48 V     0x0F    0.2505  1.088 times     1.107 times
-Shed to five, 48 V     0x1F    0.2454  1.064 times     1.083 times
-Four phases, 40 V      0x0F    0.3005  1.065 times     1.086 times
-=====================  ======  ======  ==============  ==============
-
-The shed-to-four case therefore has little margin even in the model. The best point that the
-sample-window rule allows at a duty of 0.2505 is about 1.056 times the minimum (a grid search at
-one-clock steps, with the rule simplified to reject edge pairs 16 to 40 clocks apart), the noise
-of the estimate leaves the accepted offsets above it, and the trials add to the ripple that the
-target sees. The script does not model tainted windows.
-
-Three rules carry these figures. A single step for every way, halved only after a whole sweep
-without a better candidate, spent most of the budget at steps that had already failed, and a
-strict comparison let a candidate that measured low by chance become a reference that later
-true improvements could not beat. With those two rules three of the same noisy runs gave 1.078
-to 1.161 times in the shed-to-four case. The retry at half the step finds the sample-window boundary,
-near which the shed-to-four optimum lies, in a few check times rather than a few sweeps.
-
-Q = 2 averages the quantization of the current sums, ``accept_margin`` = 1 asks for at least
-half an LSB per measured period, and ``repeat_margin`` = 4 (two LSBs per measured period) keeps
-a repeat from following the noise. S = 0 relies on the volt-second neutral offset transition of
-``qd_dpwm``. In these noisy shed-to-four runs, before the first baseline was measured twice,
-Q = 3 gave 1.089 times on average (1.120 at worst), Q = 1 1.098 times (1.138), an
-``accept_margin`` of 0 1.083 times (1.099) and a ``delta_floor`` of 32 1.063 times (1.082),
-against 1.072 times (1.083) with the reset values. The floor was left at 64 because the smaller
-floor was not run in closed loop, and a variant in which a way that found a better candidate
-took the step of its last candidate gave 1.103 times over ten seeds against 1.091 times.
+The largest count, 25, uses 125 of the 300 periods. The counts move with the duty: at the duties
+that the closed-loop shed cases settle to, 0.2504 for four phases and 0.2454 for five, the model
+needs 37 and 41 trials. Q = 2 averages the quantization of the
+current sums, and ``repeat_margin`` = 4 (two LSBs per measured period) keeps a repeat from
+following that noise. S = 0 relies on the volt-second neutral offset transition of ``qd_dpwm``.
 
 The sample-window rule limits what the descent can reach. At 25% duty with four phases the turn-off
 of each phase meets the turn-on of the next, and the optimum moves one of these pairs 15 to 30

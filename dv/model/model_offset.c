@@ -11,7 +11,6 @@
 #define DISTANCE_MAX 8191
 #define FRACTION_MAX 32767
 #define GIVE_UP 16
-#define GIVE_UP_TRIAL 2
 #define NOMINAL_PERIOD 1200
 #define SCALE_FIRST 1136
 #define SCALE_LAST 1263
@@ -214,20 +213,8 @@ static void sweep_start(qd_ofs_t *state, const qd_ofs_in_t *in) {
   state->phase_better = 0;
   state->any_better = 0;
   state->baseline = 1;
-  if (state->free_count > 0) state->trial_step = state->single_step[state->free_phase[0]];
   state->count_sweeps++;
   measure_start(state, state->accepted, state->clock + 1);
-}
-
-static int *way_step(qd_ofs_t *state) {
-  int phase = state->free_phase[state->free_index];
-
-  return state->group ? &state->group_step[phase] : &state->single_step[phase];
-}
-
-/* Step of a candidate, capped by the first step of a descent */
-static int candidate_step(const qd_ofs_t *state, const qd_ofs_in_t *in) {
-  return state->trial_step < in->delta_init ? state->trial_step : in->delta_init;
 }
 
 /* Move to the next candidate, or end the sweep; the next step starts in clock next */
@@ -236,62 +223,41 @@ static void advance(qd_ofs_t *state, const qd_ofs_in_t *in, int better, long lon
     state->baseline = 0;
   } else if (state->sign == 0 && !better && !state->phase_better) {
     state->sign = 1;
-    state->trial_step = *way_step(state);
+    state->mode = QD_OFS_WAIT_CHECK;
+    state->next_clock = next;
+    return;
+  } else if (!state->group && state->free_index + 1 < state->free_count) {
+    state->group = 1;
+    state->sign = 0;
+    state->phase_better = 0;
     state->mode = QD_OFS_WAIT_CHECK;
     state->next_clock = next;
     return;
   } else {
-    /* A way that found nothing better halves its own step */
-    int *step = way_step(state);
-
-    if (!better && !state->phase_better && *step > in->delta_floor) {
-      int half = *step >> 1;
-      *step = half > in->delta_floor ? half : in->delta_floor;
-      state->count_halvings++;
-    }
-    if (!state->group && state->free_index + 1 < state->free_count) {
-      state->group = 1;
-      state->sign = 0;
-      state->phase_better = 0;
-      state->trial_step = *way_step(state);
-      state->mode = QD_OFS_WAIT_CHECK;
-      state->next_clock = next;
-      return;
-    }
     state->free_index++;
     state->group = 0;
     state->sign = 0;
     state->phase_better = 0;
   }
   if (state->free_index < state->free_count) {
-    state->trial_step = *way_step(state);
     state->mode = QD_OFS_WAIT_CHECK;
     state->next_clock = next;
     return;
   }
 
   /* End of the sweep */
+  if (!state->any_better && state->delta > in->delta_floor) {
+    int half = state->delta >> 1;
+    state->delta = half > in->delta_floor ? half : in->delta_floor;
+    state->count_halvings++;
+  }
   state->mode = QD_OFS_WAIT_SWEEP;
   state->next_clock = next;
 }
 
-/* A candidate refused by its check or given up is tried again with half its step */
-static void refuse(qd_ofs_t *state, const qd_ofs_in_t *in, long long next) {
-  int half = candidate_step(state, in) >> 1;
-
-  if (half != 0 && half >= in->delta_floor) {
-    state->trial_step = half;
-    state->count_retries++;
-    state->mode = QD_OFS_WAIT_CHECK;
-    state->next_clock = next;
-  } else {
-    advance(state, in, 0, next);
-  }
-}
-
 static void check_start(qd_ofs_t *state, const qd_ofs_in_t *in) {
   int phase = state->free_phase[state->free_index];
-  int step = candidate_step(state, in);
+  int step = state->delta < in->delta_init ? state->delta : in->delta_init;
   int candidate[QD_PHASES];
   int moved = 0;
   int reject = 0;
@@ -487,18 +453,15 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in) {
       check_start(state, in);
     }
     if (state->mode == QD_OFS_CHECK && t == state->check_start + CHECK_CLOCKS - 1) {
-      if (state->check_reject) refuse(state, in, t + 1);
+      if (state->check_reject) advance(state, in, 0, t + 1);
       else measure_start(state, state->candidate, t + 1);
     }
     if (state->mode == QD_OFS_MEASURE && t >= state->measure_begin) {
-      /* A trial gives up much sooner than a baseline */
-      int give_up = state->baseline ? GIVE_UP : GIVE_UP_TRIAL;
-
       if (state->apply_period < 0 && in->master_start) state->apply_period = state->period_index + 1;
       for (i = 0; i < state->passed_count; i++) {
         if (state->apply_period < 0) continue;
         if (state->passed_period[i] < state->apply_period + 2 + state->sweep_settle) continue;
-        if (state->measure_count >= state->sweep_measure || state->measure_unclean >= give_up)
+        if (state->measure_count >= state->sweep_measure || state->measure_unclean >= GIVE_UP)
           continue;
         if (!state->passed_clean[i]) {
           state->measure_unclean++;
@@ -507,24 +470,18 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in) {
         state->measure_sum += state->passed_estimate[i];
         state->measure_count++;
       }
-      if (state->measure_unclean >= give_up && state->measure_count < state->sweep_measure) {
+      if (state->measure_unclean >= GIVE_UP && state->measure_count < state->sweep_measure) {
         state->count_give_ups++;
-        if (state->trace) {
-          printf("    offset model clock %lld: %s gives up, offsets", t,
-                 state->baseline ? "baseline" : "candidate");
-          for (k = 0; k < QD_PHASES; k++) printf(" %d", state->measure_offset[k]);
-          printf("\n");
-        }
+        if (state->trace) printf("    offset model clock %lld: %s gives up\n", t,
+                                 state->baseline ? "baseline" : "candidate");
         if (state->baseline) {
           state->mode = QD_OFS_WAIT_SWEEP;
           state->next_clock = t + 1;
         } else {
-          refuse(state, in, t + 1);
+          advance(state, in, 0, t + 1);
         }
       } else if (state->measure_count >= state->sweep_measure) {
-        int better =
-            !state->baseline && state->measure_sum + in->accept_margin < state->reference;
-        int fresh = state->baseline && state->loaded_fresh;
+        int better = !state->baseline && state->measure_sum < state->reference;
         int again = better && state->measure_sum + in->repeat_margin < state->reference;
 
         if (state->trace) {
@@ -541,7 +498,6 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in) {
         }
         state->count_measurements++;
         state->last_measurement = state->measure_sum;
-        if (state->baseline) state->loaded_fresh = 0;
         if (state->baseline) state->reference = state->measure_sum;
         if (better) {
           memcpy(state->accepted, state->measure_offset, sizeof(state->accepted));
@@ -552,11 +508,6 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in) {
         if (again) {
           state->phase_better = 1;
           state->mode = QD_OFS_WAIT_CHECK;
-          state->next_clock = t + 1;
-        } else if (fresh) {
-          /* The first baseline after a load ends its sweep and is measured again */
-          state->baseline = 0;
-          state->mode = QD_OFS_WAIT_SWEEP;
           state->next_clock = t + 1;
         } else {
           advance(state, in, better, t + 1);
@@ -596,11 +547,7 @@ void qd_ofs_clock(qd_ofs_t *state, const qd_ofs_in_t *in) {
       }
       state->bank = state->sequence_bank;
       state->loaded = 1;
-      state->loaded_fresh = 1;
-      for (k = 0; k < QD_PHASES; k++) {
-        state->single_step[k] = in->delta_init;
-        state->group_step[k] = in->delta_init;
-      }
+      state->delta = in->delta_init;
       state->running = 0;
       state->count_loads++;
     }
@@ -668,9 +615,8 @@ void qd_dpi_ofs_config(int instance, int enable, int writeback, int settle_perio
 
 void qd_dpi_ofs_trace(int instance, int on) { ofs_model[instance].trace = on; }
 
-void qd_dpi_ofs_margin(int instance, int repeat_margin, int accept_margin) {
+void qd_dpi_ofs_margin(int instance, int repeat_margin) {
   ofs_in[instance].repeat_margin = repeat_margin;
-  ofs_in[instance].accept_margin = accept_margin;
 }
 
 void qd_dpi_ofs_slope_load(int instance, int on) { ofs_in[instance].slope_load = on; }
@@ -703,21 +649,6 @@ void qd_dpi_ofs_clock(int instance, int now, int master_start, int period, int a
   qd_ofs_clock(&ofs_model[instance], in);
 }
 
-/* Largest step over the ways of the running sweep's active set */
-static int largest_step(const qd_ofs_t *state) {
-  int largest = 0;
-  int i;
-
-  for (i = 0; i < state->free_count; i++) {
-    int phase = state->free_phase[i];
-
-    if (state->single_step[phase] > largest) largest = state->single_step[phase];
-    if (i + 1 < state->free_count && state->group_step[phase] > largest)
-      largest = state->group_step[phase];
-  }
-  return largest;
-}
-
 long long qd_dpi_ofs_out(int instance, int field) {
   qd_ofs_out_t out;
   const qd_ofs_t *state = &ofs_model[instance];
@@ -733,7 +664,7 @@ long long qd_dpi_ofs_out(int instance, int field) {
       return (long long)out.store_valid | (long long)out.store_write << 1 |
              (long long)out.store_addr << 2 | (long long)out.ready << 15 |
              (long long)(out.store_wdata & 0xFFFFFFFFLL) << 16;
-    case QD_OFS_OUT_DELTA: return largest_step(state);
+    case QD_OFS_OUT_DELTA: return state->delta;
     case QD_OFS_OUT_SWEEPS: return state->count_sweeps;
     case QD_OFS_OUT_CHECKS: return state->count_checks;
     case QD_OFS_OUT_REJECTED: return state->count_rejected;
@@ -747,7 +678,6 @@ long long qd_dpi_ofs_out(int instance, int field) {
     case QD_OFS_OUT_STOPS: return state->count_stops;
     case QD_OFS_OUT_LAST: return state->last_measurement;
     case QD_OFS_OUT_GIVE_UPS: return state->count_give_ups;
-    case QD_OFS_OUT_RETRIES: return state->count_retries;
     default: return state->overflow;
   }
 }

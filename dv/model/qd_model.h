@@ -757,7 +757,6 @@ typedef struct {
   int settle_periods;
   int measure_periods;
   int repeat_margin;
-  int accept_margin;
   int delta_init;
   int delta_floor;
   int bound;
@@ -858,12 +857,9 @@ typedef struct {
   int passed_estimate[QD_OFS_RESULTS];
   long long passed_period[QD_OFS_RESULTS];
 
-  /* descent, with one step per phase for each way */
+  /* descent */
   int mode;
-  int single_step[QD_PHASES];
-  int group_step[QD_PHASES];
-  int trial_step;
-  int loaded_fresh;
+  int delta;
   int sweep_settle;
   int sweep_measure;
   int sweep_active;
@@ -903,7 +899,6 @@ typedef struct {
   long long count_halvings;
   long long count_stops;
   long long count_give_ups;
-  long long count_retries;
 } qd_ofs_t;
 
 void qd_ofs_reset(qd_ofs_t *state);
@@ -1048,8 +1043,7 @@ enum {
   QD_OFS_OUT_OVERFLOW = 26,
   QD_OFS_OUT_GIVE_UPS = 27,
   QD_OFS_OUT_ACCEPTED = 28, /* 28..33 accepted offsets */
-  QD_OFS_OUT_TRIAL = 34,    /* a candidate is the target */
-  QD_OFS_OUT_RETRIES = 35   /* refused candidates tried again with half the step */
+  QD_OFS_OUT_TRIAL = 34     /* a candidate is the target */
 };
 void qd_dpi_ofs_reset(int instance);
 void qd_dpi_ofs_config(int instance, int enable, int writeback, int settle_periods,
@@ -1057,7 +1051,7 @@ void qd_dpi_ofs_config(int instance, int enable, int writeback, int settle_perio
                        int window_guard, int iph_lead, int mode, int own_before, int own_after,
                        int dead_rise, int dead_fall);
 void qd_dpi_ofs_on_time(int instance, int phase, int on_time);
-void qd_dpi_ofs_margin(int instance, int repeat_margin, int accept_margin);
+void qd_dpi_ofs_margin(int instance, int repeat_margin);
 /* Print every measurement of the descent */
 void qd_dpi_ofs_trace(int instance, int on);
 void qd_dpi_ofs_slope_load(int instance, int on);

@@ -184,8 +184,7 @@ import "DPI-C" function void qd_dpi_ofs_config(
 );
 import "DPI-C" function void qd_dpi_ofs_margin(
   input int model_id,
-  input int repeat_margin,
-  input int accept_margin
+  input int repeat_margin
 );
 import "DPI-C" function void qd_dpi_ofs_on_time(
   input int model_id,

@@ -373,7 +373,7 @@ class PeriodicState:
 
 # Offset optimizer reset settings (OFS_CTRL, OFS_STEP, OFS_BOUND) and the sampling it relies on
 DESCENT = {'delta_init': 1023, 'delta_floor': 64, 'bound': 4096, 'guard': 0, 'margin': 4,
-           'accept': 1, 'settle': 0, 'measure': 2, 'kinds': ('single', 'group')}
+           'settle': 0, 'measure': 2, 'kinds': ('single', 'group')}
 DESCENT_SAMPLING = {'lead': 12, 'own_before': 4, 'own_after': 24, 'dead_rise': 96, 'dead_fall': 64}
 
 
@@ -413,71 +413,57 @@ def window_reject(offsets, on_time, active, moved, period=PERIOD_CLOCKS, guard=D
     return False
 
 
-def descend(estimate, active, bank, on_time, trials, settings=DESCENT, measure_count=None):
-    """Bounded coordinate descent of the offset optimizer.
+def descend(estimate, active, bank, on_time, trials, settings=DESCENT):
+    """Bounded coordinate descent of the offset optimizer on a noiseless estimate.
 
     estimate maps a dict of 16-bit offsets to one period's estimate in current LSBs. Every free
     phase is stepped twice in a sweep, first alone and then together with every active phase
-    above it, which changes one gap between neighbours. Each of these ways keeps its own step,
-    which halves when the way finds nothing better, and a candidate refused by the bound or the
-    sample windows is tried again with half its step. The first baseline after the load is
-    measured twice, because in closed loop it falls into the loop's answer to the shed.
-    measure_count, when given, replaces the
-    estimate times the measured periods (for a noisy estimate). Returns the accepted offsets
-    after every trial, baselines included.
+    above it, which changes one gap between neighbours. Returns the accepted offsets after every
+    trial, baselines included.
     """
     accepted = dict(bank)
     kinds = settings['kinds']
-    floor = settings['delta_floor']
+    delta = settings['delta_init']
     measure = max(settings['measure'], 1)
-    if measure_count is None:
-        def measure_count(offsets):
-            return measure * estimate(offsets)
-    # The highest phase moves alone either way, so it is stepped once
-    ways = [(index, kind) for index in range(1, len(active)) for kind in kinds
-            if kind == 'single' or index < len(active) - 1]
-    way_step = {way: settings['delta_init'] for way in ways}
-    measure_count(accepted)
-    history = [dict(accepted)]
+    history = []
     while len(history) < trials:
-        reference = measure_count(accepted)
+        reference = measure * estimate(accepted)
         history.append(dict(accepted))
-        for way in ways:
+        improved = False
+        # The highest phase moves alone either way, so it is stepped once
+        steps = [(index, kind) for index in range(1, len(active)) for kind in kinds
+                 if kind == 'single' or index < len(active) - 1]
+        for index, kind in steps:
             if len(history) >= trials:
                 break
-            index, kind = way
-            stepped = active[index:] if kind == 'group' else [active[index]]
-            moved = sum(1 << k for k in stepped)
             sign = 1
-            step = min(way_step[way], settings['delta_init'])
-            way_better = False
+            phase_better = False
             while len(history) < trials:
+                stepped = active[index:] if kind == 'group' else [active[index]]
+                moved = sum(1 << k for k in stepped)
                 candidate = dict(accepted)
                 for k in stepped:
-                    candidate[k] = (accepted[k] + sign * step) % 65536
+                    candidate[k] = (accepted[k] + sign * delta) % 65536
                 outside = any(abs(((candidate[k] - bank[k] + 32768) % 65536) - 32768) > settings['bound']
                               for k in active)
-                if outside or window_reject(candidate, on_time, active, moved, guard=settings['guard']):
-                    if step >> 1 and step >> 1 >= floor:
-                        step >>= 1
-                        continue
-                else:
-                    value = measure_count(candidate)
+                if not outside and not window_reject(candidate, on_time, active, moved,
+                                                     guard=settings['guard']):
+                    value = measure * estimate(candidate)
                     history.append(dict(accepted))
-                    if value + settings['accept'] < reference:
+                    if value < reference:
                         again = value + settings['margin'] < reference
-                        accepted, reference, way_better = candidate, value, True
+                        accepted, reference, improved = candidate, value, True
                         history[-1] = dict(accepted)
                         if again:
+                            phase_better = True
                             continue
                         break
-                if sign > 0 and not way_better:
+                if sign > 0 and not phase_better:
                     sign = -1
-                    step = min(way_step[way], settings['delta_init'])
                     continue
                 break
-            if not way_better and way_step[way] > floor:
-                way_step[way] = max(way_step[way] >> 1, floor)
+        if not improved and delta > settings['delta_floor']:
+            delta = max(delta >> 1, settings['delta_floor'])
     return history
 
 

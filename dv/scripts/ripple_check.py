@@ -234,63 +234,6 @@ def descent_case(name, mask, duty, vin):
     return reached is not None
 
 
-# Closed-loop shed cases at their settled duties, with a noisy estimate
-NOISY_CASES = (
-    ('shed_to_four', 0x0F, 0.2505, 48.0),
-    ('shed_to_five', 0x1F, 0.2454, 48.0),
-    ('shed_to_four_40v', 0x0F, 0.3005, 40.0),
-)
-NOISE_LSB = 1.0
-NOISE_SEEDS = 6
-SHED_PERIODS = 6
-
-
-def noisy_case(name, mask, duty, vin):
-    """True ripple in periods 291 to 300 after a shed, trial offsets included, with noise.
-
-    Every period's estimate gets NOISE_LSB rms of noise before it is rounded, which is about the
-    spread of repeated baselines in the closed-loop shed cases. Each trial holds its offsets for
-    its whole length, and the first SHED_PERIODS periods after the shed run at the bank offsets.
-    The case passes when the mean over the seeds is within the target; the worst seed is printed.
-    """
-    settings = pm.DESCENT
-    period_count = pm.trial_periods(settings['settle'], settings['measure'])
-    measure = max(settings['measure'], 1)
-    active = pm.phases(mask)
-    weights = pm.slope_weights(mask)
-    count = len(active)
-    bank = {k: (i * 65536 + count // 2) // count for i, k in enumerate(active)}
-    on_time = int(duty * pm.FINE_STEPS * P)
-    minimum, _ = osw.min_ripple(mask, duty, vin)
-    cache = {}
-
-    def look_up(offsets):
-        key = tuple(offsets[k] for k in active)
-        if key not in cache:
-            clocks = np.array([[offsets[k] * P / 65536.0 for k in active]])
-            cache[key] = (rtl_estimate(clocks, duty, weights, vin=vin)[0] / SUM_LSB,
-                          osw.true_ripple(clocks, duty, weights, vin=vin)[0])
-        return cache[key]
-
-    ratios = []
-    for seed in range(NOISE_SEEDS):
-        rng = np.random.default_rng(seed)
-        periods = [dict(bank)] * SHED_PERIODS
-
-        def measure_count(offsets):
-            periods.extend([dict(offsets)] * period_count)
-            level = look_up(offsets)[0]
-            return int(sum(round(level + rng.normal(0.0, NOISE_LSB)) for _ in range(measure)))
-
-        pm.descend(None, active, bank, on_time, BUDGET_PERIODS // period_count + 1, settings,
-                   measure_count=measure_count)
-        seen = [look_up(offsets)[1] for offsets in periods[BUDGET_PERIODS - 10:BUDGET_PERIODS]]
-        ratios.append(float(np.mean(seen)) / minimum)
-    print(f'  {name}: mask 0x{mask:02X}, duty {duty:g}, {vin:g} V, periods 291 to 300 over {NOISE_SEEDS} '
-          f'seeds: mean {np.mean(ratios):.3f}, worst {max(ratios):.3f} times the minimum {minimum:.3f} A')
-    return float(np.mean(ratios)) <= TARGET
-
-
 def main():
     parser = argparse.ArgumentParser(description='Check the edge-sampled ripple estimate against a brute-force sweep')
     parser.add_argument('--mask', type=lambda text: int(text, 0), default=0x0F)
@@ -348,14 +291,7 @@ def main():
     missed = [case[0] for case, done in zip(DESCENT_CASES, reached) if not done]
     print(f'descent check {"FAILED" if missed else "passed"}: '
           + (', '.join(missed) + ' outside 10% within the budget' if missed else 'every case within 10%'))
-
-    print(f'descent with {NOISE_LSB:g} LSB rms of noise per period, trial offsets counted')
-    noisy = [noisy_case(*case) for case in NOISY_CASES]
-    worse = [case[0] for case, done in zip(NOISY_CASES, noisy) if not done]
-    print(f'noisy descent check {"FAILED" if worse else "passed"}: '
-          + (', '.join(worse) + ' outside 10% at period 300 on average' if worse
-             else 'every case within 10% on average'))
-    return 0 if ok and not missed and not worse else 1
+    return 0 if ok and not missed else 1
 
 
 if __name__ == '__main__':

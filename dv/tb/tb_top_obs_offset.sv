@@ -89,7 +89,7 @@ module tb_top_obs_offset
       offset_active = active_i;
       offset_ready  = ready_o;
 
-      qd_dpi_ofs_margin(0, int'(cfg_i.repeat_margin), int'(cfg_i.accept_margin));
+      qd_dpi_ofs_margin(0, int'(cfg_i.repeat_margin));
       qd_dpi_ofs_config(0, int'(cfg_i.enable), int'(cfg_i.writeback), int'(cfg_i.settle_periods),
                         int'(cfg_i.measure_periods), int'(cfg_i.delta_init),
                         int'(cfg_i.delta_floor), int'(cfg_i.bound), int'(cfg_i.window_guard),

@@ -42,7 +42,7 @@ config_word_t config_words[NumConfigWords] = '{
     '{"CMP_B1_A2", 12'h1B8, 32'h0000_0000, 32'h00FF_FFFF},
     '{"CMP_B1_A3", 12'h1BC, 32'h0000_0000, 32'h00FF_FFFF},
     '{"MTX_CTRL", 12'h1C0, 32'h0000_0080, 32'hFFFF_00F1},
-    '{"OFS_CTRL", 12'h1D0, 32'h0402_0010, 32'hFF3F_3FF3},
+    '{"OFS_CTRL", 12'h1D0, 32'h0402_0000, 32'hFF3F_3F03},
     '{"OFS_STEP", 12'h1D4, 32'h0040_03FF, 32'h03FF_03FF},
     '{"OFS_BOUND", 12'h1D8, 32'h0000_1000, 32'h00FF_FFFF},
     '{"TRN_CTRL", 12'h1E0, 32'h0960_0000, 32'h0FFF_0001},
@@ -215,7 +215,6 @@ function automatic qd_cfg_t words_to_cfg(logic [31:0] w[NumConfigWords]);
 
   cfg.offset.enable = w[31][0];
   cfg.offset.writeback = w[31][1];
-  cfg.offset.accept_margin = w[31][7:4];
   cfg.offset.settle_periods = w[31][13:8];
   cfg.offset.measure_periods = w[31][21:16];
   cfg.offset.repeat_margin = w[31][31:24];

@@ -154,8 +154,8 @@ function automatic void ripple_result(string name, int mask, real vin, real duty
 endfunction
 
 // Optimizer on at its reset settings, with or without write-back
-localparam logic [31:0] OffsetCtrlOn = 32'h0402_0011;
-localparam logic [31:0] OffsetCtrlWriteback = 32'h0402_0013;
+localparam logic [31:0] OffsetCtrlOn = 32'h0402_0001;
+localparam logic [31:0] OffsetCtrlWriteback = 32'h0402_0003;
 localparam logic [31:0] DitherOn = 32'h0001_1030;
 
 // Shed from six phases to a mask with the optimizer on, and follow the ripple for 400 periods

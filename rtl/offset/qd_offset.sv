@@ -28,13 +28,11 @@ module qd_offset
   localparam int unsigned SettleW = 6;
   localparam int unsigned DirtyW = 5;
   localparam logic [DirtyW-1:0] DirtyMax = DirtyW'(16);
-  localparam logic [DirtyW-1:0] DirtyTrialMax = DirtyW'(2);
   localparam offset_t [NumPhases-1:0] EvenOffsets = {
     16'd54613, 16'd43691, 16'd32768, 16'd21845, 16'd10923, 16'd0
   };
 
   typedef logic [MeasureW-1:0] measure_t;
-  typedef logic [DeltaW-1:0] step_t;
 
   // Estimate and bank store
   logic           [PeriodIdW-1:0] period;
@@ -58,11 +56,9 @@ module qd_offset
   logic                           down_q;
   logic                           group_q;
   logic                           phase_better_q;
+  logic                           improved_q;
   logic                           any_free_held_q;
-  logic                           loaded_fresh_q;
-  step_t          [NumPhases-1:0] single_step_q;
-  step_t          [NumPhases-1:0] group_step_q;
-  step_t                          trial_step_q;
+  logic           [   DeltaW-1:0] delta_q;
   logic           [  SettleW-1:0] settle_q;
   logic           [  SettleW-1:0] measure_q;
   logic           [PeriodIdW-1:0] first_q;
@@ -90,24 +86,18 @@ module qd_offset
   logic           [   DirtyW-1:0] dirty_q;
   logic                           better;
   logic                           repeat_step;
-  logic                           refused;
-  logic                           retry;
-  logic                           way_better;
-  step_t                          way_step;
-  step_t                          next_step;
-  step_t                          way_step_next;
-  step_t                          step_half;
   logic                           mask_moved;
   logic                           check_start;
   logic                           check_done;
   logic                           check_pass;
-  step_t                          step;
+  logic           [   DeltaW-1:0] step;
   phase_mask_t                    moved;
   offset_t        [NumPhases-1:0] candidate_set;
   logic                           advance;
   logic                           advance_better;
   logic                           sweep_end;
   offset_t        [NumPhases-1:0] target;
+  logic           [   DeltaW-1:0] delta_half;
 
   // Estimate the ripple of every master period
   qd_offset_est u_est (
@@ -198,9 +188,7 @@ module qd_offset
 
   // Move the cursor phase alone, or with every active phase above it
   always_comb begin
-    way_step = group_q ? group_step_q[cursor_q] : single_step_q[cursor_q];
-    step = (trial_step_q < cfg_i.delta_init) ? trial_step_q : cfg_i.delta_init;
-    step_half = step >> 1;
+    step = (delta_q < cfg_i.delta_init) ? delta_q : cfg_i.delta_init;
     for (int k = 0; k < NumPhases; k++) begin
       moved[k] = sweep_active_q[k] && ((PhaseIdxW'(k) == cursor_q) ||
           (group_q && (PhaseIdxW'(k) > cursor_q)));
@@ -227,40 +215,18 @@ module qd_offset
     measure_done = counted && ((count_q + SettleW'(1)) >= measure_q);
     unclean = run && (state_q == OfsMeasure) && result.valid && !result.clean &&
         !(($signed(result.period - first_q)) < 0);
-    // Give up a trial after DirtyTrialMax tainted windows, a baseline after DirtyMax
-    abandon = unclean && ((dirty_q + DirtyW'(1)) >= (baseline_q ? DirtyMax : DirtyTrialMax));
-    better = !baseline_q && (($signed((MeasureW + 1)'(result.estimate)) +
-                              $signed((MeasureW + 1)'(cfg_i.accept_margin))) < headroom_q);
+    abandon = unclean && ((dirty_q + DirtyW'(1)) >= DirtyMax);
+    better = !baseline_q && ($signed((MeasureW + 1)'(result.estimate)) < headroom_q);
     repeat_step = measure_done && better && (($signed((MeasureW + 1)'(result.estimate)) + $signed(
                                               (MeasureW + 1)'(cfg_i.repeat_margin))) < headroom_q);
 
-    // Retry a refused candidate with half its step
-    refused = (abandon && !baseline_q) || (run && (state_q == OfsCheck) && check_done && !check_pass);
-    retry = refused && (step_half != '0) && (step_half >= cfg_i.delta_floor);
-
-    advance = ((measure_done && !repeat_step && !baseline_q) || refused) && !retry;
+    advance = (((measure_done && !repeat_step) || abandon) && !baseline_q) ||
+        (run && (state_q == OfsCheck) && check_done && !check_pass);
     advance_better = measure_done && better;
-    way_better = advance_better || phase_better_q;
-    sweep_end = (measure_done && baseline_q && (!any_free_held_q || loaded_fresh_q)) ||
+    sweep_end = (measure_done && baseline_q && !any_free_held_q) ||
         (advance && (advance_better || down_q || phase_better_q) && !more_free);
 
-    // Step that the way keeps when it ends
-    if (way_better || (way_step <= cfg_i.delta_floor)) begin
-      way_step_next = way_step;
-    end else if ((way_step >> 1) < cfg_i.delta_floor) begin
-      way_step_next = cfg_i.delta_floor;
-    end else begin
-      way_step_next = way_step >> 1;
-    end
-
-    // Step of the way that the cursor moves to
-    if (!down_q && !way_better) begin
-      next_step = way_step;
-    end else if (!group_q && more_free) begin
-      next_step = group_step_q[cursor_q];
-    end else begin
-      next_step = single_step_q[next_free];
-    end
+    delta_half = delta_q >> 1;
   end
 
   // Step through the sweep
@@ -308,12 +274,12 @@ module qd_offset
       free_q          <= '0;
       sweep_active_q  <= '0;
       any_free_held_q <= 1'b0;
-      loaded_fresh_q  <= 1'b0;
       cursor_q        <= '0;
       down_q          <= 1'b0;
       group_q         <= 1'b0;
       phase_better_q  <= 1'b0;
-      trial_step_q    <= '0;
+      improved_q      <= 1'b0;
+      delta_q         <= '0;
       settle_q        <= '0;
       measure_q       <= '0;
       first_q         <= '0;
@@ -330,15 +296,9 @@ module qd_offset
       // Follow the bank while disabled, take a new bank at its commit
       if (commit) begin
         accepted_q <= staged;
+        delta_q    <= cfg_i.delta_init;
       end else if (!cfg_i.enable) begin
         accepted_q <= bank;
-      end
-
-      // Measure the first baseline after a load again, once the loop has settled
-      if (commit) begin
-        loaded_fresh_q <= 1'b1;
-      end else if (measure_done && baseline_q) begin
-        loaded_fresh_q <= 1'b0;
       end
 
       if (!run) begin
@@ -355,7 +315,7 @@ module qd_offset
         down_q          <= 1'b0;
         group_q         <= 1'b0;
         phase_better_q  <= 1'b0;
-        trial_step_q    <= single_step_q[first_free];
+        improved_q      <= 1'b0;
         settle_q        <= cfg_i.settle_periods;
         measure_q       <= (cfg_i.measure_periods == '0) ? SettleW'(1) : cfg_i.measure_periods;
         checking_q      <= 1'b0;
@@ -389,6 +349,7 @@ module qd_offset
               end
               if (better) begin
                 accepted_q     <= trial_q;
+                improved_q     <= 1'b1;
                 phase_better_q <= 1'b1;
               end
               baseline_q <= 1'b0;
@@ -410,15 +371,9 @@ module qd_offset
           default: ;
         endcase
 
-        if (retry) begin
-          checking_q   <= 1'b0;
-          trial_step_q <= step_half;
-        end
-
         // Move the cursor to the next candidate
         if (advance) begin
-          checking_q   <= 1'b0;
-          trial_step_q <= next_step;
+          checking_q <= 1'b0;
           if (!down_q && !advance_better && !phase_better_q) begin
             down_q <= 1'b1;
           end else if (!group_q && more_free) begin
@@ -432,23 +387,11 @@ module qd_offset
             cursor_q       <= next_free;
           end
         end
-      end
-    end
-  end
 
-  // Halve the step of a way that found nothing better
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      single_step_q <= '0;
-      group_step_q  <= '0;
-    end else if (commit) begin
-      single_step_q <= {NumPhases{cfg_i.delta_init}};
-      group_step_q  <= {NumPhases{cfg_i.delta_init}};
-    end else if (run && !sweep_start && advance && (down_q || way_better)) begin
-      if (group_q) begin
-        group_step_q[cursor_q] <= way_step_next;
-      end else begin
-        single_step_q[cursor_q] <= way_step_next;
+        // Halve the step after a sweep without a better candidate
+        if (sweep_end && !improved_q && !advance_better && (delta_q > cfg_i.delta_floor)) begin
+          delta_q <= (delta_half < cfg_i.delta_floor) ? cfg_i.delta_floor : delta_half;
+        end
       end
     end
   end

@@ -279,7 +279,6 @@ package qd_pkg;
   typedef struct packed {
     logic       enable;
     logic       writeback;
-    logic [3:0] accept_margin;
     logic [5:0] settle_periods;
     logic [5:0] measure_periods;
     logic [7:0] repeat_margin;

@@ -189,7 +189,6 @@ module qd_regs_cfg
   assign cfg_o.matrix.gain             = active_q[CfgMtxCtrl][31:16];
   assign cfg_o.offset.enable           = active_q[CfgOfsCtrl][0];
   assign cfg_o.offset.writeback        = active_q[CfgOfsCtrl][1];
-  assign cfg_o.offset.accept_margin    = active_q[CfgOfsCtrl][7:4];
   assign cfg_o.offset.settle_periods   = active_q[CfgOfsCtrl][13:8];
   assign cfg_o.offset.measure_periods  = active_q[CfgOfsCtrl][21:16];
   assign cfg_o.offset.repeat_margin    = active_q[CfgOfsCtrl][31:24];

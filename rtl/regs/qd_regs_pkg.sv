@@ -125,7 +125,7 @@ package qd_regs_pkg;
       '{addr: 12'h1B8, mask: 32'h00FFFFFF, reset: 32'h00000000},
       '{addr: 12'h1BC, mask: 32'h00FFFFFF, reset: 32'h00000000},
       '{addr: 12'h1C0, mask: 32'hFFFF00F1, reset: 32'h00000080},
-      '{addr: 12'h1D0, mask: 32'hFF3F3FF3, reset: 32'h04020010},
+      '{addr: 12'h1D0, mask: 32'hFF3F3F03, reset: 32'h04020000},
       '{addr: 12'h1D4, mask: 32'h03FF03FF, reset: 32'h004003FF},
       '{addr: 12'h1D8, mask: 32'h00FFFFFF, reset: 32'h00001000},
       '{addr: 12'h1E0, mask: 32'h0FFF0001, reset: 32'h09600000},

@@ -22,7 +22,6 @@ module qd_offset_tb;
   localparam int OutLast = 25;
   localparam int OutOverflow = 26;
   localparam int OutGiveUps = 27;
-  localparam int OutRetries = 35;
 
   logic clk_i;
   logic rst_ni;
@@ -338,7 +337,7 @@ module qd_offset_tb;
       qd_dpi_ofs_reset(0);
     end else begin
       // configuration of this clock first, it decides a write-back in the first clock of a load
-      qd_dpi_ofs_margin(0, int'(cfg.repeat_margin), int'(cfg.accept_margin));
+      qd_dpi_ofs_margin(0, int'(cfg.repeat_margin));
       qd_dpi_ofs_config(0, int'(cfg.enable), int'(cfg.writeback), int'(cfg.settle_periods),
                         int'(cfg.measure_periods), int'(cfg.delta_init), int'(cfg.delta_floor),
                         int'(cfg.bound), int'(cfg.window_guard), int'(cfg_sample.iph_lead),
@@ -397,7 +396,6 @@ module qd_offset_tb;
     cfg.settle_periods = 6'd2;
     cfg.measure_periods = 6'd2;
     cfg.repeat_margin = 8'd4;
-    cfg.accept_margin = 4'd1;
     cfg.delta_init = 10'd1023;
     cfg.delta_floor = 10'd64;
     cfg.bound = 16'd4096;
@@ -447,11 +445,11 @@ module qd_offset_tb;
     if (errors == 0 && checks > 0) begin
       tests_passed++;
       $display(
-          "  PASS %s: %0d checks, %0d sweeps, %0d checks of candidates, %0d rejected, %0d retries, %0d better, %0d halvings, %0d clean of %0d windows, %0d loads, %0d give-ups%s",
+          "  PASS %s: %0d checks, %0d sweeps, %0d checks of candidates, %0d rejected, %0d better, %0d halvings, %0d clean of %0d windows, %0d loads, %0d give-ups%s",
           test_name, checks, qd_dpi_ofs_out(0, OutSweeps), qd_dpi_ofs_out(0, OutChecks),
-          qd_dpi_ofs_out(0, OutRejected), qd_dpi_ofs_out(0, OutRetries), qd_dpi_ofs_out(0, OutBetter
-          ), qd_dpi_ofs_out(0, OutHalvings), qd_dpi_ofs_out(0, OutClean), qd_dpi_ofs_out(
-          0, OutWindows), qd_dpi_ofs_out(0, OutLoads), qd_dpi_ofs_out(0, OutGiveUps), figures);
+          qd_dpi_ofs_out(0, OutRejected), qd_dpi_ofs_out(0, OutBetter), qd_dpi_ofs_out(
+          0, OutHalvings), qd_dpi_ofs_out(0, OutClean), qd_dpi_ofs_out(0, OutWindows),
+          qd_dpi_ofs_out(0, OutLoads), qd_dpi_ofs_out(0, OutGiveUps), figures);
     end else begin
       tests_failed++;
       $display(
@@ -612,8 +610,7 @@ module qd_offset_tb;
     for (int step = 0; step < 4; step++) begin
       cfg.settle_periods  = 6'(random_range(0, 3));
       cfg.measure_periods = 6'(random_range(0, 4));
-      cfg.repeat_margin   = 8'(random_range(0, 12));
-      cfg.accept_margin   = 4'(random_range(0, 3));
+      cfg.repeat_margin = 8'(random_range(0, 12));
       run_periods(40);
     end
     end_test();
@@ -651,7 +648,6 @@ module qd_offset_tb;
     cfg.window_guard = 8'd60;
     cfg.enable = 1'b1;
     run_periods(120);
-    check(qd_dpi_ofs_out(0, OutRetries) > 0, "no refused candidate tried again with half its step");
     cfg.bound = 16'd0;
     run_periods(40);
     cfg.bound = 16'hFFFF;
