@@ -548,3 +548,103 @@ This fault was found by the top-level case of five load steps 10 us apart.
        pinned handback wait of row 35.
      - ``xient_repeat`` in ``top_xient`` (known issue). ``xient_handback`` checks one entry per
        step.
+
+Review of the reference feed-forward
+------------------------------------
+
+The change feeds every move of the reference forward into u and slews the reference once per
+clean sample. It was checked against the requirements and the plan alone (the compensator,
+sequencer and interface documents, and the parts of the phase manager and transient documents
+that they point to), without the RTL. The cases of the rows below were worked through those
+documents, and the three top-level cases named in them were written from the documents and run.
+The other cases worked showed no fault: the constant of ``R(vref)`` (5.461 LSB
+of u per Vout code, right at every Vin because u is Vout-referred and the duty word is u times K),
+the worked step of -139,812, the telescoping of the floored steps between rewrites (no drift),
+a step with u at either limit (the shifted history is clamped and the hold discards the step, so
+nothing winds up), the follow flag at a hiccup, a latch and the end of soft stop (the commit is
+frozen and the next sample has the flag low), a tainted or substituted sample (it slews and steps
+like any other), the slew figures (``sigma(960)`` is 83, and every step from 640 up moves vref by
+at least one step in 12 samples) and the latency (the step is registered in clock c + 4 and
+applied at the commit, so the path stays at 18 of 48 clocks).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 43
+     - Regulation at 1.5 A and 48 V with phase management holding one phase in diode emulation
+       (u 9041), then the enable falls. Leaving regulate ends diode emulation with no exit
+       preload, because the phase document leaves that preload to the sequencer, and the
+       sequencer sends none on entering soft stop (it preloads only in prebias, the handover
+       and an overshoot clamp). The channel runs in continuous conduction at the discontinuous
+       duty, which the handover section of the sequencer document says must not happen, and the
+       follow flag moves that duty down with the ramp. The soft stop section expects the output
+       to follow the reference down to ``SeqOff``. In the run the phase current fell to -79.9 A,
+       Vout fell 5.4 V below the reference, and an overcurrent hiccup of phase 0 ended the soft
+       stop after 60 of its 200 master periods.
+     - high
+     - None yet. The sequencer (or ``qd_phase_duty`` while regulate falls) must preload the
+       continuous duty, the exit duty of the phase document, in the clock in which diode
+       emulation ends for soft stop.
+     - ``review_stop_from_diode_emulation`` in ``top_audit`` fails (known issue).
+   * - 44
+     - Cold start at 5 A and 48 V with the reset soft-start step, enable cleared when vref
+       passes 11.6 V. Soft stop clears ``diode_emulation_o`` at once with u at 8,874, against
+       15,548 for continuous conduction at the 11.39 V output, and raises the follow flag on that
+       value. The same handover rule applies, but soft stop has no handover. In the run the output
+       fell from 11.39 V to 5.97 V within 40 us while the reference was still at 10.65 V, the
+       phase peaks reached the 18 A cycle-by-cycle limit, and the output stayed up to 4.8 V below
+       the reference for the rest of the stop. No fault tripped.
+     - high
+     - None yet. An enable that falls in soft start must run the handover preload of the
+       sequencer (duty from W16) before diode emulation ends, or keep diode emulation and the
+       follow flag off until that preload has reached u.
+     - ``review_stop_from_soft_start`` in ``top_audit`` fails on the 600 mV power-good window
+       around the reference (known issue). ``seq_stop_restart`` in ``top_seq`` drops the enable
+       earlier in the ramp, at about 5 V, and does not see it.
+   * - 45
+     - The follow flag stays high in ``SeqRegulate`` while ``qd_phase`` runs diode emulation,
+       although the sequencer document keeps it low in soft start because the output does not
+       follow the duty of continuous conduction there. In discontinuous conduction u grows with
+       the square root of Vout over (Vin - Vout), so at 12 V and 48 V a move needs
+       ``(2/3) * u`` times the relative move, and the feed-forward gives
+       ``24576 / u`` times that (2.7 at u 9041). A margin of +30 codes adds 164 LSB where about
+       60 are needed. In the run of a +30 code margin at 1.5 A in diode emulation, diode
+       emulation ended during the ramp (u 9041 to 16,391), the peak was 12.164 V with no
+       transient entry, and 200 us after the commit Vout was 12.071 V, outside the 40 mV that
+       ``seq_track_margin`` allows. The overshoot expected from the gain ratio was not seen, and
+       why diode emulation ended was not traced.
+     - medium
+     - None yet. Hold ``follow_i`` low while ``ctrl_o.de_on`` of ``qd_phase`` is high, and let
+       the exit duty of ``qd_phase_duty``, which already follows vref, carry the moves.
+     - ``review_margin_in_diode_emulation`` in ``top_audit`` fails (known issue). It does not
+       isolate the feed-forward, and no test does yet.
+   * - 46
+     - Margin ramp in regulation at a step of 3840, with the error in the dead band, and a bank
+       swap at sample n. The swap rewrites with D = u of sample n, which does not yet hold that
+       sample's step F (it reaches u only from the next sample), and ``Rc`` then takes
+       ``R(vref)``, so the step of 331/256 code (F = 462,779, 7.06 LSB of u) is lost. The output
+       after the swap stays 7.06 LSB below the path without the swap, against the 2 LSB of a
+       bumpless swap, and the claim that a series of moves adds ``R(B) - R(A)`` unless a clamp
+       cuts it does not hold. At the reset step the loss is 1.77 LSB, inside the dead band, so
+       the loop never removes it. The step-sized preloads of ``qd_phase_duty`` lose the step in
+       the same way.
+     - low
+     - None yet. The swap rewrites with ``D = u + floor((F + 2^15) / 2^16)``, and the document
+       lists the rewrites that drop a step.
+     - No test covers it yet.
+   * - 47
+     - The compensator document gives two quantities the name F: the reference step of
+       Reference feed-forward and the window term ``vref + floor(vref / 2) - 32 * V`` that
+       Implementation notes register in every clock, in reset too. "Registers F in clock
+       c + 4" and ``CompWindowSettled_A`` ("V or F is settling") can be read as either, and a
+       model written from the document can give the step the timing of the window term. R is
+       likewise both the rounded rewrite sum and ``R(vref)``.
+     - low
+     - None yet. Rename the reference step and the reference duty in the compensator document.
+     - Not a test matter.

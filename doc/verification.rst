@@ -1377,6 +1377,21 @@ float_light_vin_low          36 V, 10 A: 720 latched duties within 0.454 LSB    
 float_light_vin_high         60 V, 10 A: 720 latched duties within 0.170 LSB                        pass
 ===========================  =====================================================================  ======
 
+The cases below were added to ``top_audit`` for the review of the reference feed-forward (see the
+design review document). They were run on seed 1 with ``make run-top_audit PLUSARGS=+CASE=...``.
+
+================================  ================================================================  ======
+Case                              Figure                                                            Result
+================================  ================================================================  ======
+review_stop_from_soft_start       enable cleared at vref 11.6 V in a cold start at 5 A, u 8,874     fail
+                                  against 15,548, Vout 11.39 V to 5.97 V within 40 us, up to
+                                  4.8 V below the reference, no fault
+review_stop_from_diode_emulation  enable cleared at 1.5 A in diode emulation, -79.9 A phase         fail
+                                  current, overcurrent hiccup of phase 0
+review_margin_in_diode_emulation  +30 code margin at 1.5 A in diode emulation, 12.071 V 200 us     fail
+                                  after the commit, no transient entry
+================================  ================================================================  ======
+
 ``phase_load_ramp``, which now calls the same ramp as ``audit_load_ramp_noise`` with no noise, was
 run again with ``make run-top_phase@1`` and passes with five changes each way, one reversal and the
 banks in use after 10 of 10 changes. ``phase_fault_excluded``, which now calls the same task as

@@ -518,6 +518,7 @@ module tb_top;
   `include "tb_top_test_xient.svh"
   `include "tb_top_test_audit.svh"
   `include "tb_top_test_response.svh"
+  `include "tb_top_test_review.svh"
   `include "tb_top_test_vin.svh"
 `endif
 

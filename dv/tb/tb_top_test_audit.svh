@@ -16,6 +16,7 @@ task automatic test_audit();
   run_case("audit_commit_missed");
   run_case("audit_fault_excluded_reset");
   test_audit_response();
+  test_review();
 endtask
 
 `TB_CASE_PROCESS(audit_xient_ov_sample)
