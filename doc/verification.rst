@@ -232,11 +232,12 @@ build. Without ccache on the path, every build still runs, only slower.
 Results
 ~~~~~~~
 
-The table below is the mutant stage of the last ``.ci/run`` on a clean clone (``make mutants``
+The table below is the mutant stage of a ``.ci/run`` on a clean clone (``make mutants``
 with ``MUTANT_JOBS=3`` and ``VJOBS=4``, beside ``make test`` on the eight cores, while other
 simulations shared the machine at a load average of about 30). Build is the time of the row's own
 bench build, with the compiles of it that came from the cache, and run is the time of its runs, or
-of its proof for an ``equiv`` row. The stage took 1,039 s.
+of its proof for an ``equiv`` row. The stage took 1,039 s. In the later run with little other load the stage took
+609 s with the same verdict for every row.
 
 ===  =========  =============================================  ========  ==================  ============
 Row  Unit       Test and case                                  Verdict   Build, cache hits   Run
@@ -415,6 +416,12 @@ check in 87 s with ``phase_mask`` in 14 s. ``make test`` has run at ``nice -n 10
 ``.ci/run`` has not been run whole after that change. ``make formal`` now writes its summary to
 ``build/formal/formal.log``, because ``make test`` clears ``build/logs`` when it starts and the two
 now start together.
+
+A later whole run of ``.ci/run`` on a clean clone with an empty home folder, with this flow and
+one other simulation on the machine for part of the time, passed in 1,412 s: package setup 12 s,
+lint 8 s, elab 5 s, formal 72 s, ``make test`` 1,407 s from the start, the mutants 609 s from
+330 s (when the top level was linked) and coverage 5 s. Its test tally was 973 passed and
+0 failed, with the 11 cases then listed failing as listed.
 
 The testbench draws the plant seed of each case from the random sequence of the run, so a case that
 moved to the head of a shard with these counts meets another seed than before. Of those cases,
