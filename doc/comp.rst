@@ -57,8 +57,8 @@ Port                  Dir  Type or width       Description
 ``bank_o``            out  1                   Active coefficient bank
 ====================  ===  ==================  ====================================================
 
-``qd_top`` connects ``vref_i`` and ``follow_i`` to the reference and the follow flag of the
-sequencer and ``scaled_duty_o`` to ``qd_dpwm``. The users that watch the loop (the stuck-span rule of ``qd_sample``, ``qd_seq`` and
+``qd_top`` connects ``vref_i`` to the reference of the sequencer, ``follow_i`` to its follow flag
+held low while ``qd_phase`` runs diode emulation, and ``scaled_duty_o`` to ``qd_dpwm``. The users that watch the loop (the stuck-span rule of ``qd_sample``, ``qd_seq`` and
 the handback of ``qd_transient``) take ``duty_o``, because u does not move with Vin.
 Every output is driven from a register. ``vin_gain_o`` is 65536 in reset and every other output
 is 0. The duty and tag of ``duty_o`` and ``scaled_duty_o`` hold their last values between valid

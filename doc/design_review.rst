@@ -588,10 +588,11 @@ applied at the commit, so the path stays at 18 of 48 clocks).
        Vout fell 5.4 V below the reference, and an overcurrent hiccup of phase 0 ended the soft
        stop after 60 of its 200 master periods.
      - high
-     - None yet. The sequencer (or ``qd_phase_duty`` while regulate falls) must preload the
-       continuous duty, the exit duty of the phase document, in the clock in which diode
-       emulation ends for soft stop.
-     - ``review_stop_from_diode_emulation`` in ``top_audit`` fails (known issue).
+     - ``qd_phase_duty`` owns the exit preload and now accepts its exit request in soft stop
+       (new input ``stop_i``), so the diode emulation that ends when regulate falls is followed
+       by the exit duty at the first value of u, as at any other exit. The phase manager document
+       (Preload timing) and the sequencer document (Soft stop) say so.
+     - ``review_stop_from_diode_emulation`` in ``top_audit`` passes.
    * - 44
      - Cold start at 5 A and 48 V with the reset soft-start step, enable cleared when vref
        passes 11.6 V. Soft stop clears ``diode_emulation_o`` at once with u at 8,874, against
@@ -601,12 +602,15 @@ applied at the commit, so the path stays at 18 of 48 clocks).
        phase peaks reached the 18 A cycle-by-cycle limit, and the output stayed up to 4.8 V below
        the reference for the rest of the stop. No fault tripped.
      - high
-     - None yet. An enable that falls in soft start must run the handover preload of the
-       sequencer (duty from W16) before diode emulation ends, or keep diode emulation and the
-       follow flag off until that preload has reached u.
-     - ``review_stop_from_soft_start`` in ``top_audit`` fails on the 600 mV power-good window
-       around the reference (known issue). ``seq_stop_restart`` in ``top_seq`` drops the enable
-       earlier in the ramp, at about 5 V, and does not see it.
+     - Soft stop entered from soft start runs a stop preload, the steps of the handover preload
+       with the duty from W16, unless the handover has reached its release. ``diode_emulation_o``
+       stays high and ``ctrl_o.follow`` low until the duty word count reaches ``PreloadWords``.
+       The state goes to ``SeqSoftStop`` at once, so the bound from a low enable to ``SeqOff``
+       (formal task ``stop``) still holds. ``SeqFollowStates_A``, ``SeqPreloadPrebias_A``,
+       ``SeqEmulationSoftStart_A`` and the formal property on diode emulation outside soft
+       start take in the stop preload.
+     - ``review_stop_from_soft_start`` in ``top_audit`` passes. ``seq_stop_restart`` in
+       ``top_seq`` drops the enable earlier in the ramp, at about 5 V.
    * - 45
      - The follow flag stays high in ``SeqRegulate`` while ``qd_phase`` runs diode emulation,
        although the sequencer document keeps it low in soft start because the output does not
@@ -620,8 +624,14 @@ applied at the commit, so the path stays at 18 of 48 clocks).
        ``seq_track_margin`` allows. The overshoot expected from the gain ratio was not seen, and
        why diode emulation ended was not traced.
      - medium
-     - None yet. Hold ``follow_i`` low while ``ctrl_o.de_on`` of ``qd_phase`` is high, and let
-       the exit duty of ``qd_phase_duty``, which already follows vref, carry the moves.
+     - ``qd_top`` holds ``follow_i`` low while ``ctrl_o.de_on`` of ``qd_phase`` is high, and the
+       exit duty of ``qd_phase_duty`` carries the moves of vref. The case still ends diode
+       emulation during the ramp, at nearly the same figures (u 9041 to 16,403, peak 12.1655 V,
+       12.0709 V 200 us after the commit), so the feed-forward was not what moved the output.
+       The ramp of 30 codes in 8 master periods is larger than the 20-code sag exit, and with u
+       moved only by the loop the output lags it by more than that, which would end diode
+       emulation by the sag exit. This was inferred from the thresholds and not traced. The
+       shortfall after the exit, in continuous conduction, is not explained yet.
      - ``review_margin_in_diode_emulation`` in ``top_audit`` fails (known issue). It does not
        isolate the feed-forward, and no test does yet.
    * - 46

@@ -300,6 +300,7 @@ Port                Dir  Type or width        Description
 ``total_i``         in   ``phase_total_t``    ``total_o`` of ``qd_phase``
 ``mean_total_i``    in   ``phase_total_t``    ``mean_total_o`` of ``qd_phase``
 ``regulate_i``      in   1                    Regulate flag of ``qd_seq``
+``stop_i``          in   1                    ``qd_seq`` is in ``SeqSoftStop``
 ``hold_i``          in   1                    ``qd_transient`` owns the gates (``active``)
 ``control_i``       in   ``duty_word_t``      u from ``qd_comp`` (``duty_o``)
 ``vref_i``          in   ``ref_t``            Reference of ``qd_seq``
@@ -312,7 +313,8 @@ Port                Dir  Type or width        Description
 
 ``preload_o`` reaches ``preload_i`` of ``qd_comp`` only when neither ``qd_seq`` nor
 ``qd_transient`` sends a preload in the same clock. It never meets either of them, because it is
-sent only in regulate and only while ``qd_transient`` does not own the gates. ``qd_top`` asserts
+sent only in regulate or as an exit preload in soft stop, where the sequencer sends none for an
+output that was in regulate, and only while ``qd_transient`` does not own the gates. ``qd_top`` asserts
 this. Every output is a register and is 0 after reset.
 
 Entry duty
@@ -359,12 +361,19 @@ Preload timing
 ~~~~~~~~~~~~~~
 
 A rise of ``de_on_i`` seen in clock t makes an entry request from clock t + 1 and a fall makes an
-exit request. A new edge replaces a request that has not been sent. The request is sent after the
-first ``control_i.valid`` in a clock v > t in which ``regulate_i`` is high and ``hold_i`` low:
-``preload_o.valid`` is high in clock v + 1 with the entry or exit duty and the error ``e_h`` seen
-in clock v. A request is dropped in any clock in which ``regulate_i`` is low or ``hold_i`` high,
-so a diode emulation that ends because the sequencer leaves regulate or because ``qd_transient``
-adds phases sends no exit preload. Those units preload the compensator themselves.
+exit request. A new edge replaces a request that has not been sent. An entry request is accepted
+in a clock in which ``regulate_i`` is high and ``hold_i`` low, and an exit request also in one in
+which ``stop_i`` is high and ``hold_i`` low. A request is sent after the first ``control_i.valid``
+in a clock v > t in which it is accepted: ``preload_o.valid`` is high in clock v + 1 with the
+entry or exit duty and the error ``e_h`` seen in clock v. A request is dropped in any clock in
+which it is not accepted.
+
+When the enable falls in regulate, ``regulate_i`` falls and ``stop_i`` rises in the same clock,
+and ``ctrl_o.de_on`` falls one clock later. The exit request of that edge is accepted in soft
+stop, so the channels leave diode emulation with the exit duty in u, as at any other exit. The
+feed-forward of the soft-stop ramp then moves u from the continuous duty. A diode emulation that
+ends because ``qd_transient`` adds phases sends no exit preload, because that unit preloads the
+compensator itself.
 
 ``e_h`` is the handback error of ``qd_transient`` (see the transient document, Handback error),
 formed by its own instance of the same window. It is the window error that the next sample has if

@@ -235,12 +235,17 @@ being taken for a stuck converter, held off only by the rule's hold count. When
 Reference feed-forward
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``ctrl_o.follow`` is high exactly in ``SeqRegulate`` and ``SeqSoftStop``, loaded like ``run``
-from the next state. While it is high, ``qd_comp`` adds every move of vref to u at the duty of
+``ctrl_o.follow`` is high in ``SeqRegulate`` and in ``SeqSoftStop`` outside the stop preload (see
+`Soft stop`_), loaded like ``run`` from the next state. While it is high, ``qd_comp`` adds every move of vref to u at the duty of
 the nominal input (see the compensator document, section Reference feed-forward), so a margin
 step, a tracking move or the soft-stop ramp moves the duty at once and the loop corrects only
 what the feed-forward misses. In ``SeqSoftStart`` the converter runs in diode emulation, where the
 output does not follow the duty of continuous conduction, so the ramp is left to the loop there.
+For the same reason ``qd_top`` holds ``follow_i`` of ``qd_comp`` low while ``ctrl_o.de_on`` of
+``qd_phase`` is high. A move of the reference in diode emulation then reaches u only through the
+loop and the steps of ``qd_phase_duty``, and the exit duty of that unit follows vref, so the
+continuous duty is right when diode emulation ends (see the phase manager document, Continuous
+duty and exit duty).
 
 Margining and target changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -466,9 +471,28 @@ Soft stop
 
 Soft stop is entered from ``SeqSoftStart`` or ``SeqRegulate`` when the enable falls. level ramps
 down by P per master period to 0, and vref follows it as above. Soft stop does not run in diode
-emulation, so the low sides sink current and the output follows the reference down. In the clock
-after level has reached 0, the state is ``SeqOff`` and ``run`` falls. From a regulated 12 V with
-the reset step soft stop takes 800 master periods.
+emulation once its preload is in u, so the low sides sink current and the output follows the
+reference down. In the clock after level has reached 0, the state is ``SeqOff`` and ``run``
+falls. From a regulated 12 V with the reset step soft stop takes 800 master periods.
+
+Diode emulation must not end at a discontinuous duty (see `Handover to regulation`_), so both
+ways into soft stop bring the continuous duty into u first:
+
+* From ``SeqRegulate`` with ``qd_phase`` in diode emulation, ``ctrl_o.de_on`` falls in the clock
+  after ``regulate`` falls, and ``qd_phase_duty`` sends its exit preload in soft stop as it does in
+  regulate (see the phase manager document, Preload timing).
+* From ``SeqSoftStart``, unless the handover has already reached its release, the sequencer runs
+  a stop preload. It runs the steps of the handover preload (step 1 of `Handover to regulation`_)
+  from step a in the first clock of ``SeqSoftStop``, with the same duty D and the same rule that
+  sends no preload when u is already at or above D. Every bit of ``diode_emulation_o`` stays high
+  and ``ctrl_o.follow`` stays low until the clock w in which the duty word count reaches
+  ``PreloadWords``. From clock w + 1 both take their soft-stop values. level ramps down from the
+  first clock of soft stop as usual. A stop entered during the release of the handover needs no
+  stop preload, because u already holds D, and its remaining channels leave diode emulation at
+  once.
+
+The stop preload ends diode emulation on every channel in the same clock, not at a pulse as the
+release of the handover does.
 
 Soft stop runs with ``ctrl_o.follow`` high, so every slew of vref moves u at once by the duty of
 the move, and the output follows the ramp while the compensator corrects only what the
@@ -561,9 +585,14 @@ Meeting in one clock                                       Outcome
 Enable falls in ``SeqPrebias``, at any step                ``SeqOff``. A preload already sent stays
                                                            in the frozen compensator
 Enable falls and the last preload word arrives             ``SeqOff``, no rearm
-Enable falls in ``SeqSoftStart``                           ``SeqSoftStop`` from the present level
+Enable falls in ``SeqSoftStart``                           ``SeqSoftStop`` from the present level,
+                                                           with the stop preload
 Enable falls or a hiccup comes during the handover         The handover is abandoned, and a later
-                                                           soft start runs it from the start
+                                                           soft start runs it from the start. The
+                                                           stop preload runs unless the release
+                                                           had started
+Enable returns during the stop preload                     ``SeqSoftStart``, the stop preload is
+                                                           abandoned
 Enable falls and the handover is done                      ``SeqSoftStop``
 Enable returns in ``SeqSoftStop``                          ``SeqSoftStart`` from the present level,
                                                            no rearm
@@ -598,12 +627,13 @@ Assertion                      Property
 ``SeqStateLegal_A``            The state is one of the seven codes
 ``SeqRunStates_A``             ``run`` is high exactly in soft start, regulate and soft stop
 ``SeqDecode_A``                ``soft_start`` and ``regulate`` are high exactly in their states
-``SeqFollowStates_A``          ``follow`` is high exactly in ``SeqRegulate`` and ``SeqSoftStop``
+``SeqFollowStates_A``          ``follow`` is high exactly in ``SeqRegulate`` and in
+                               ``SeqSoftStop`` outside the stop preload
 ``SeqPgoodRegulate_A``         ``pgood`` is high only in ``SeqRegulate``
 ``SeqRearmOnce_A``             ``rearm`` is high only in the first clock of soft start after
                                prebias
 ``SeqPreloadPrebias_A``        ``preload_o.valid`` is high only in ``SeqPrebias``, in the
-                               handover or in an overshoot clamp
+                               handover, in an overshoot clamp or in the stop preload
 ``SeqClampAlone_A``            An overshoot clamp runs only in ``SeqSoftStart`` and never in the
                                handover
 ``SeqLatchedFollows_A``        ``fault_i.latched`` gives ``SeqLatched`` in the next clock
@@ -611,7 +641,8 @@ Assertion                      Property
                                ``SeqLatched`` in the next clock
 ``SeqRestartRetrip_A``         A hiccup in the clock after ``fault_i.restart``, found in
                                ``SeqPrebias``, gives ``SeqHiccupWait`` in the next clock
-``SeqEmulationSoftStart_A``    ``diode_emulation_o`` is 0 outside ``SeqSoftStart``
+``SeqEmulationSoftStart_A``    ``diode_emulation_o`` is 0 outside ``SeqSoftStart`` and the stop
+                               preload
 ``SeqRegulateReleased_A``      ``SeqRegulate`` follows ``SeqSoftStart`` only with every channel
                                released
 ``SeqReleaseLegal_A``          Every channel's release step is legal

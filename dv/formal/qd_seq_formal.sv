@@ -119,7 +119,8 @@ module qd_seq_formal
   assign run_state = ctrl.state inside {SeqSoftStart, SeqRegulate, SeqSoftStop};
   assign rearm_entry = past_valid_q && ctrl.state == SeqSoftStart && past_state_q == SeqPrebias;
   assign retrip_waits = !retrip_q || ctrl.state == SeqHiccupWait;
-  assign emulation_soft_start = diode_emulation == '0 || ctrl.state == SeqSoftStart;
+  assign emulation_soft_start = diode_emulation == '0 || ctrl.state == SeqSoftStart ||
+      (ctrl.state == SeqSoftStop && !ctrl.follow);
 
 `ifdef FORMAL
   // Reset once at the start

@@ -12,6 +12,7 @@ module qd_phase_duty
     input  phase_total_t total_i,
     input  phase_total_t mean_total_i,
     input  logic         regulate_i,
+    input  logic         stop_i,
     input  logic         hold_i,
     input  duty_word_t   control_i,
     input  ref_t         vref_i,
@@ -252,9 +253,12 @@ module qd_phase_duty
   logic     pending_q;
   logic     pending_exit_q;
   logic     issue;
+  logic     accept;
   preload_t preload_q;
 
-  assign issue = pending_q && control_i.valid && regulate_i && !hold_i;
+  // Send the exit duty in soft stop too, since diode emulation ends there when regulate falls
+  assign accept = (regulate_i || (stop_i && pending_exit_q)) && !hold_i;
+  assign issue  = pending_q && control_i.valid && accept;
 
   // Step u by a sixteenth in diode emulation when the output leaves its band
   localparam int unsigned TrimShift = 4;
@@ -303,12 +307,10 @@ module qd_phase_duty
       pending_exit_q <= 1'b0;
       preload_q      <= '0;
     end else begin
-      if (!regulate_i || hold_i) begin
-        pending_q <= 1'b0;
-      end else if (entering || leaving) begin
-        pending_q      <= 1'b1;
+      if (entering || leaving) begin
+        pending_q      <= (regulate_i || (stop_i && leaving)) && !hold_i;
         pending_exit_q <= leaving;
-      end else if (issue) begin
+      end else if (!accept || issue) begin
         pending_q <= 1'b0;
       end
       preload_q.valid <= (issue && !entering && !leaving) || trim;
@@ -389,7 +391,8 @@ module qd_phase_duty
                            unused_under_error, unused_over_error, share_q[ShareW-1], ref_valid,
                            total_valid};
 
-  `QD_ASSERT(PhaseDutyPreloadRegulate_A, !preload_o.valid || $past(regulate_i && !hold_i))
+  `QD_ASSERT(PhaseDutyPreloadRegulate_A, !preload_o.valid || $past
+             ((regulate_i || stop_i) && !hold_i))
   `QD_ASSERT(PhaseDutyPreloadSingle_A, !(preload_o.valid && $past(preload_o.valid)))
   `QD_ASSERT(PhaseDutyEntryBelowCcm_A, entry_duty_q <= $past(ccm_duty))
   `QD_ASSERT_KNOWN(PhaseDutyKnown_A, {preload_o, de_total_o, sag_o, settled_o})

@@ -64,6 +64,8 @@ module qd_seq
   logic                                      regulate_q;
   logic                                      follow_q;
   logic                                      handover_q;
+  logic                                      stopping_q;
+  logic                                      stopping_d;
   logic                                      clamp_q;
   logic                                      clamp_zero_q;
   logic                                      restore_q;
@@ -201,9 +203,15 @@ module qd_seq
   assign clamp_start = state_q == SeqSoftStart && !handover_q && !clamp_q && clamp_over &&
       !ramp_done;
   assign measure = (state_q == SeqPrebias && state_d == SeqPrebias) ||
-      (state_q == SeqSoftStart && state_d == SeqSoftStart && (handover_q || clamp_q));
+      (state_q == SeqSoftStart && state_d == SeqSoftStart && (handover_q || clamp_q)) ||
+      (state_q == SeqSoftStop && state_d == SeqSoftStop && stopping_q);
   assign release_start = state_q == SeqSoftStart && handover_q && words_done;
   assign release_clear = state_d != SeqSoftStart;
+
+  // Hold diode emulation into soft stop until the handover preload has reached u, unless the
+  // handover has already sent it
+  assign stopping_d = state_d == SeqSoftStop &&
+      ((state_q == SeqSoftStart && step_q != StepRelease) || (stopping_q && !words_done));
 
   always_comb begin
     state_d = state_q;
@@ -284,6 +292,7 @@ module qd_seq
       regulate_q      <= 1'b0;
       follow_q        <= 1'b0;
       handover_q      <= 1'b0;
+      stopping_q      <= 1'b0;
       clamp_q         <= 1'b0;
       clamp_zero_q    <= 1'b0;
       restore_q       <= 1'b0;
@@ -304,7 +313,8 @@ module qd_seq
       regulate_q <= state_d == SeqRegulate;
 
       // Feed reference moves forward into u only where the stage conducts continuously
-      follow_q <= state_d == SeqRegulate || state_d == SeqSoftStop;
+      follow_q <= state_d == SeqRegulate || (state_d == SeqSoftStop && !stopping_d);
+      stopping_q <= stopping_d;
 
       // Let the soft-start ramp move once a channel is armed
       if (!run_next) begin
@@ -358,7 +368,7 @@ module qd_seq
             if (clamp_q && clamp_zero_q) product_q <= '0;
 
             // Leave a compensator that already holds the continuous duty alone in the handover
-            preload_skip_q <= state_q == SeqSoftStart && handover_q &&
+            preload_skip_q <= ((state_q == SeqSoftStart && handover_q) || stopping_q) &&
                 duty_last_q >= product_q[ProductW-1:ProductW-DutyW];
             step_q <= StepScale;
           end
@@ -407,7 +417,7 @@ module qd_seq
   assign ctrl_o.regulate = regulate_q;
   assign ctrl_o.pgood = pgood;
   assign ctrl_o.follow = follow_q;
-  assign diode_emulation_o = soft_start_q ? ~released : '0;
+  assign diode_emulation_o = soft_start_q ? ~released : {NumPhases{stopping_q}};
 
   assign preload_o.valid = preload_valid_q;
   assign preload_o.duty = product_q[ProductW-1:ProductW-DutyW];
@@ -421,12 +431,14 @@ module qd_seq
   `QD_ASSERT(
       SeqDecode_A,
       ctrl_o.soft_start == (state_q == SeqSoftStart) && ctrl_o.regulate == (state_q == SeqRegulate))
-  `QD_ASSERT(SeqFollowStates_A, ctrl_o.follow == (state_q inside {SeqRegulate, SeqSoftStop}))
+  `QD_ASSERT(SeqFollowStates_A,
+             ctrl_o.follow == (state_q == SeqRegulate || (state_q == SeqSoftStop && !stopping_q)))
   `QD_ASSERT_IMPL(SeqPgoodRegulate_A, ctrl_o.pgood, state_q == SeqRegulate)
   `QD_ASSERT_IMPL(SeqRearmOnce_A, ctrl_o.rearm, state_q == SeqSoftStart && $past(state_q)
                   == SeqPrebias)
-  `QD_ASSERT_IMPL(SeqPreloadPrebias_A, preload_o.valid,
-                  state_q == SeqPrebias || (state_q == SeqSoftStart && (handover_q || clamp_q)))
+  `QD_ASSERT_IMPL(
+      SeqPreloadPrebias_A, preload_o.valid,
+      state_q == SeqPrebias || (state_q == SeqSoftStart && (handover_q || clamp_q)) || (state_q == SeqSoftStop && stopping_q))
   `QD_ASSERT_IMPL(SeqClampAlone_A, clamp_q, !handover_q && state_q == SeqSoftStart)
   `QD_ASSERT_NEXT(SeqLatchedFollows_A, fault_i.latched, state_q == SeqLatched)
   `QD_ASSERT_NEXT(SeqHiccupFollows_A, fault_i.hiccup && !fault_i.restart && state_q != SeqOff,
@@ -435,7 +447,8 @@ module qd_seq
       SeqRestartRetrip_A, $past(fault_i.restart)
       && fault_i.hiccup && !fault_i.restart && !fault_i.latched && state_q == SeqPrebias,
       state_q == SeqHiccupWait)
-  `QD_ASSERT_IMPL(SeqEmulationSoftStart_A, diode_emulation_o != '0, state_q == SeqSoftStart)
+  `QD_ASSERT_IMPL(SeqEmulationSoftStart_A, diode_emulation_o != '0,
+                  state_q == SeqSoftStart || (state_q == SeqSoftStop && stopping_q))
   `QD_ASSERT_IMPL(SeqRegulateReleased_A, state_q == SeqSoftStart && state_d == SeqRegulate,
                   step_q == StepRelease && released == '1)
   `QD_ASSERT(SeqWordsBound_A, words_q <= WordsW'(PreloadWords))

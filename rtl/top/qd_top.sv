@@ -129,6 +129,7 @@ module qd_top
 
   // Diode-emulation duties
   preload_t                        phase_preload;
+  logic                            comp_follow;
   phase_total_t                    phase_total;
   phase_total_t                    phase_mean_total;
   logic                            phase_sag;
@@ -259,6 +260,9 @@ module qd_top
   assign gate_ctrl.zero_cross = zcd_sync;
   assign gate_ctrl.rearm = seq_ctrl.rearm | fault_release;
 
+  // Feed reference moves forward only in continuous conduction
+  assign comp_follow = seq_ctrl.follow && !phase_ctrl.de_on;
+
   // Compensator preload, the sequencer's first and the phase manager's last
   assign preload                   = seq_preload.valid ? seq_preload :
       (transient_preload.valid ? transient_preload : phase_preload);
@@ -347,7 +351,7 @@ module qd_top
       .rst_ni         (rst_sync_n),
       .cfg_i          (cfg.comp),
       .vref_i         (seq_ctrl.vref),
-      .follow_i       (seq_ctrl.follow),
+      .follow_i       (comp_follow),
       .duty_min_i     (cfg.dpwm.duty_min),
       .duty_max_i     (cfg.dpwm.duty_max),
       .vin_low_i      (cfg.fault.vin_uv_thr),
@@ -424,6 +428,7 @@ module qd_top
       .total_i     (phase_total),
       .mean_total_i(phase_mean_total),
       .regulate_i  (seq_ctrl.regulate),
+      .stop_i      (seq_ctrl.state == SeqSoftStop),
       .hold_i      (transient.active),
       .control_i   (common_duty),
       .vref_i      (seq_ctrl.vref),
