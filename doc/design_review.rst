@@ -628,10 +628,12 @@ applied at the commit, so the path stays at 18 of 48 clocks).
        exit duty of ``qd_phase_duty`` carries the moves of vref. The case still ends diode
        emulation during the ramp, at nearly the same figures (u 9041 to 16,403, peak 12.1655 V,
        12.0709 V 200 us after the commit), so the feed-forward was not what moved the output.
-       The ramp of 30 codes in 8 master periods is larger than the 20-code sag exit, and with u
-       moved only by the loop the output lags it by more than that, which would end diode
-       emulation by the sag exit. This was inferred from the thresholds and not traced. The
-       shortfall after the exit, in continuous conduction, is not explained yet.
+       A trace of the case shows the sag exit ending diode emulation about 12 us after the
+       commit (``e_h`` 8672 against 7680, Vout 12.010 V), after one step of ``qd_phase_duty``
+       (u 9862). The exit preload set u to 16,212. In continuous conduction on the one active
+       phase the output then swung slowly, from 11.99 V to a peak of 12.165 V about 130 us after
+       the commit and down to 12.073 V at 200 us, so the check fails on the settling of the
+       continuous loop after the exit, which the row does not address.
      - ``review_margin_in_diode_emulation`` in ``top_audit`` fails (known issue). It does not
        isolate the feed-forward, and no test does yet.
    * - 46
