@@ -210,6 +210,12 @@ Open cases, all kept in `dv/known_issues.txt`:
 - Protection: in `fault_vin_dip` the duty word reaches its clamp 18.7 us into the fall to
   16.5 V and Vout falls only to 11.150 V, and the return of Vin passes with no fault event, but
   Vout is back within 1% only 266.8 us after it, for the reason given for `vin_dip`.
+- Light-load margining: a +30 code margin at 1.5 A with one phase in diode emulation ends
+  diode emulation on the sag exit about 12 us after the commit, and the output then settles slowly
+  on one phase in continuous conduction, 12.071 V 200 us after the commit against 12.12 V +-40 mV
+  (`review_margin_in_diode_emulation`, row 45 of the design review). The two soft stops that the
+  same review found (an enable falling in regulation with a phase in diode emulation, and late in
+  a light-load soft start) bring the continuous duty into u before diode emulation ends and pass.
 - The loop checks that compare each duty with the plant's exact operating point (`loop_steady`,
   the largest-duty check of `loopsteady` and the settled duty of `loopcheck`) sit up to 14.35 LSB
   away, because the dead band lets the loop rest anywhere within half a code. They compare with a
