@@ -129,16 +129,16 @@ anti-windup. Note that ``y`` and ``U`` are clamped separately, so ``a`` just abo
 ``u_max * 2^20`` gives ``u = u_max`` from the rounding and ``U = u_max * 2^16`` from the
 clamp. With ``u_min <= u_max`` the whole part of ``U`` is always ``u`` or ``u - 1``.
 
-When the history shifts, every value is moved by the reference step ``F`` of the sample (0
+When the history shifts, every value is moved by the reference step ``Dref`` of the sample (0
 unless the reference is fed forward, see Reference feed-forward) and clamped to the same ``u_min``
 and ``u_max``, upper limit first::
 
-    U3 = clamp(U2 + F),  U2 = clamp(U1 + F),  U1 = clamp(U + F)
+    U3 = clamp(U2 + Dref),  U2 = clamp(U1 + Dref),  U1 = clamp(U + Dref)
     clamp(V) = u_max * 2^16  if V > u_max * 2^16
                u_min * 2^16  else if V < u_min * 2^16
                V             otherwise
 
-With ``F = 0`` and ``u_min <= u_max``, ``U`` already lies within the limits, so ``U1 = U``.
+With ``Dref = 0`` and ``u_min <= u_max``, ``U`` already lies within the limits, so ``U1 = U``.
 
 The output history therefore holds only values within the limits of the newest sample, which is
 what the stage could apply. This matters when Vin falls and ``u_max`` drops in one sample. Older
@@ -586,28 +586,28 @@ raises ``follow_i`` in regulation and soft stop.
 
 The reference of a sample is taken into u as::
 
-    R(vref) = floor(vref * 22370 / 2^4)
+    Uref(vref) = floor(vref * 22370 / 2^4)
 
 22370 is ``round(2^26 / 3000)`` (``VinNominalRecip`` of ``qd_pkg``), the same reciprocal of the
-nominal Vin code that gives the preload duty of the sequencer, so ``R`` is the duty of the
+nominal Vin code that gives the preload duty of the sequencer, so ``Uref`` is the duty of the
 reference at the nominal input with the 16 fraction bits of the output history. The unit keeps
-the value ``Rc`` and the follow flag of the last committed sample. Each sample takes ``vref_i``
+the value ``Uc`` and the follow flag of the last committed sample. Each sample takes ``vref_i``
 and ``follow_i`` of clock c - 1, as the error does, and its step is::
 
-    F = R(vref) - Rc   if follow_i of this sample and of the last committed sample are both 1
-        0              otherwise
+    Dref = Uref(vref) - Uc   if follow_i of this sample and of the last committed sample are both 1
+           0                 otherwise
 
-At a commit under rule 3 every output history value is moved by ``F`` and clamped (see
+At a commit under rule 3 every output history value is moved by ``Dref`` and clamped (see
 Arithmetic), and ``H`` is recomputed from the moved history as usual, so the state stays exactly
-the one that the formulas give. At every commit, under any rule, ``Rc`` takes ``R(vref)`` and
+the one that the formulas give. At every commit, under any rule, ``Uc`` takes ``Uref(vref)`` and
 the flag takes ``follow_i`` of the sample. A step is therefore dropped by a preload, a swap or a
 frozen commit, which start the filter afresh or hold it, and the first sample after the flag
 rises only takes the reference. Reset clears the flag. Because the steps telescope, a series of
-moves from vref A to vref B adds ``R(B) - R(A)`` to u in total, unless a clamp cuts it.
+moves from vref A to vref B adds ``Uref(B) - Uref(A)`` to u in total, unless a clamp cuts it.
 
-With the integrator pole, a move of all three history values by ``F`` moves the next output by
-``F / 2^16`` at a constant error, and every output after it by the same amount. For example, a
-move from 768100 down to 768000 gives ``F = 1073760000 - 1073899812 = -139812``, -2.13 LSB. From
+With the integrator pole, a move of all three history values by ``Dref`` moves the next output by
+``Dref / 2^16`` at a constant error, and every output after it by the same amount. For example, a
+move from 768100 down to 768000 gives ``Dref = 1073760000 - 1073899812 = -139812``, -2.13 LSB. From
 a flat state at 20000 with the error in the dead band, the first sample at the new reference
 still gives 20000 and the next one 19998 (case ``follow`` of ``make run-comp_s1``). A sample
 whose error still changes adds the usual b products on top.
@@ -735,7 +735,7 @@ Reset
 -----
 
 Reset clears the histories, ``H``, ``bank``, the hold and ``P``, any pending preload, the sample
-spacing, the error window, and ``Rc`` with its follow flag. The first sample after reset is therefore accepted, fills the window, and gives
+spacing, the error window, and ``Uc`` with its follow flag. The first sample after reset is therefore accepted, fills the window, and gives
 ``sat_40(b0 * e)`` rounded and clamped, with ``W`` equal to 12 times its code. The reset of the
 feed-forward is given in Input feed-forward. K and G start at exactly 1, so until the first good
 Vin sample the duty word equals u.
@@ -779,7 +779,7 @@ sequencer, with a 19-bit adder on each side, as it is loaded for a run. ``V`` an
 clock a, long before the next sample can be accepted.
 
 The reference feed-forward (``qd_comp_follow``) multiplies the reference of each sample by the
-constant in its own two-stage ``qd_mul_2s`` and registers ``F`` in clock c + 4. The three moved
+constant in its own two-stage ``qd_mul_2s`` and registers ``Dref`` in clock c + 4. The three moved
 history values are added in every clock and registered, so at the commit in clock c + 7 they are
 only compared with the limits and selected, as the clamp alone was before. The values that they
 are formed from hold from clock c + 6 until the commit, because no run writes the histories

@@ -658,5 +658,7 @@ applied at the commit, so the path stays at 18 of 48 clocks).
        model written from the document can give the step the timing of the window term. R is
        likewise both the rounded rewrite sum and ``R(vref)``.
      - low
-     - None yet. Rename the reference step and the reference duty in the compensator document.
+     - The compensator document now calls the reference step ``Dref``, the reference duty
+       ``Uref(vref)`` and its committed value ``Uc``. Rows 43 to 46 keep the earlier names ``F``,
+       ``R(vref)`` and ``Rc``.
      - Not a test matter.

@@ -1472,17 +1472,22 @@ float_light_vin_high         60 V, 10 A: 720 latched duties within 0.170 LSB    
 The cases below were added to ``top_audit`` for the review of the reference feed-forward (see the
 design review document). They were run on seed 1 with ``make run-top_audit PLUSARGS=+CASE=...``.
 
-================================  ================================================================  ======
-Case                              Figure                                                            Result
-================================  ================================================================  ======
-review_stop_from_soft_start       enable cleared at vref 11.6 V in a cold start at 5 A, u 8,874     fail
-                                  against 15,548, Vout 11.39 V to 5.97 V within 40 us, up to
-                                  4.8 V below the reference, no fault
-review_stop_from_diode_emulation  enable cleared at 1.5 A in diode emulation, -79.9 A phase         fail
-                                  current, overcurrent hiccup of phase 0
-review_margin_in_diode_emulation  +30 code margin at 1.5 A in diode emulation, 12.071 V 200 us     fail
-                                  after the commit, no transient entry
-================================  ================================================================  ======
+================================  ======================================================================  =========
+Case                              Figure when the case was written                                        Result
+================================  ======================================================================  =========
+review_stop_from_soft_start       enable cleared at vref 11.6 V in a cold start at 5 A, u 8,874 against   fail, then
+                                  15,548, Vout 11.39 V to 5.97 V within 40 us, up to 4.8 V below the      pass
+                                  reference, no fault
+review_stop_from_diode_emulation  enable cleared at 1.5 A in diode emulation, -79.9 A phase current,      fail, then
+                                  overcurrent hiccup of phase 0                                           pass
+review_margin_in_diode_emulation  +30 code margin at 1.5 A in diode emulation, 12.071 V 200 us after      fail
+                                  the commit, no transient entry
+================================  ======================================================================  =========
+
+The first two cases pass since soft stop brings the continuous duty into u before diode emulation
+ends (rows 43 and 44 of the design review). The third still fails, with 12.071 V 200 us after the
+commit, because the output settles slowly on one phase in continuous conduction after the sag exit
+of diode emulation (row 45).
 
 ``phase_load_ramp``, which now calls the same ramp as ``audit_load_ramp_noise`` with no noise, was
 run again with ``make run-top_phase@1`` and passes with five changes each way, one reversal and the

@@ -22,7 +22,7 @@ module qd_comp_follow
   localparam int unsigned FedShift = 4;
   localparam logic signed [RecipW-1:0] NominalRecip = RecipW'(VinNominalRecip);
 
-  // R(vref) lies below 2^31, so it and the step fit in StepW bits
+  // Uref(vref) lies below 2^31, so it and the step fit in StepW bits
   typedef logic signed [StepW-1:0] fed_t;
 
   ref_t                       ref_q;
