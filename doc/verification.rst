@@ -422,6 +422,10 @@ one other simulation on the machine for part of the time, passed in 1,412 s: pac
 lint 8 s, elab 5 s, formal 72 s, ``make test`` 1,407 s from the start, the mutants 609 s from
 330 s (when the top level was linked) and coverage 5 s. Its test tally was 973 passed and
 0 failed, with the 11 cases then listed failing as listed.
+The run of the tree with the review cases and the stop preloads, with no other load, passed in
+1,336 s: package setup 10 s, lint 8 s, elab 4 s, formal 70 s, ``make test`` 1,331 s, the
+mutants 678 s from 260 s and coverage 5 s, with 975 passed, 0 failed and the 12 listed cases
+failing as listed.
 
 The testbench draws the plant seed of each case from the random sequence of the run, so a case that
 moved to the head of a shard with these counts meets another seed than before. Of those cases,

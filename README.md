@@ -92,10 +92,10 @@ the known-issues list below names them.
 `make test` runs the builds and the tests in one pool of job slots, so the unit benches run while
 the top level compiles. The mutants start once the top-level testbench is linked and run beside
 the tests, then `make coverage` follows, and the log ends with the start, run time and exit status
-of every check. A run on a clean clone with an empty home directory, on eight cores that one
-other simulation shared for part of the time, passed in 1,412 s: setup 12 s, lint 8 s, elab 5 s
-and formal 72 s beside `make test` 1,407 s, the mutants 609 s from 330 s, coverage 5 s, with
-973 cases passed, 0 failed and the 11 listed cases failing as listed. The run of the flow before
+of every check. The last run on a clean clone with an empty home directory, on eight cores with no other load,
+passed in 1,336 s: setup 10 s, lint 8 s, elab 4 s and formal 70 s beside `make test` 1,331 s,
+the mutants 678 s from 260 s, coverage 5 s, with 975 cases passed, 0 failed and the 12 listed
+cases failing as listed. The run of the flow before
 (separate build stage, mutant copies compiling cold) had taken 2,593 s in its last run without
 other load.
 Every mutant copy finds its unchanged objects in the compiler cache, except row 17, which changes
@@ -130,9 +130,9 @@ requirements.
 | Steady-state duty within 2 LSB of the floating-point model | with the input feed-forward, every duty word latched over 120 master periods within 0.568 LSB (48 V, 10 A), 0.559 LSB (48 V, 45 A), 0.551 LSB (36 V, 45 A), 0.739 LSB (60 V, 45 A), 0.454 LSB (36 V, 10 A) and 0.170 LSB (60 V, 10 A) of the floating-point compensator and feed-forward fed with the same samples, Vin samples and preloads, and within 0.360 LSB at 48 V and 60 A, which the case reaches by a load ramp from 45 A | `make test` (top_float_*) |
 | Balancing trims within 2 LSB of the floating-point matrix integration of the same rows | 0.85 LSB with 0.75 mOhm added to phase 2 and 1.5 mOhm to phase 5 at 45 A, the phases 0.006 A from their mean (2.062 A with balancing off, limit 0.125 A), and 0.62 LSB at 45 A with the plant as it is (0.013 A, 0.352 A off); the trims move by at most 3 LSB over the 400 us window. A forced trim moves its phase by 0.219 A per LSB after 3 ms (time constant 700 us) | `make run-top_balance` (balance_programmed, balance_natural, balance_trim_gain) |
 | 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 114.5 mV at 36 V, 116.1 mV at 60 V and 119.1 mV at 40 V with the slowest Vout conversion (after a source step from 48 V, with the extrapolating Vin filter), and 102.1 mV at 48 V from two active phases (`xient_two_phases`), Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 211.0 mV and 21.6 us at 36 V, 187.1 mV and 23.4 us at 60 V, 134.0 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 38.3 us at 60 V (`xient_vin_high`), the reasons being given in the transient document under Release recovery | `make test` (top_trn_step, top_xient) |
-| Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps. After a load step in soft start 84 fine steps from the pin and 92 from the faulting sample's valid, 88 from the pin in load steps 10 us apart | `make test` (top_fault, top_audit) |
+| Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps. After a load step in soft start 84 fine steps from the pin and 92 from the faulting sample's valid, 88 from the pin in load steps 10 us apart. The overcurrent kill with the low side on when it is due: 82 to 96 fine steps from the pin on every phase (`audit_resp_ocp_*`). Trips that the plant drives in closed loop: overcurrent 111 and fast overvoltage 85 fine steps from the pin, 149 with a 4-clock strobe blanking against 192 (`audit_plant_*`) | `make test` (top_fault, top_audit) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 2.676 A, 1.123 times the minimum (1.055 times with dither, met). Four phases at 40 V 1.056 times, 1.108 times with dither (missed), three phases 1.003 times. Five phases 1.179 times and 1.800 times with dither (missed). On the tree of the descent and DPWM changes alone the same cases gave 1.073, 1.055, 1.072, 1.087, 1.774 and 1.367 times | `make run-top_ripple` (last `.ci/run`) |
-| Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.0% (5,037 of 5,142), branches 97.2% (9,117 of 9,375), 34 of 34 cover points hit | `make coverage` after `make test` |
+| Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.0% (5,041 of 5,142), branches 97.2% (9,117 of 9,375), 34 of 34 cover points hit | `make coverage` after `make test` |
 | Every mutant row killed or proved equal, at most two waived | 31 killed, 3 proved equal by `make mutant-equiv`, 1 waived (row 32), 0 survived of 35 rows | `make mutants` (last `.ci/run`) |
 | 480 MHz at the slow ASAP7 corner | 230,777 cells with the units kept, 35,399.5 um2 with the three bank macros; setup slack +580.4 ps at the slow corner and +1,091.8 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -18.9 ps and -28.3 ps, not meaningful before the clock tree). The run includes the rounding stage of `qd_matrix` (478.8 ps before, 597.9 ps after) and the registered Vin gain of `qd_transient` (487.5 ps before, 734.0 ps after). Per-unit table and worst path per unit in `doc/synthesis.rst`. `qd_matrix` changed after this run and was synthesized alone (+496.9 ps register to register at the slow corner, same document) | `make synth` |
 | Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | Passes for three of the four units run and fails for `qd_fault`. `qd_phase`: 3,183 cells, 353.4 um2, 3,252 of 3,252 nets routed, 0 routing violations, setup +82.3 ps (slow) and +635.4 ps (fast), hold +40.4 ps and +16.2 ps. `qd_dpwm_timebase`: 1,630 cells, 177.0 um2, 1,503 of 1,503 nets routed, 0 routing violations, setup +874.7 ps and +1,165.9 ps, hold +31.2 ps and +14.3 ps. `qd_seq`: 8,084 cells, 968.3 um2, 8,227 of 8,227 nets routed, 0 routing violations, setup +328.9 ps and +910.7 ps, hold +39.3 ps and +14.4 ps. `qd_fault` (10,847 cells after synthesis) stops in clock tree synthesis, where hold repair reaches its buffer limit after 2,586 buffers with the worst hold slack at +15.3 ps against the 20 ps margin, so it is not routed. The layout of `qd_comp` was stopped during global routing and has no result. The other nine layout units were not laid out | `make pnr PNR_UNIT=phase`, `make pnr PNR_UNIT=dpwm_timebase`, `make pnr PNR_UNIT=seq`, `make pnr PNR_UNIT=fault` |
