@@ -1243,6 +1243,15 @@ task automatic diode_emulation_read(output bit on);
   on = data[22];
 endtask
 
+// Write the thresholds and diode-emulation settings of the light-load cases
+task automatic write_light_load_settings();
+  write_config(config_index("PH_ADD12"), pair_word(6.0, 14.0));
+  write_config(config_index("PH_ADD34"), pair_word(22.0, 30.0));
+  write_config(config_index("PH_ADD5"), pair_word(38.0, 3.0));
+  write_config(config_index("PH_DE"), pair_word(4.0, 1.0));
+  write_config(config_index("PH_CTRL"), 32'h0000_1003);
+endtask
+
 task automatic diode_emulation_light();
   real allowed;
   real lowest;
@@ -1251,11 +1260,7 @@ task automatic diode_emulation_light();
   case_begin("diode_emulation_light");
   coupled_start(LoadNominal);
   clocks(settle_us * ClocksPerUs);
-  write_config(config_index("PH_ADD12"), pair_word(6.0, 14.0));
-  write_config(config_index("PH_ADD34"), pair_word(22.0, 30.0));
-  write_config(config_index("PH_ADD5"), pair_word(38.0, 3.0));
-  write_config(config_index("PH_DE"), pair_word(4.0, 1.0));
-  write_config(config_index("PH_CTRL"), 32'h0000_1003);
+  write_light_load_settings();
   commit_and_wait("phase management and diode emulation on");
   fault_events.delete();
   de_trace_clock = 0;

@@ -117,11 +117,7 @@ task automatic review_stop_from_diode_emulation();
   clocks(settle_us * ClocksPerUs);
 
   // Enter diode emulation at 1.5 A with the settings of diode_emulation_light
-  write_config(config_index("PH_ADD12"), pair_word(6.0, 14.0));
-  write_config(config_index("PH_ADD34"), pair_word(22.0, 30.0));
-  write_config(config_index("PH_ADD5"), pair_word(38.0, 3.0));
-  write_config(config_index("PH_DE"), pair_word(4.0, 1.0));
-  write_config(config_index("PH_CTRL"), 32'h0000_1003);
+  write_light_load_settings();
   write_config(config_index("SEQ_RAMP"), 32'h0F00_03C0);
   commit_and_wait("phase management, diode emulation and stop step");
   fault_events.delete();
@@ -204,11 +200,7 @@ task automatic review_margin_in_diode_emulation();
   clocks(settle_us * ClocksPerUs);
 
   // Enter diode emulation at 1.5 A with the settings of diode_emulation_light
-  write_config(config_index("PH_ADD12"), pair_word(6.0, 14.0));
-  write_config(config_index("PH_ADD34"), pair_word(22.0, 30.0));
-  write_config(config_index("PH_ADD5"), pair_word(38.0, 3.0));
-  write_config(config_index("PH_DE"), pair_word(4.0, 1.0));
-  write_config(config_index("PH_CTRL"), 32'h0000_1003);
+  write_light_load_settings();
   commit_and_wait("phase management and diode emulation on");
   fault_events.delete();
   tb_plant_load(1.5, 0.05);
