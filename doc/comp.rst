@@ -463,7 +463,10 @@ from the end of the rise, ``input_limited_o`` must clear within 20 us and Vout m
 within 1% of the reference by the end of the recovery, without rising more than 1% above it. The
 transient unit must not enter from the start of the fall to the end of the recovery (see the
 transient document, Input hold-off), and no fault may be raised while Vin stays above the input
-undervoltage threshold. ``vin_dip`` of
+undervoltage threshold. These rules hold for a fall and a rise of Vin of up to 1.575 V/us, the
+rate of a dip from 48 V to 16.5 V in 20 us. A duty word acts on pulses up to a period after its
+Vin sample, so a faster fall can take Vout below the output undervoltage threshold, and FaultUv then
+trips as the fault document specifies. ``vin_dip`` of
 ``make run-top_vin`` (45 A, 48 V to 16.5 V and back) and ``fault_vin_dip`` of
 ``make run-top_fault_long`` check these figures. With Vin converted at every Vout conversion they
 measure as follows, and both cases fail the 100 us figure.

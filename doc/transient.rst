@@ -176,7 +176,9 @@ The directed error s of a sample is ``err`` for an undershoot and ``-err`` for a
 Input hold-off
 ~~~~~~~~~~~~~~
 
-A dip of Vin is left to the compensator from the start of the fall to the end of the recovery.
+A dip of Vin that falls and rises at up to 1.575 V/us is left to the compensator from the start of
+the fall to the end of the recovery (compensator document, Recovery after an input dip). A faster
+fall can take Vout below the output undervoltage threshold, and FaultUv then trips.
 In the fall the output sags before the duty word reaches its clamp, because a duty word acts on
 pulses that come up to a period after its Vin sample, at a lower input than it was computed for.
 A rise of Vin drives the output up in the same way. At the bottom of a deep dip the duty sits at

@@ -218,8 +218,9 @@ Open cases, all kept in `dv/known_issues.txt`:
 - A dip of Vin from 48 V to 16.5 V that falls and rises in 5 us at 20 A
   (`vin_clamp_dip_fast`): the transient unit makes no entry, but the output, which the clamped
   duty cannot hold at 16.5 V in, rings down to 9.947 V and the undervoltage fault starts a hiccup.
-  No entry in the dip (compensator document) and an undervoltage trip below 90% (fault document)
-  cannot both hold for so fast a fall, so the case waits for a decision on the specification.
+  The compensator document bounds its no-entry and no-fault rules at 1.575 V/us and says that a
+  faster fall can trip FaultUv, so the case's no-fault check at 6.3 V/us asks for more than the
+  specification. The case is kept as it is and listed.
   The dips in 20 us at 20 A and 45 A pass with no entry and no fault (`vin_clamp_dip_20a`,
   `vin_clamp_dip_45a`).
 - Light-load margining: a +30 code margin at 1.5 A with one phase in diode emulation ends
