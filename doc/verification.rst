@@ -1248,13 +1248,21 @@ diode_emulation_light    Diode emulation at 1.5 A: no phase current below       
                          zero by more than six clocks of its fall
 diode_emulation_hold\_   Six phases kept by the add and shed thresholds, load    Diode emulation        top-phase
 six                      from 10 A to 1.5 A at 0.5 A/us, PH_DE 200 and 32:
-                         diode emulation enters and holds for 400 us, entry
-                         preload and high-side pulses within 25% of the
-                         discontinuous duty of the plant's load (Entry duty of
-                         the phase document), Vout within 1%, no fault event
-                         or missed update
+                         diode emulation enters with the lowest phases of the
+                         reset shedding order and holds for 400 us, the entry
+                         preload equals the entry duty of the block mean (Entry
+                         duty of the phase document), entry preload and
+                         high-side pulses within two steps of a sixteenth of
+                         the discontinuous duty of the plant's load (0.886 to
+                         1.138 times), Vout within 1%, no fault event or missed
+                         update
 diode_emulation_hold\_   The same at 3 A on six phases (``_3a``), and at 1.5 A   Diode emulation        top-phase
 3a, _three, _one         on three phases and on phase 0 alone
+diode_emulation_hold\_   The same at 1.5 A on two, four and five phases. The     Diode emulation        top-phase
+two, _four, _five        thresholds of the case reach every count from one to
+                         six
+diode_emulation_hold\_   The same at 1 A on three phases, where the cluster      Diode emulation        top-phase
+1a_three                 total still reads above zero
 =======================  ======================================================  =====================  ==============
 
 The planned cases below are not written as cases of their own. ``xient_handback`` and the
@@ -1397,9 +1405,10 @@ Load ramp through every phase   ``phase_load_ramp``,             full     The no
 count, no chatter under ripple  ``audit_load_ramp_noise``                 conversions only
 and noise, banks of each set    (new)
 Diode emulation at light load   ``diode_emulation_light``,       full     ``diode_emulation_light`` passes.
-and the return to forced        ``diode_emulation_hold_six``,             The six-phase hold cases pass,
-conduction                      ``_3a``, ``_three``,                      ``_three`` and ``_one`` fail
-                                ``_one``
+and the return to forced        ``diode_emulation_hold_six``,             The hold cases at six, five, four
+conduction                      ``_3a``, ``_five``, ``_four``,            and two phases pass, ``_three``,
+                                ``_three``, ``_1a_three``,                ``_1a_three`` and ``_one`` fail
+                                ``_two``, ``_one``
 Faulted phase excluded from     ``phase_fault_excluded``,        full     Before the new case, the Vout ADC
 every later mask, its set's     ``audit_fault_excluded_reset``            fault was set to warn and its
 banks loaded                    (new)                                     warnings were not counted

@@ -1136,6 +1136,10 @@ task automatic test_phase();
   run_case("diode_emulation_hold_3a");
   run_case("diode_emulation_hold_three");
   run_case("diode_emulation_hold_one");
+  run_case("diode_emulation_hold_two");
+  run_case("diode_emulation_hold_four");
+  run_case("diode_emulation_hold_five");
+  run_case("diode_emulation_hold_1a_three");
 endtask
 
 `TB_CASE_PROCESS(phase_load_ramp)
@@ -1145,6 +1149,10 @@ endtask
 `TB_CASE_PROCESS(diode_emulation_hold_3a)
 `TB_CASE_PROCESS(diode_emulation_hold_three)
 `TB_CASE_PROCESS(diode_emulation_hold_one)
+`TB_CASE_PROCESS(diode_emulation_hold_two)
+`TB_CASE_PROCESS(diode_emulation_hold_four)
+`TB_CASE_PROCESS(diode_emulation_hold_five)
+`TB_CASE_PROCESS(diode_emulation_hold_1a_three)
 
 // Diode emulation at light load: no phase current below zero by more than the fall of the
 // current over the zero-cross path (synchronizer, gate registers and margin, 6 clocks)
@@ -1337,29 +1345,54 @@ localparam longint DeEntryLimitUs = 800;
 localparam int DeHoldAddHigh = 4000;
 localparam int DeHoldShedHyst = 1024;
 
-// The entry duty may lie a quarter off the discontinuous-conduction duty of the true load. The
-// phase document allows several percent for the sampling and up to 6% over the input range, and
-// the coupled windings and the losses of the plant move the duty the load needs further.
-localparam real DeEntryBand = 0.25;
+// At the nominal input the entry duty differs from the discontinuous duty of the true load only
+// by the rounding of h, the self inductances (1.96 to 2.05 uH) and the small error of the cluster
+// total, which the steps of a sixteenth remove. Steps come at least 768 values of u (160 us)
+// apart, so two fit in the hold window, and the band is two steps either way.
+localparam real DeEntryLow = 256.0 / 289.0;
+localparam real DeEntryHigh = 256.0 / 225.0;
 
 // Entry of diode emulation, its first preload and the clocks with it off while watched
 longint de_hold_entry_at = -1;
 longint de_hold_preload_at = -1;
 int     de_hold_preload_duty = -1;
+int     de_hold_preload_means     [3];
 longint de_hold_off_clocks = 0;
 bit     de_hold_watch = 1'b0;
 logic   de_hold_on_q = 1'b0;
 
+// Block mean of the cluster total over the last eight clocks, newest first
+int     de_hold_mean_history      [8];
+
 always @(posedge clk) begin
   if (de_hold_entry_at < 0 && u_dut.u_phase.ctrl_o.de_on === 1'b1 && de_hold_on_q !== 1'b1)
     de_hold_entry_at = cycle;
+
+  // Keep the block means of clocks v - 4 to v - 6 for a preload that carries the duty of clock v
   if (de_hold_entry_at >= 0 && de_hold_preload_at < 0 && u_dut.phase_preload.valid === 1'b1) begin
     de_hold_preload_at   = cycle;
     de_hold_preload_duty = int'(u_dut.phase_preload.duty);
+    foreach (de_hold_preload_means[i]) de_hold_preload_means[i] = de_hold_mean_history[4+i];
   end
   if (de_hold_watch && u_dut.u_phase.ctrl_o.de_on !== 1'b1) de_hold_off_clocks++;
   de_hold_on_q <= u_dut.u_phase.ctrl_o.de_on;
+
+  // Shift the block mean history
+  for (int i = 7; i > 0; i--) de_hold_mean_history[i] = de_hold_mean_history[i-1];
+  de_hold_mean_history[0] = int'($signed(u_dut.u_phase.mean_total_o));
 end
+
+// Entry duty from a block mean on a number of phases. The continuous duty that bounds it lies
+// near 16,400 at 12 V from 48 V, far above every light-load entry duty, so it is left out.
+function automatic int entry_duty(int mean, int count);
+  longint reciprocal;
+  longint half_codes;
+  reciprocal = (count > 0) ? (longint'(32768) + count / 2) / count : 0;
+  half_codes = (longint'(mean) * reciprocal + 16384) >>> 15;
+  if (half_codes < 0) half_codes = 0;
+  if (half_codes > 255) half_codes = 255;
+  return int'($sqrt(1491308.0 * real'(half_codes)));
+endfunction
 
 // Start at 10 A with a fixed phase count, ramp the load down, and follow diode emulation from its
 // entry on: it must hold, with an entry duty near the one the load needs
@@ -1374,7 +1407,10 @@ task automatic diode_emulation_hold(string name, int count, real load);
   real    expected_on;
   real    on_fine;
   int     active_at_entry;
+  int     mask_at_entry;
   int     mean_total;
+  int     formula_duty;
+  bit     formula_match;
   case_begin(name);
   coupled_start(DeHoldStartLoad);
 
@@ -1417,6 +1453,7 @@ task automatic diode_emulation_hold(string name, int count, real load);
   end
   iload = tb_plant_iload();
   active_at_entry = $countones(regs_active);
+  mask_at_entry = int'(regs_active);
   mean_total = int'($signed(u_dut.phase_mean_total));
   de_hold_watch = 1'b1;
   vout_window();
@@ -1446,22 +1483,48 @@ task automatic diode_emulation_hold(string name, int count, real load);
       "  %0d us after the entry: STATUS.DIODE_EMU %0b, %0d clocks out of diode emulation, Vout %.4f to %.4f V",
       DeHoldUs, de_on, de_hold_off_clocks, vout_min, vout_max);
   check_eq(active_at_entry, count, "active phases at the entry");
+
+  // The reset shedding order keeps phases 0 to count - 1
+  check_eq(mask_at_entry, (1 << count) - 1, "active mask at the entry");
   check(de_hold_preload_at >= 0, "no entry preload");
+
+  // Entry preload from the block mean by the formula, with one clock of slack for the mean
+  formula_match = 1'b0;
+  foreach (de_hold_preload_means[i])
+    if (de_hold_preload_duty == entry_duty(de_hold_preload_means[i], active_at_entry))
+      formula_match = 1'b1;
+  formula_duty = entry_duty(de_hold_preload_means[1], active_at_entry);
+  $display("  entry duty by the formula from the block mean %0d: u %0d (%.3f of the load's)",
+           de_hold_preload_means[1], formula_duty, real'(formula_duty) / expected_u);
+  check(formula_match, $sformatf(
+        "entry preload u %0d against u %0d from the block mean %0d on %0d phases",
+        de_hold_preload_duty,
+        formula_duty,
+        de_hold_preload_means[1],
+        active_at_entry
+        ));
+
+  // Entry preload and pulses against the load
   check(
-      de_hold_preload_duty >= int'((1.0 - DeEntryBand) * expected_u) &&
-    de_hold_preload_duty <= int'((1.0 + DeEntryBand) * expected_u),
+      de_hold_preload_duty >= DeEntryLow * expected_u &&
+    de_hold_preload_duty <= DeEntryHigh * expected_u,
       $sformatf(
-      "entry preload u %0d against %.0f for %.2f A on %0d phases",
+      "entry preload u %0d (%.3f) against %.0f for %.2f A on %0d phases",
       de_hold_preload_duty,
+      real'(de_hold_preload_duty) / expected_u,
       expected_u,
       iload,
       active_at_entry
       ));
   check(
-      u_gates.on_count > 0 && on_fine >= (1.0 - DeEntryBand) * expected_on &&
-    on_fine <= (1.0 + DeEntryBand) * expected_on,
+      u_gates.on_count > 0 && on_fine >= DeEntryLow * expected_on &&
+    on_fine <= DeEntryHigh * expected_on,
       $sformatf(
-      "high-side pulses %.1f fine steps after the entry against %.1f", on_fine, expected_on));
+      "high-side pulses %.1f fine steps (%.3f) after the entry against %.1f",
+      on_fine,
+      on_fine / expected_on,
+      expected_on
+      ));
   check_eq(de_hold_off_clocks, 0, "clocks out of diode emulation after the entry");
   check(de_on, "STATUS.DIODE_EMU clear at the end of the window");
   check(vout_min > VoutTarget * 0.99 && vout_max < VoutTarget * 1.01, $sformatf(
@@ -1494,4 +1557,22 @@ endtask
 
 task automatic diode_emulation_hold_one();
   diode_emulation_hold("diode_emulation_hold_one", 1, 1.5);
+endtask
+
+task automatic diode_emulation_hold_two();
+  diode_emulation_hold("diode_emulation_hold_two", 2, 1.5);
+endtask
+
+task automatic diode_emulation_hold_four();
+  diode_emulation_hold("diode_emulation_hold_four", 4, 1.5);
+endtask
+
+task automatic diode_emulation_hold_five();
+  diode_emulation_hold("diode_emulation_hold_five", 5, 1.5);
+endtask
+
+// A second light load on three phases. At 1 A the cluster total, which reads 0.44 to 0.47 A low
+// at three phases, still lies well above zero, so the entry condition holds.
+task automatic diode_emulation_hold_1a_three();
+  diode_emulation_hold("diode_emulation_hold_1a_three", 3, 1.0);
 endtask
