@@ -28,8 +28,6 @@ module qd_dpwm_timebase
   localparam int unsigned PeriodSumW = PeriodW + 2;
   localparam logic [CountW-1:0] PlanCount = CountW'(2);
   localparam period_t PeriodAfterReset = period_t'(PeriodNominal);
-  localparam period_t PeriodMin = period_t'(512);
-  localparam period_t PeriodMax = period_t'(2047);
 
   typedef logic signed [DitherW-1:0] dither_t;
   typedef logic signed [DitherSumW-1:0] dither_sum_t;
@@ -166,10 +164,10 @@ module qd_dpwm_timebase
   assign period_sum = period_sum_t'({1'b0, cfg_period_q}) + period_sum_t'(dither_q);
 
   always_comb begin
-    if (period_sum < period_sum_t'({1'b0, PeriodMin})) begin
-      period_planned = PeriodMin;
-    end else if (period_sum > period_sum_t'({1'b0, PeriodMax})) begin
-      period_planned = PeriodMax;
+    if (period_sum < period_sum_t'(PeriodMin)) begin
+      period_planned = period_t'(PeriodMin);
+    end else if (period_sum > period_sum_t'(PeriodMax)) begin
+      period_planned = period_t'(PeriodMax);
     end else begin
       period_planned = period_t'(period_sum);
     end
@@ -208,7 +206,7 @@ module qd_dpwm_timebase
   // Timebase checks
   `QD_ASSERT(TimebaseNowNext_A, now_next_q == now_q + qd_time_t'(1))
   `QD_ASSERT(TimebaseCountRange_A, count_q < period_q)
-  `QD_ASSERT(TimebasePeriodRange_A, period_next_q >= PeriodMin)
+  `QD_ASSERT(TimebasePeriodRange_A, period_next_q >= period_t'(PeriodMin))
   `QD_ASSERT(TimebaseDitherRange_A,
              (dither_q <= dither_t'(DitherMax)) && (dither_q >= -dither_t'(DitherMax)))
   `QD_ASSERT_NEXT(TimebaseMasterAbs_A, wrap, master_abs_q == now_q)

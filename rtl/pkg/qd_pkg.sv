@@ -12,6 +12,8 @@ package qd_pkg;
   localparam int unsigned FineSteps = 16;
   localparam int unsigned PeriodW = 11;
   localparam int unsigned PeriodNominal = 1200;
+  localparam int unsigned PeriodMin = 512;
+  localparam int unsigned PeriodMax = 2047;
   localparam int unsigned DitherMax = 48;
   localparam int unsigned TimeW = 16;
   localparam int unsigned FineTimeW = TimeW + FineW;

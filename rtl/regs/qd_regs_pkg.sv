@@ -16,8 +16,9 @@ package qd_regs_pkg;
   localparam int unsigned LogOverflowW = 8;
   localparam int unsigned LogTimeW = 32;
 
-  // Longest APB wait, one master period at the largest dithered period
-  localparam int unsigned ApbWaitMax = PeriodNominal + DitherMax;
+  // Longest APB wait, a shadow write held for one master period at the longest period
+  localparam int unsigned ApbHoldClocks = 2;
+  localparam int unsigned ApbWaitMax = PeriodMax + ApbHoldClocks;
 
   // Store sizes
   localparam int unsigned OffsetAddrW = 9;
