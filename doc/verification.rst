@@ -1089,6 +1089,12 @@ regs_strobes           PSTRB on every writable register and on store words     R
 regs_commit            Atomic commit, held shadow write ends two clocks        Registers              top-regs
                        after the copy and lands in the next set, repeated
                        COMMIT
+regs_commit_hold\_     COMMIT ending 1 to 30 clocks after a master start at    Registers              top-regs
+long_period            PWM_PERIOD 2,047 with and without dither, 1,600 with
+                       dither and 1,400: a shadow write at once after it
+                       waits until the copy and ends two clocks after it,
+                       lands in the next set, COMMIT_PENDING set through the
+                       copy clock, master periods as planned, no assertion
 regs_same_clock        COMMIT ending in a master start, W1C against            Registers, same-clock  top-regs
                        COMMIT_DONE, IRQ_ENABLE against the event                rules
 regs_crc               Back-to-back commits with checking on never mismatch,   Review 9               top-regs

@@ -126,6 +126,7 @@ task automatic test_regs();
   run_case("regs_access");
   run_case("regs_strobes");
   run_case("regs_commit");
+  run_case("regs_commit_hold_long_period");
   run_case("regs_same_clock");
   run_case("regs_crc");
   run_case("regs_minmax_read");
@@ -138,6 +139,7 @@ endtask
 `TB_CASE_PROCESS(regs_access)
 `TB_CASE_PROCESS(regs_strobes)
 `TB_CASE_PROCESS(regs_commit)
+`TB_CASE_PROCESS(regs_commit_hold_long_period)
 `TB_CASE_PROCESS(regs_same_clock)
 `TB_CASE_PROCESS(regs_crc)
 `TB_CASE_PROCESS(regs_minmax_read)
@@ -380,6 +382,250 @@ task automatic regs_commit();
   clocks(2600);
   check_eq(regs_commits - copies, 1, "copies for two COMMIT writes");
   check_shadows("after the commits");
+  case_end();
+endtask
+
+// Master period plan: PWM_PERIOD and PWM_DITHER as the timebase samples them
+typedef struct {
+  int period;
+  int amplitude;
+  int step;
+  bit dither;
+} period_plan_t;
+
+localparam period_plan_t PlanAfterReset = '{1200, 0, 0, 1'b0};
+
+// Master periods as the DPWM document plans them, checked at every observed master start
+period_plan_t plan_set;
+longint       plan_set_after;
+int           dither_offset;
+bit           dither_down;
+longint       master_last;
+longint       master_length;
+longint       master_planned;
+longint       master_seen;
+
+// Start the model from the timebase after reset
+function automatic void master_model_reset();
+  plan_set       = PlanAfterReset;
+  plan_set_after = -1;
+  dither_offset  = 0;
+  dither_down    = 1'b0;
+  master_last    = -1;
+  master_length  = 1200;
+  master_planned = 1200;
+  master_seen    = 0;
+endfunction
+
+// Take one master start and plan the period after the one it opens
+function automatic void master_model_start(longint at);
+  period_plan_t plan;
+  int           amplitude;
+  if (master_last >= 0)
+    check_eq(at - master_last, master_length, $sformatf(
+             "master period ending in the start of clock %0d", at));
+  master_last   = at;
+  master_length = master_planned;
+  master_seen++;
+
+  // A copy at this start is sampled by the plan of the same master period
+  plan = (plan_set_after >= 0 && at > plan_set_after) ? plan_set : PlanAfterReset;
+  amplitude = plan.dither ? ((plan.amplitude < 48) ? plan.amplitude : 48) : 0;
+
+  // Move the dither offset once
+  if (!plan.dither) begin
+    dither_offset = 0;
+    dither_down   = 1'b0;
+  end else if (!dither_down) begin
+    if (dither_offset + plan.step >= amplitude) begin
+      dither_offset = amplitude;
+      dither_down   = 1'b1;
+    end else begin
+      dither_offset += plan.step;
+    end
+  end else begin
+    if (dither_offset - plan.step <= -amplitude) begin
+      dither_offset = -amplitude;
+      dither_down   = 1'b0;
+    end else begin
+      dither_offset -= plan.step;
+    end
+  end
+  if (dither_offset > amplitude) dither_offset = amplitude;
+  if (dither_offset < -amplitude) dither_offset = -amplitude;
+
+  // Clamp the planned period to 512 to 2,047 clocks
+  master_planned = longint'(plan.period + dither_offset);
+  if (master_planned < 512) master_planned = 512;
+  if (master_planned > 2047) master_planned = 2047;
+endfunction
+
+// Follow the master starts that the register observer publishes
+task automatic master_model_track();
+  longint seen;
+  seen = regs_master_starts;
+  forever begin
+    @(negedge clk);
+    if (regs_master_starts != seen) begin
+      seen = regs_master_starts;
+      master_model_start(regs_master_start_at);
+    end
+  end
+endtask
+
+// Wait until the model has taken a new master start
+task automatic master_wait_start();
+  longint seen;
+  seen = master_seen;
+  while (master_seen == seen) @(negedge clk);
+endtask
+
+typedef enum int {
+  HoldWrite,
+  HoldProbePending,
+  HoldProbeCopy
+} hold_mode_e;
+
+// End a COMMIT write a number of clocks after the next master start, then either write
+// TRN_ENTER at once or read the commit state around the copy
+task automatic hold_step(longint offset, hold_mode_e mode, int bound);
+  logic        [31:0] words   [NumConfigWords];
+  logic        [31:0] data;
+  apb_result_t        commit;
+  apb_result_t        held;
+  longint             start;
+  longint             copy;
+  longint             ended;
+  longint             waits;
+  int                 enter;
+
+  // Predict the master start to align to and the copy after it
+  start = master_last + master_length;
+  if (cycle + 2 >= start + offset - 2) begin
+    master_wait_start();
+    start = master_last + master_length;
+  end
+  copy  = start + master_planned;
+  words = shadow_words;
+
+  // COMMIT ending offset clocks after the master start
+  apb.align_to(start + offset - 2);
+  apb.transfer(1'b1, AddrCtrl, CtrlCommit | ctrl_keep, 4'hF, commit);
+  ended = commit.ready_at;
+  check(commit.done && commit.slverr === 1'b0, "COMMIT write failed");
+  check_eq(ended, start + offset, "COMMIT write end");
+
+  case (mode)
+    HoldWrite: begin
+      // Write a new TRN_ENTER at once, held until two clocks after the copy
+      enter = config_index("TRN_ENTER");
+      do data = $urandom & config_words[enter].mask; while (data == shadow_words[enter]);
+      apb.transfer(1'b1, config_words[enter].addr, data, 4'hF, held);
+      check(held.done && held.slverr === 1'b0, $sformatf(
+            "held TRN_ENTER write not completed within %0d wait states", apb.wait_limit));
+      waits = longint'(held.waits);
+      check_eq(held.ready_at - waits - 1, ended + 1, "setup of the held write");
+      check_eq(held.ready_at, copy + 2, "held write end, copy clock + 2");
+      check_eq(waits, copy - ended, "held write wait states");
+      check(waits <= longint'(bound), $sformatf(
+            "held write waited %0d clocks, above one master period of %0d", waits, bound));
+      check_eq(master_last, copy, "first master start after the COMMIT write");
+      check_copy(ended, words, crc_expect_shadow, "commit before a held write");
+      check_eq(regs_commit_at, copy + 1, "cfg_commit_o after the copy");
+      $display("    offset %2d: COMMIT ended in clock %0d, copy in clock %0d, held write ended in clock %0d after %0d wait states",
+               offset, ended, copy, held.ready_at, held.waits);
+
+      // The held value is in the shadow and not in the set the copy loaded
+      shadow_words[enter] = data;
+      apb.read_check(config_words[enter].addr, data, 32'hFFFF_FFFF, "held TRN_ENTER in the shadow");
+      check(regs_cfg == words_to_cfg(words), "active set changed after the copy");
+      check(regs_cfg.transient.enter_thr != data[17:0], "held TRN_ENTER reached the active set");
+    end
+
+    HoldProbePending: begin
+      // The commit is pending right after the write and still in the copy clock
+      read_sampled_in(AddrStatus, ended + 2, data);
+      check(data[2] == 1'b1, "STATUS.COMMIT_PENDING clear two clocks after the COMMIT write");
+      read_sampled_in(AddrStatus, copy, data);
+      check(data[2] == 1'b1, "STATUS.COMMIT_PENDING clear in the copy clock");
+      check_eq(master_last, copy, "first master start after the COMMIT write");
+      check_copy(ended, words, crc_expect_shadow, "commit with STATUS reads");
+      $display("    offset %2d: COMMIT ended in clock %0d, copy in clock %0d, COMMIT_PENDING set in clocks %0d and %0d",
+               offset, ended, copy, ended + 2, copy);
+    end
+
+    default: begin
+      // CTRL.COMMIT reads 1 while pending and the pending flag clears after the copy clock
+      read_sampled_in(AddrCtrl, ended + 2, data);
+      check(data[1] == 1'b1, "CTRL.COMMIT clear two clocks after the COMMIT write");
+      read_sampled_in(AddrStatus, copy + 1, data);
+      check(data[2] == 1'b0, "STATUS.COMMIT_PENDING set in the clock after the copy");
+      check_eq(master_last, copy, "first master start after the COMMIT write");
+      check_copy(ended, words, crc_expect_shadow, "commit with CTRL reads");
+      $display("    offset %2d: COMMIT ended in clock %0d, copy in clock %0d, COMMIT_PENDING clear in clock %0d",
+               offset, ended, copy, copy + 1);
+    end
+  endcase
+
+  // The copy clears the request and sets COMMIT_DONE
+  apb.read_check(AddrCtrl, 32'h0, CtrlCommit, "CTRL.COMMIT after the copy");
+  apb.read_check(AddrStatus, 32'h0, 32'h4, "STATUS.COMMIT_PENDING after the copy");
+  apb.read_check(AddrIrqStatus, 32'h8, 32'h8, "IRQ_STATUS.COMMIT_DONE after the copy");
+  apb.write(AddrIrqStatus, 32'h8);
+endtask
+
+// Commit one period setting, wait three master periods and sweep the COMMIT offsets
+task automatic hold_period_sweep(int period, int amplitude, int step, bit dither, int offsets);
+  logic   [31:0] words[NumConfigWords];
+  longint        ended;
+  int            bound;
+  reset_dut();
+  regs_model_reset();
+  master_model_reset();
+  fork
+    master_model_track();
+  join_none
+  clocks(10);
+
+  // A master period lasts at most PERIOD + A clocks and never more than 2,047
+  bound = period + (dither ? ((amplitude < 48) ? amplitude : 48) : 0);
+  if (bound > 2047) bound = 2047;
+  apb.wait_limit = bound;
+  if (dither) $display("  PWM_PERIOD %0d, dither on (A %0d, S %0d)", period, amplitude, step);
+  else $display("  PWM_PERIOD %0d, dither off", period);
+
+  // Commit the period and its dither
+  write_config(config_index("PWM_PERIOD"), period);
+  write_config(config_index("PWM_DITHER"), {15'h0, dither, 2'h0, 6'(step), 2'h0, 6'(amplitude)});
+  words    = shadow_words;
+  plan_set = '{period, amplitude, step, dither};
+  request_commit(ended);
+  plan_set_after = ended;
+  wait_commit(ended, words, crc_expect_shadow, "period commit");
+  apb.write(AddrIrqStatus, 32'h8);
+  repeat (3) master_wait_start();
+
+  // Sweep the offsets from 1 to 30 clocks after a master start
+  for (int i = 0; i < offsets; i++) hold_step(1 + (29 * i) / (offsets - 1), HoldWrite, bound);
+  hold_step(1, HoldProbePending, bound);
+  hold_step(30, HoldProbeCopy, bound);
+
+  // The last held value goes out with the next commit
+  commit_and_wait("commit of the last held write");
+  check_shadows("after the sweep");
+  disable fork;
+endtask
+
+// Shadow writes held through a commit at master periods up to 2,047 clocks
+task automatic regs_commit_hold_long_period();
+  int unsigned limit;
+  case_begin("regs_commit_hold_long_period");
+  limit = apb.wait_limit;
+  hold_period_sweep(2047, 0, 0, 1'b0, 5);
+  hold_period_sweep(2047, 48, 16, 1'b1, 3);
+  hold_period_sweep(1600, 48, 12, 1'b1, 3);
+  hold_period_sweep(1400, 0, 0, 1'b0, 2);
+  apb.wait_limit = limit;
   case_end();
 endtask
 
