@@ -252,8 +252,6 @@ Not done:
 
 Weaknesses of passing cases, each with its reason in `dv/known_issues.txt`:
 
-- The APB wait assertion still bounds a transfer by 1,248 clocks, while a shadow write held by a
-  pending commit can wait one master period of up to 2,047 clocks.
 - Below PERIOD - A of 1,152 clocks the Vout grid position must be set below
   floor((PERIOD - A) / 12) (interface specification, Configuration registers), because an
   automatic grid position past the end of the shorter segments is never converted.
