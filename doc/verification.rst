@@ -154,11 +154,11 @@ place stay.
 ===  ===================================  ==================================  ===============
 Row  Why it left                          Line now                            Fault
 ===  ===================================  ==================================  ===============
-10   It did not build: on                 ``qd_pkg.sv`` 619, the bound of     ``(width - 1)``
+10   It did not build: on                 ``qd_pkg.sv`` 671, the bound of     ``(width - 1)``
      ``qd_comp_window.sv`` line 109 the   ``sat_signed``, which gives the     to
      widened constant raised Verilator's  negative saturation of the          ``(width + 1)``
      WIDTHTRUNC warning, which is fatal   compensator error
-11   Its line went when the rewrite fit   ``qd_comp_run.sv`` 286, the fit     ``==`` to
+11   Its line went when the rewrite fit   ``qd_comp_run.sv`` 300, the fit     ``==`` to
      check was rewritten                  check now                           ``!=``
 22   Its line (``after16_q``) went        ``qd_offset_check.sv`` 187,         ``+`` to ``-``
                                           ``low_rise_q``, ``own_after_i``
