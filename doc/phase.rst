@@ -120,49 +120,78 @@ in ``ctrl_o.active`` in clock c.
 Cluster total
 ~~~~~~~~~~~~~
 
-``A`` is the mean of the total current over the before-samples of one period, taken from the
-cluster sums of ``qd_sample``. A before-sample is a clock in which ``cluster_i.valid`` is 1 and
-``cluster_i.after_edge`` is 0. Its value is ``cluster_i.sum - 512 P`` in codes, with P the number
-of phases in ``cluster_i.mask``. It is clean when ``cluster_i.tainted`` is 0 and
+``A`` is the time mean of the total current over one period, formed from the cluster sums of
+``qd_sample``. Every cluster of edges is sampled before its first edge and, when the next cluster
+leaves room, after its last edge (see the sampling document, Clusters), and the unit takes both
+kinds of sample. A sample is a clock in which ``cluster_i.valid`` is 1. Its value is
+``cluster_i.sum - 512 P`` in codes, with P the number of phases in ``cluster_i.mask``, and its time
+is its request clock ``cluster_i.at[19:4]``. It is clean when ``cluster_i.tainted`` is 0 and
 ``cluster_i.mask`` equals ``ctrl_o.active`` of that clock.
 
-The closing phase is the lowest-numbered phase in ``ctrl_o.active``. A before-sample in whose
-clock ``current_i`` of the closing phase is valid closes a window, which holds every before-sample
-after the one that closed the window before and up to this one. The window therefore holds each
-edge cluster of one period once. A window is spoiled when it holds a sample that is not clean or
-more than 15 samples, or when ``ctrl_o.active`` differs from its value in the clock before in any
-clock from the clock after the previous closing sample to the clock after its own. The first
-window after reset is spoiled.
+The closing phase is the lowest-numbered phase in ``ctrl_o.active``. A before-sample
+(``cluster_i.after_edge`` 0) in whose clock ``current_i`` of the closing phase is valid closes a
+window. The window starts at the sample that closed the window before and holds every later
+sample up to this one, so it covers one period, and a closing sample ends one window and starts
+the next. The unit joins each sample of the window to the sample before it by a straight line.
+With ``v_i`` and ``t_i`` the value and time of sample i, and i - 1 the sample before it, the gap is
+``g_i = t_i - t_(i-1)`` modulo 2^16, and the window gives
 
-A clean window of c samples with values summing to S gives, in half codes,
+    S = sum over the window of (v_(i-1) + v_i) * g_i
+    s = sum over the window of g_i
 
-    A = floor((S * W_c + 2^14) / 2^15)
+S is twice the area under the lines in code clocks, so S / s is the time mean in half codes, and s
+is the span of the window in clocks. A window is spoiled when:
 
-where ``W_c = round(2^16 / c)``, the table of the window means of the balancing matrix document.
-A closing sample seen in clock t gives ``A`` from clock t + 6. A spoiled window leaves ``A``
-unchanged, and ``A`` is 0 after reset.
+* it holds a sample that is not clean, or its starting sample is not clean,
+* a gap is above 4095 clocks, or a sample arrives after 4095 clocks without a valid
+  ``cluster_i``,
+* s lies outside 16 to 4095,
+* ``ctrl_o.active`` differs from its value in the clock before in any clock from the clock after
+  the previous closing sample to the clock after its own.
 
-``A`` is the mean of the total at the edges of the period, so on a total that runs straight
-between edges it differs from the true mean only by the unequal lengths of the runs and by the
-sample lead, as every sample is taken ``iph_lead`` clocks ahead of its edge. On the plant both
-estimates read below the load. The table gives the error against the mean of the active phase currents of the plant in
-continuous conduction, from 1 A to 8 A (0.5 A to 8 A at one, four and six phases) with
-``SMP_LEAD`` at 12. The error does not depend on the load at any count.
+The first window after reset is spoiled. A clean window gives, in half codes,
+
+    n = index of the highest set bit of s (4 to 11)
+    m = floor((s * 2^(11 - n) + 4) / 8), so 256 <= m <= 512
+    A = floor((floor(S * R(m) / 2^(n - 4)) + 2^18) / 2^19)
+
+where ``R(m) = round(2^23 / m)`` is a constant table of 257 entries, and ``A`` saturates at the
+limits of ``phase_total_t``. This is S / s within 0.2%, rounded to half codes. A closing sample
+seen in clock t gives ``A`` from clock t + 11. A spoiled window leaves ``A`` unchanged, and ``A``
+is 0 after reset.
+
+Between the after-sample of one cluster and the before-sample of the next, the total current runs
+straight, so the lines follow it exactly there. Across a cluster the line from its before-sample to
+its after-sample cuts the corner at each edge, and when the next cluster follows too closely the
+after-sample is dropped and the line spans the edges and the run after them. What is left is the
+area of these corners, which grows with the slope change of the total at an edge and so with the
+number of coupled phases. Each before-sample is taken ``iph_lead`` clocks ahead of its edge, and
+the lines carry that lead in time, so it adds no error of its own.
+
+The table gives the error against the mean of the active phase currents of the plant over the
+same time, in continuous conduction from 0.5 A to 10 A (0.5 A to 8 A at one phase) with
+``SMP_LEAD`` at 12. It was measured in closed loop at 48 V with the settings of the
+diode-emulation hold cases of the phase test and diode emulation off: start at 10 A (4 A for one
+phase), the count held by the add thresholds, each load held for 250 us and then averaged over
+200 master periods. ``T`` reads well below the load at every count, while ``A`` lies within
+0.06 A of it. Neither error depends much on the load.
 
 ===============  =====================  =====================
 Active phases    ``A`` minus the load   ``T`` minus the load
 ===============  =====================  =====================
-1 (phase 0)      -0.15 to -0.18 A       -0.15 to -0.18 A
-2 (0, 1)         -0.28 to -0.29 A       -0.38 to -0.41 A
-3 (0 to 2)       -0.44 to -0.47 A       -0.62 to -0.68 A
-4 (0 to 3)       -0.24 to -0.28 A       -0.78 to -0.86 A
-5 (0 to 4)       -0.22 to -0.25 A       -0.97 to -1.04 A
-6                -0.16 to -0.20 A       -1.15 to -1.23 A
+1 (phase 0)      -0.003 to +0.006 A     -0.14 to -0.19 A
+2 (0, 1)         -0.001 to -0.006 A     -0.38 to -0.40 A
+3 (0 to 2)       -0.011 to -0.028 A     -0.61 to -0.68 A
+4 (0 to 3)       -0.020 to -0.027 A     -0.80 to -0.83 A
+5 (0 to 4)       -0.032 to -0.043 A     -0.98 to -1.11 A
+6                -0.035 to -0.054 A     -1.13 to -1.22 A
 ===============  =====================  =====================
 
-An estimate that reads low sheds a phase early and gives a low entry duty. At six phases and
-1.5 A the block mean of ``A`` gives ``h = 7`` against the 8 half codes per phase of the load, so
-the entry duty is about 6.5% low, which the steps in diode emulation remove.
+An estimate that reads low sheds a phase early and gives a low entry duty. At the entry of
+``diode_emulation_hold_three`` (1.5 A on three phases) the block mean of ``A`` is 44 half codes
+against the 48 of the load. Most of the difference is real, because the loop has not quite
+settled after the ramp. The phase currents of the plant average 1.41 A over that block, and the
+output capacitor supplies the rest. ``h`` is then 15 against 16, and the entry duty is 3% low.
 
 ``A`` is formed in its own module, ``qd_phase_load``, which ``qd_phase`` instantiates as
 ``u_load``. Its output is the register that holds ``A``.
@@ -178,8 +207,8 @@ Port                   Dir  Type or width      Description
 ``total_o``            out  ``phase_total_t``  Cluster total ``A``
 =====================  ===  =================  ================================================
 
-The module asserts that a closed clean window has between 1 and 15 samples and that ``A`` changes
-only four clocks after such a window is closed.
+The module asserts that a closed clean window spans 16 to 4095 clocks, that its mantissa m lies in
+256 to 512, and that ``A`` changes only six clocks after a clean window is closed.
 
 Block mean
 ~~~~~~~~~~

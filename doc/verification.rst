@@ -675,6 +675,12 @@ Proof             Unit    Engine     Kind        Result   Property
                                                           0 two clocks before, at least ``PhaseDeRetry`` boundaries
                                                           after it was last on and at least ``PhaseDeSteady - 1``
                                                           boundaries after the active mask last changed
+``phase:mask``    phase   abc pdr    unbounded   PASS     The unit's diode-emulation retry count equals the
+                                                          wrapper's count of boundaries since it was last on, its
+                                                          steady count is at most the wrapper's count since the
+                                                          mask changed, both counts stopped at the property's
+                                                          bounds, and its sign of ``A`` is the wrapper's (the
+                                                          lemma that makes the entry property inductive)
 ``phase:dwell``   phase   abc pdr    unbounded   PASS     A count change is decided only after at least
                                                           ``dwell_periods`` boundaries without a change or a
                                                           transient add

@@ -119,28 +119,30 @@ module qd_phase_formal
     end
   end
 
-  // Cluster total two clocks back and boundaries since diode emulation was last on
-  phase_total_t              cluster_1_q;
-  phase_total_t              cluster_2_q;
-  logic                      past_de_on_q;
-  logic         [DwellW-1:0] since_de_q;
-  logic         [DwellW-1:0] past_since_de_q;
+  // Sign of the cluster total two clocks back and boundaries since diode emulation was last on.
+  // Both counts stop at the bound that the entry property compares with, where they equal or
+  // bound the unit's own counts.
+  logic              positive_1_q;
+  logic              positive_2_q;
+  logic              past_de_on_q;
+  logic [DwellW-1:0] since_de_q;
+  logic [DwellW-1:0] past_since_de_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cluster_1_q     <= '0;
-      cluster_2_q     <= '0;
+      positive_1_q    <= 1'b0;
+      positive_2_q    <= 1'b0;
       past_de_on_q    <= 1'b0;
-      since_de_q      <= '1;
-      past_since_de_q <= '1;
+      since_de_q      <= DwellW'(PhaseDeRetry);
+      past_since_de_q <= DwellW'(PhaseDeRetry);
     end else begin
-      cluster_1_q     <= u_phase.cluster_total;
-      cluster_2_q     <= cluster_1_q;
+      positive_1_q    <= u_phase.cluster_total > 0;
+      positive_2_q    <= positive_1_q;
       past_de_on_q    <= ctrl.de_on;
       past_since_de_q <= since_de_q;
       if (ctrl.de_on) begin
         since_de_q <= '0;
-      end else if (boundary && since_de_q != '1) begin
+      end else if (boundary && since_de_q != DwellW'(PhaseDeRetry)) begin
         since_de_q <= since_de_q + 1'b1;
       end
     end
@@ -158,7 +160,7 @@ module qd_phase_formal
       past_since_active_q <= since_active_q;
       if (ctrl.active != past_active_q) begin
         since_active_q <= '0;
-      end else if (boundary && since_active_q != '1) begin
+      end else if (boundary && since_active_q != DwellW'(PhaseDeSteady - 1)) begin
         since_active_q <= since_active_q + 1'b1;
       end
     end
@@ -170,8 +172,15 @@ module qd_phase_formal
   logic de_entry_kept;
 
   assign de_entry_kept = !(ctrl.de_on && !past_de_on_q) ||
-      (past_valid_q && cluster_2_q > 0 && past_since_de_q >= DwellW'(PhaseDeRetry) &&
+      (past_valid_q && positive_2_q && past_since_de_q >= DwellW'(PhaseDeRetry) &&
        past_since_active_q >= DwellW'(PhaseDeSteady - 1));
+
+  // Lemmas that carry the entry property through the counts and the sign of the unit
+  logic de_tracked;
+
+  assign de_tracked = since_de_q <= DwellW'(PhaseDeRetry) &&
+      since_active_q <= DwellW'(PhaseDeSteady - 1) && DwellW'(u_phase.retry_q) == since_de_q &&
+      DwellW'(u_phase.steady_q) <= since_active_q && u_phase.positive_q == positive_1_q;
 
   logic active_allowed;
   logic mask_at_boundary;
@@ -211,6 +220,7 @@ module qd_phase_formal
       phase_mask_at_boundary : assert (mask_at_boundary);
       phase_add_loaded : assert (add_loaded);
       phase_de_entry_kept : assert (de_entry_kept);
+      phase_de_tracked : assert (de_tracked);
 `endif
     end
   end
@@ -220,6 +230,7 @@ module qd_phase_formal
   `QD_ASSERT(PhaseFormalAddLoaded_A, add_loaded)
   `QD_ASSERT(PhaseFormalDwellKept_A, dwell_kept)
   `QD_ASSERT(PhaseFormalDeEntryKept_A, de_entry_kept)
+  `QD_ASSERT(PhaseFormalDeTracked_A, de_tracked)
 `endif
 
 endmodule

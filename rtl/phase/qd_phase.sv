@@ -96,7 +96,7 @@ module qd_phase
 
   // Cluster total of the active phases over one period, closed by each peak of the lowest active
   // phase. The midpoints of the coupled windings read far below their mean currents when the
-  // ripple is large against the load, while the mean of the totals at every edge cluster does not.
+  // ripple is large against the load, while the time mean of the cluster samples does not.
   phase_mask_t  current_valid;
   phase_total_t cluster_total;
 
