@@ -1416,10 +1416,10 @@ of the floating-point matrix    ``balance_trim_gain`` (new)               array 
 Load ramp through every phase   ``phase_load_ramp``,             full     The noise is on the current
 count, no chatter under ripple  ``audit_load_ramp_noise``                 conversions only
 and noise, banks of each set    (new)
-Diode emulation at light load   ``diode_emulation_light``,       full     ``diode_emulation_light`` passes.
-and the return to forced        ``diode_emulation_hold_six``,             The hold cases at six, five, four
-conduction                      ``_3a``, ``_five``, ``_four``,            and two phases pass, ``_three``,
-                                ``_three``, ``_1a_three``,                ``_1a_three`` and ``_one`` fail
+Diode emulation at light load   ``diode_emulation_light``,       full
+and the return to forced        ``diode_emulation_hold_six``,
+conduction                      ``_3a``, ``_five``, ``_four``,
+                                ``_three``, ``_1a_three``,
                                 ``_two``, ``_one``
 Faulted phase excluded from     ``phase_fault_excluded``,        full     Before the new case, the Vout ADC
 every later mask, its set's     ``audit_fault_excluded_reset``            fault was set to warn and its

@@ -208,15 +208,6 @@ Open cases, all kept in `dv/known_issues.txt`:
 - Protection: in `fault_vin_dip` the duty word reaches its clamp 18.7 us into the fall to
   16.5 V and Vout falls only to 11.150 V, and the return of Vin passes with no fault event, but
   Vout is back within 1% only 266.8 us after it, for the reason given for `vin_dip`.
-- Diode emulation at light load: the entry duty comes from the mean of the total current over
-  the before-samples of the edge clusters, which holds at six phases (`diode_emulation_hold_six`
-  at 1.5 A and `diode_emulation_hold_3a` at 3 A pass) and at five, four and two phases at 1.5 A,
-  but that mean reads 0.15 to 0.47 A below the load, depending on the active phase count. At
-  three phases and 1.5 A the entry duty lies 21% low and the sag exit ends diode emulation
-  (`diode_emulation_hold_three`), and with one phase at 1.5 A the entry duty lies 13% low and
-  diode emulation ends the same way (`diode_emulation_hold_one`). At three phases and 1 A
-  diode emulation holds, but the entry duty lies 13% low, more than the two steps of a
-  sixteenth that the 400 us window allows (`diode_emulation_hold_1a_three`).
 - A dip of Vin from 48 V to 16.5 V that falls and rises in 5 us at 20 A
   (`vin_clamp_dip_fast`): the transient unit makes no entry, but the output, which the clamped
   duty cannot hold at 16.5 V in, rings down to 9.947 V and the undervoltage fault starts a hiccup.
