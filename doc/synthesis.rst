@@ -114,19 +114,19 @@ not meaningful until the clock tree is built.
 =================  =======  ======  =========  =========  ==============
 Unit               Cells    Flops   Area um2   Flop um2   Worst setup ps
 =================  =======  ======  =========  =========  ==============
-``qd_sample``       26,482   4,481    3,916.0    1,698.7           788.8
-``qd_comp``         21,087   1,775    2,750.8      672.5           542.4
-``qd_dpwm``         52,935   7,113    7,424.4    2,696.4           712.8
-``qd_regs``         21,819   3,583    2,978.0    1,348.4           729.8
+``qd_sample``       26,482   4,481    3,916.0    1,698.7           794.5
+``qd_comp``         21,001   1,775    2,744.4      672.5           576.4
+``qd_dpwm``         52,357   7,113    7,375.9    2,696.4           636.8
+``qd_regs``         21,636   3,583    2,982.7    1,348.4           760.7
 ``qd_telem``        14,541   1,125    1,803.4      426.5           808.9
 ``qd_fault``        11,242   1,090    1,474.0      413.2           752.5
-``qd_seq``           5,118     684      733.2      259.3           791.6
-``qd_transient``    20,560   1,688    2,682.3      639.9           635.5
-``qd_phase``         5,303     450      690.4      170.6           629.5
+``qd_seq``           5,118     684      733.2      259.3           819.3
+``qd_transient``    20,253   1,688    2,649.8      639.9           592.5
+``qd_phase``         9,589     805    1,234.4      305.2           596.2
 ``qd_matrix``       41,560   3,431    5,277.5    1,300.6           475.7
-``qd_offset``       24,035   3,292    3,354.6    1,247.9           658.8
-``qd_top`` glue      7,591     683      993.1      258.9           631.3
-Total              252,273  29,395   34,077.7   11,132.9
+``qd_offset``       24,165   3,292    3,366.2    1,247.9           642.0
+``qd_top`` glue      7,755     683    1,009.4      258.9           619.7
+Total              255,699  29,750   34,566.9   11,267.5
 =================  =======  ======  =========  =========  ==============
 
 The table counts standard cells only. The worst setup path of a unit is the worst path that
@@ -145,13 +145,13 @@ Macro                  Count  Unit         Area um2
 ``fakeram7_256x32``    2      ``qd_regs``     688.0
 =====================  =====  ===========  ========
 
-With the macros, the design has 252,276 cells and 38,119.5 um2.
+With the macros, the design has 255,702 cells and 38,608.7 um2.
 
 ======  ===============  ==============  ========  ===============
 Corner  Worst setup ps   Setup TNS ps    Failing   Worst hold ps
 ======  ===============  ==============  ========  ===============
 SS      475.7            0.0             0         -18.9
-FF      1,091.8          0.0             0         -30.6
+FF      1,107.9          0.0             0         -30.7
 ======  ===============  ==============  ========  ===============
 
 No endpoint has less than 10% of the period (208.3 ps) of setup slack, so no path is named for
@@ -165,19 +165,20 @@ Worst path per unit
 Unit               Slack ps  Start                                   End
 =================  ========  ======================================  ======================================
 ``qd_matrix``      475.7     row ``halved_q``                        row ``step_sat_q``
-``qd_comp``        542.4     ``qd_transient`` ``state_q``            first stage of the duty word
+``qd_comp``        576.4     ``qd_transient`` ``state_q``            first stage of the duty word
                                                                      multiplier (``u_scale``)
-``qd_phase``       629.5     ``qd_regs`` active configuration        ``total_o``
-``qd_top`` glue    631.3     ``qd_seq`` ramp ``vref_o``              reference multiplier of
+``qd_transient``   592.5     ``duty_ref_q``                          first stage of the balance
+                                                                     multiplier (``u_balance``)
+``qd_phase``       596.2     ``qd_regs`` active configuration        ``total_o``
+``qd_top`` glue    619.7     ``qd_seq`` ramp ``vref_o``              reference multiplier of
                                                                      ``qd_phase_duty``
-``qd_transient``   635.5     load ``phase_recip_q``                  load ``mean_q``
-``qd_offset``      658.8     ``qd_regs`` active configuration        ``delta_q``
-``qd_dpwm``        712.8     gate ``hs_fine_o``                      gate ``hs_fine_o``
-``qd_regs``        729.8     ``psel_i``                              fault log ``entry_q``
+``qd_dpwm``        636.8     channel ``s1_length_q``                 channel ``s2_product_q``
+``qd_offset``      642.0     check ``place_phase_q``                 check ``start_1q``
 ``qd_fault``       752.5     ``qd_regs`` active configuration        saturation ``limit_q``
-``qd_sample``      788.8     ``qd_regs`` active configuration        ``u_sched.extra_q``
-``qd_seq``         791.6     ``qd_sample`` Vout filter               window ``sum12_o``
+``qd_regs``        760.7     ``penable_i``                           fault log ``entry_q``
+``qd_sample``      794.5     ``qd_dpwm`` timebase ``now_q``          ``u_sched.extra_q``
 ``qd_telem``       808.9     ``low_part_q``                          ``lower_q``
+``qd_seq``         819.3     ``qd_sample`` Vout filter               window ``sum12_o``
 =================  ========  ======================================  ======================================
 
 The worst path of ``qd_comp`` starts at the state register of ``qd_transient``, which drives
@@ -267,13 +268,13 @@ Layout
 ------
 
 The requirements allow a layout of the whole block only up to 40,000 cells. Past that, the
-block is taken at reduced sizes or unit by unit, from one configuration and one SDC. At 252,276
+block is taken at reduced sizes or unit by unit, from one configuration and one SDC. At 255,702
 cells ``qd_top`` is more than five times the limit, and a reduced size would change the phase
 count that every unit is built around, so the layout is run unit by unit. ``make pnr`` runs the stock flow
 on each layout unit in turn with ``syn/config.mk`` and ``syn/constraint.sdc``, setting only
 ``DESIGN_NAME``.
 
-``qd_dpwm`` (52,935 cells) is above the limit and is laid out by its submodules. ``qd_offset``
+``qd_dpwm`` (52,357 cells) is above the limit and is laid out by its submodules. ``qd_offset``
 fell from 41,094 to 24,035 cells when its candidate check moved to shared subtractors, so it is
 laid out whole. ``qd_matrix`` grew past the limit (41,560 cells) with its proportional-integral
 trims, so ``make pnr`` stops at its cell count until it is split into layout units.
@@ -283,14 +284,14 @@ Layout unit             Covers                                  Cells     Synthe
 ======================  ======================================  ========  ================
 ``qd_sample``           The whole unit                          26,482    in ``qd_top``
 ``qd_matrix``           The whole unit                          41,560    in ``qd_top``
-``qd_offset``           The whole unit                          24,035    in ``qd_top``
-``qd_regs``             The whole unit with its three macros    21,819    in ``qd_top``
-``qd_transient``        The whole unit                          20,560    in ``qd_top``
-``qd_comp``             The whole unit                          21,087    in ``qd_top``
+``qd_offset``           The whole unit                          24,165    in ``qd_top``
+``qd_regs``             The whole unit with its three macros    21,636    in ``qd_top``
+``qd_transient``        The whole unit                          20,253    in ``qd_top``
+``qd_comp``             The whole unit                          21,001    in ``qd_top``
 ``qd_telem``            The whole unit                          14,541    in ``qd_top``
 ``qd_fault``            The whole unit                          10,752    alone
 ``qd_seq``              The whole unit                          5,351     alone
-``qd_phase``            The whole unit                          5,325     alone
+``qd_phase``            The whole unit                          9,640     alone
 ``qd_dpwm_channel``     One of the six identical channels       6,904     alone
 ``qd_dpwm_planner``     Edge planner of ``qd_dpwm``             5,881     alone
 ``qd_dpwm_duty``        Duty path of ``qd_dpwm``                3,771     alone
@@ -298,10 +299,10 @@ Layout unit             Covers                                  Cells     Synthe
 ======================  ======================================  ========  ================
 
 A unit synthesized alone was counted by the flow's synthesis of that unit, the first step of
-``make pnr``. For ``qd_phase``, ``qd_seq``, ``qd_fault``, ``qd_comp`` and ``qd_dpwm_timebase``
-that is the layout run below. Alone, ``qd_seq`` has 234 cells more than inside ``qd_top``
-(5,608), ``qd_fault`` 77 more (10,770) and ``qd_comp`` 300 more (18,041), because inside
-``qd_top`` constants and unused ports cross the kept boundaries. For the other ``qd_dpwm`` submodules the run was
+``make pnr``. For ``qd_phase``, ``qd_seq``, ``qd_fault`` and ``qd_dpwm_timebase`` that is the
+layout run below. A unit can count more cells alone than inside ``qd_top``
+(``qd_seq`` 5,351 against 5,118), because inside ``qd_top`` constants and unused ports cross the
+kept boundaries. For the other ``qd_dpwm`` submodules the run was
 made before the volt-second neutral change of ``qd_dpwm``. The others are counted inside ``qd_top`` by the last ``make synth``.
 
 ``qd_dpwm`` holds no logic of its own, so its submodules cover all of it.
@@ -320,22 +321,20 @@ Layout results
 
 Every figure in this table was measured by ``make pnr PNR_UNIT=<unit>`` with the unit named in
 its column. The setup and hold slack come from the timing of the routed netlist with its
-extracted parasitics in ``syn/sta.tcl``. The runs of ``qd_phase`` and of ``make synth`` were made
-before the window reciprocal table of ``qd_phase_load`` and ``qd_matrix`` moved into ``qd_pkg``,
-which holds the same constants, and the runs of ``qd_seq`` and ``qd_dpwm_timebase`` on the RTL
-of these two units as it is now.
+extracted parasitics in ``syn/sta.tcl``. Every run was made on the RTL of its unit as it is
+now.
 
 =================================  ===================  =======================  ===================  ===================
 Figure                             ``qd_phase``         ``qd_dpwm_timebase``     ``qd_seq``           ``qd_fault``
 =================================  ===================  =======================  ===================  ===================
-Cells after synthesis              5,325                1,015                    5,351                10,752
-Standard cells after layout        6,695                1,507                    7,189                14,373
-Standard cell area                 775.3 um2            168.0 um2                873.5 um2            1,661.1 um2
-Nets routed (detailed, global)     6,696, 6,695         1,380, 1,379             7,350, 7,349         14,586, 14,545
+Cells after synthesis              9,640                1,015                    5,351                10,752
+Standard cells after layout        11,961               1,507                    7,189                14,373
+Standard cell area                 1,379.3 um2          168.0 um2                873.5 um2            1,661.1 um2
+Nets routed (detailed, global)     11,710, 11,697       1,380, 1,379             7,350, 7,349         14,586, 14,545
 Loaded nets without parasitics     0                    0                        0                    0
 Detailed route violations          0                    0                        0                    0
-Setup slack SS, FF                 66.8 ps, 627.4 ps    875.2 ps, 1,166.9 ps     407.3 ps, 933.8 ps   125.4 ps, 798.5 ps
-Hold slack SS, FF                  22.0 ps, 7.5 ps      25.2 ps, 7.1 ps          35.1 ps, 7.0 ps      19.8 ps, 6.2 ps
+Setup slack SS, FF                 61.5 ps, 646.0 ps    875.2 ps, 1,166.9 ps     407.3 ps, 933.8 ps   125.4 ps, 798.5 ps
+Hold slack SS, FF                  16.9 ps, 7.5 ps      25.2 ps, 7.1 ps          35.1 ps, 7.0 ps      19.8 ps, 6.2 ps
 Result                             Pass                 Pass                     Pass                 Pass
 =================================  ===================  =======================  ===================  ===================
 
@@ -349,8 +348,10 @@ The setup slack of ``qd_phase`` at SS is below 10% of the period. The worst path
 ``cfg_i`` to ``total_o`` of the diode-emulation duty unit through the sum of the active phase
 currents. In the unit layout it starts at the 600 ps input delay plus the clock latency of the
 reference register, while in ``make synth`` the same path starts at a register of ``qd_regs`` and
-has 629.5 ps of slack. After the clock tree, hold repair found 286 endpoints below the 10 ps margin
-and inserted 315 buffers. In ``qd_dpwm_timebase`` the worst setup path ends at ``wrap_o``.
+has 596.2 ps of slack. After the clock tree, hold repair found 547 endpoints below the 10 ps margin
+and inserted 793 buffers, and the repair after global routing inserted 13 more. The worst hold
+path at FF runs between two stage registers of the cluster total (``u_load.segment_span_q`` to
+``u_load.weighted_span_q``). In ``qd_dpwm_timebase`` the worst setup path ends at ``wrap_o``.
 
 In ``qd_seq`` the worst setup path at SS runs from ``duty_i`` into the ramp register
 ``vref_moved_q``. The worst hold path at FF runs between two bits of ``fill_q`` in the Vout

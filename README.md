@@ -132,8 +132,8 @@ requirements.
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 2.676 A, 1.123 times the minimum (1.055 times with dither, met). Four phases at 40 V 1.056 times, 1.108 times with dither (missed), three phases 1.003 times. Five phases 1.179 times and 1.800 times with dither (missed). On the tree of the descent and DPWM changes alone the same cases gave 1.073, 1.055, 1.072, 1.087, 1.774 and 1.367 times | `make run-top_ripple` (last `.ci/run`) |
 | Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.2% (5,156 of 5,252), branches 97.4% (9,233 of 9,479), 35 of 35 cover points hit | `make coverage` after `make test` |
 | Every mutant row killed or proved equal, at most two waived | 31 killed, 3 proved equal by `make mutant-equiv`, 1 waived (row 32), 0 survived of 35 rows | `make mutants` (last `.ci/run`) |
-| 480 MHz at the slow ASAP7 corner | 252,273 cells with the units kept, 38,119.5 um2 with the three bank macros; setup slack +475.7 ps at the slow corner and +1,091.8 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -18.9 ps and -30.6 ps, not meaningful before the clock tree). `qd_matrix` lies 24.3 ps below the 500 ps pipelining line of `doc/synthesis.rst` on the step path of its proportional-integral trims. Per-unit table and worst path per unit in the same document | `make synth` |
-| Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | Passes for the four units run. `qd_phase`: 6,695 cells, 775.3 um2, 6,696 nets routed, 0 routing violations, setup +66.8 ps (slow) and +627.4 ps (fast), hold +22.0 ps and +7.5 ps. `qd_fault`: 14,373 cells, 1,661.1 um2, 14,586 nets routed, 0 routing violations, setup +125.4 ps and +798.5 ps, hold +19.8 ps and +6.2 ps. `qd_dpwm_timebase`: 1,507 cells, 168.0 um2, 1,380 nets routed, 0 routing violations, setup +875.2 ps and +1,166.9 ps, hold +25.2 ps and +7.1 ps. `qd_seq`: 7,189 cells, 873.5 um2, 7,350 nets routed, 0 routing violations, setup +407.3 ps and +933.8 ps, hold +35.1 ps and +7.0 ps. Every unit is repaired to a hold margin of 10 ps. The other ten layout units were not laid out | `make pnr PNR_UNIT=phase`, `make pnr PNR_UNIT=fault`, `make pnr PNR_UNIT=dpwm_timebase`, `make pnr PNR_UNIT=seq` |
+| 480 MHz at the slow ASAP7 corner | 255,699 cells with the units kept, 38,608.7 um2 with the three bank macros; setup slack +475.7 ps at the slow corner and +1,107.9 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -18.9 ps and -30.7 ps, not meaningful before the clock tree). `qd_matrix` lies 24.3 ps below the 500 ps pipelining line of `doc/synthesis.rst` on the step path of its proportional-integral trims. Per-unit table and worst path per unit in the same document | `make synth` |
+| Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | Passes for the four units run. `qd_phase`: 11,961 cells, 1,379.3 um2, 11,710 nets routed, 0 routing violations, setup +61.5 ps (slow) and +646.0 ps (fast), hold +16.9 ps and +7.5 ps. `qd_fault`: 14,373 cells, 1,661.1 um2, 14,586 nets routed, 0 routing violations, setup +125.4 ps and +798.5 ps, hold +19.8 ps and +6.2 ps. `qd_dpwm_timebase`: 1,507 cells, 168.0 um2, 1,380 nets routed, 0 routing violations, setup +875.2 ps and +1,166.9 ps, hold +25.2 ps and +7.1 ps. `qd_seq`: 7,189 cells, 873.5 um2, 7,350 nets routed, 0 routing violations, setup +407.3 ps and +933.8 ps, hold +35.1 ps and +7.0 ps. Every unit is repaired to a hold margin of 10 ps. The other ten layout units were not laid out | `make pnr PNR_UNIT=phase`, `make pnr PNR_UNIT=fault`, `make pnr PNR_UNIT=dpwm_timebase`, `make pnr PNR_UNIT=seq` |
 
 ## Known issues
 
