@@ -25,6 +25,7 @@ module qd_phase_load
   localparam int unsigned MantW = 9;
   localparam int unsigned IndexW = MantW;
   localparam int unsigned RecipW = 16;
+  localparam int unsigned RecipShift = 23;
   localparam int unsigned ProductW = AreaW + RecipW + 1;
   localparam int unsigned RoundShift = 19;
   localparam int unsigned NumRecip = (1 << (MantW - 1)) + 1;
@@ -35,9 +36,7 @@ module qd_phase_load
   function automatic span_recip_table_t span_recip_table();
     span_recip_table_t table_value;
     for (int i = 0; i < NumRecip; i++) begin
-      int unsigned mant;
-      mant = NumRecip - 1 + i;
-      table_value[i] = RecipW'(((64'd1 << 24) + 64'(mant)) / (64'd2 * 64'(mant)));
+      table_value[i] = RecipW'(reciprocal(NumRecip - 1 + i, RecipShift));
     end
     return table_value;
   endfunction
