@@ -322,7 +322,10 @@ Layout results
 Every figure in this table was measured by ``make pnr PNR_UNIT=<unit>`` with the unit named in
 its column. The setup and hold slack come from the timing of the routed netlist with its
 extracted parasitics in ``syn/sta.tcl``. Every run was made on the RTL of its unit as it is
-now.
+now, except that the runs of ``qd_phase`` and of ``make synth`` came before the span reciprocal
+table of ``qd_phase_load`` was written with the package function ``reciprocal``. A Yosys
+equivalence check (``equiv_make``, ``equiv_simple`` and ``equiv_induct``) proved the module the
+same before and after that change.
 
 =================================  ===================  =======================  ===================  ===================
 Figure                             ``qd_phase``         ``qd_dpwm_timebase``     ``qd_seq``           ``qd_fault``
