@@ -576,9 +576,11 @@ endtask
 
 // Commit one period setting, wait three master periods and sweep the COMMIT offsets
 task automatic hold_period_sweep(int period, int amplitude, int step, bit dither, int offsets);
-  logic   [31:0] words[NumConfigWords];
-  longint        ended;
-  int            bound;
+  logic       [31:0] words [NumConfigWords];
+  longint            ended;
+  int                bound;
+  longint            offset;
+  hold_mode_e        mode;
   reset_dut();
   regs_model_reset();
   master_model_reset();
@@ -605,10 +607,21 @@ task automatic hold_period_sweep(int period, int amplitude, int step, bit dither
   apb.write(AddrIrqStatus, 32'h8);
   repeat (3) master_wait_start();
 
-  // Sweep the offsets from 1 to 30 clocks after a master start
-  for (int i = 0; i < offsets; i++) hold_step(1 + (29 * i) / (offsets - 1), HoldWrite, bound);
-  hold_step(1, HoldProbePending, bound);
-  hold_step(30, HoldProbeCopy, bound);
+  // Sweep the offsets from 1 to 30 clocks after a master start, then probe the commit state.
+  // Every step goes through one call, because Verilator inlines a timed task at each call.
+  for (int i = 0; i < offsets + 2; i++) begin
+    if (i < offsets) begin
+      offset = 1 + (29 * i) / (offsets - 1);
+      mode   = HoldWrite;
+    end else if (i == offsets) begin
+      offset = 1;
+      mode   = HoldProbePending;
+    end else begin
+      offset = 30;
+      mode   = HoldProbeCopy;
+    end
+    hold_step(offset, mode, bound);
+  end
 
   // The last held value goes out with the next commit
   commit_and_wait("commit of the last held write");
@@ -616,15 +629,37 @@ task automatic hold_period_sweep(int period, int amplitude, int step, bit dither
   disable fork;
 endtask
 
+// Period settings of the sweeps and the number of COMMIT offsets of each
+typedef struct {
+  int period;
+  int amplitude;
+  int step;
+  bit dither;
+  int offsets;
+} hold_sweep_t;
+
+localparam int HoldSweeps = 4;
+
+// Sweep i of the case
+function automatic hold_sweep_t hold_sweep(int index);
+  case (index)
+    0: return '{2047, 0, 0, 1'b0, 5};
+    1: return '{2047, 48, 16, 1'b1, 3};
+    2: return '{1600, 48, 12, 1'b1, 3};
+    default: return '{1400, 0, 0, 1'b0, 2};
+  endcase
+endfunction
+
 // Shadow writes held through a commit at master periods up to 2,047 clocks
 task automatic regs_commit_hold_long_period();
   int unsigned limit;
+  hold_sweep_t sweep;
   case_begin("regs_commit_hold_long_period");
   limit = apb.wait_limit;
-  hold_period_sweep(2047, 0, 0, 1'b0, 5);
-  hold_period_sweep(2047, 48, 16, 1'b1, 3);
-  hold_period_sweep(1600, 48, 12, 1'b1, 3);
-  hold_period_sweep(1400, 0, 0, 1'b0, 2);
+  for (int i = 0; i < HoldSweeps; i++) begin
+    sweep = hold_sweep(i);
+    hold_period_sweep(sweep.period, sweep.amplitude, sweep.step, sweep.dither, sweep.offsets);
+  end
   apb.wait_limit = limit;
   case_end();
 endtask
