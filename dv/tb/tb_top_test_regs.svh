@@ -397,13 +397,13 @@ localparam period_plan_t PlanAfterReset = '{1200, 0, 0, 1'b0};
 
 // Master periods as the DPWM document plans them, checked at every observed master start
 period_plan_t plan_set;
-longint       plan_set_after;
-int           dither_offset;
-bit           dither_down;
-longint       master_last;
-longint       master_length;
-longint       master_planned;
-longint       master_seen;
+longint plan_set_after;
+int dither_offset;
+bit dither_down;
+longint master_last;
+longint master_length;
+longint master_planned;
+longint master_seen;
 
 // Start the model from the timebase after reset
 function automatic void master_model_reset();
@@ -489,7 +489,7 @@ typedef enum int {
 // End a COMMIT write a number of clocks after the next master start, then either write
 // TRN_ENTER at once or read the commit state around the copy
 task automatic hold_step(longint offset, hold_mode_e mode, int bound);
-  logic        [31:0] words   [NumConfigWords];
+  logic        [31:0] words  [NumConfigWords];
   logic        [31:0] data;
   apb_result_t        commit;
   apb_result_t        held;
@@ -532,8 +532,9 @@ task automatic hold_step(longint offset, hold_mode_e mode, int bound);
       check_eq(master_last, copy, "first master start after the COMMIT write");
       check_copy(ended, words, crc_expect_shadow, "commit before a held write");
       check_eq(regs_commit_at, copy + 1, "cfg_commit_o after the copy");
-      $display("    offset %2d: COMMIT ended in clock %0d, copy in clock %0d, held write ended in clock %0d after %0d wait states",
-               offset, ended, copy, held.ready_at, held.waits);
+      $display(
+          "    offset %2d: COMMIT ended in clock %0d, copy in clock %0d, held write ended in clock %0d after %0d wait states",
+          offset, ended, copy, held.ready_at, held.waits);
 
       // The held value is in the shadow and not in the set the copy loaded
       shadow_words[enter] = data;
@@ -550,8 +551,9 @@ task automatic hold_step(longint offset, hold_mode_e mode, int bound);
       check(data[2] == 1'b1, "STATUS.COMMIT_PENDING clear in the copy clock");
       check_eq(master_last, copy, "first master start after the COMMIT write");
       check_copy(ended, words, crc_expect_shadow, "commit with STATUS reads");
-      $display("    offset %2d: COMMIT ended in clock %0d, copy in clock %0d, COMMIT_PENDING set in clocks %0d and %0d",
-               offset, ended, copy, ended + 2, copy);
+      $display(
+          "    offset %2d: COMMIT ended in clock %0d, copy in clock %0d, COMMIT_PENDING set in clocks %0d and %0d",
+          offset, ended, copy, ended + 2, copy);
     end
 
     default: begin
@@ -562,8 +564,9 @@ task automatic hold_step(longint offset, hold_mode_e mode, int bound);
       check(data[2] == 1'b0, "STATUS.COMMIT_PENDING set in the clock after the copy");
       check_eq(master_last, copy, "first master start after the COMMIT write");
       check_copy(ended, words, crc_expect_shadow, "commit with CTRL reads");
-      $display("    offset %2d: COMMIT ended in clock %0d, copy in clock %0d, COMMIT_PENDING clear in clock %0d",
-               offset, ended, copy, copy + 1);
+      $display(
+          "    offset %2d: COMMIT ended in clock %0d, copy in clock %0d, COMMIT_PENDING clear in clock %0d",
+          offset, ended, copy, copy + 1);
     end
   endcase
 
@@ -576,7 +579,7 @@ endtask
 
 // Commit one period setting, wait three master periods and sweep the COMMIT offsets
 task automatic hold_period_sweep(int period, int amplitude, int step, bit dither, int offsets);
-  logic       [31:0] words [NumConfigWords];
+  logic       [31:0] words  [NumConfigWords];
   longint            ended;
   int                bound;
   longint            offset;
