@@ -438,6 +438,12 @@ passed in 1,391 s with no other load: package setup 11 s, lint 7 s, elab 5 s, fo
 5,252; branches 97.4%, 9,233 of 9,479; 35 of 35 cover points), with 1,004 passed, 0 failed and
 the 15 listed cases failing as listed. The mutant counts were 31 killed, 3 proved equal,
 1 waived and 0 survived of 35 rows.
+The run of the tree with the time-mean cluster total, the hold cases at every phase count and the
+long-period commit case passed in 1,545 s with no other load: package setup 12 s, lint 10 s,
+elab 7 s, formal 76 s, ``make test`` 1,539 s, the mutants 789 s from 331 s and coverage 6 s
+(lines 98.1%, 5,227 of 5,327; branches 97.4%, 9,268 of 9,519; 35 of 35 cover points), with
+1,012 passed, 0 failed and the 13 listed cases failing as listed. The mutant counts were
+31 killed, 3 proved equal, 1 waived and 0 survived of 35 rows.
 
 The testbench draws the plant seed of each case from the random sequence of the run, so a case that
 moved to the head of a shard with these counts meets another seed than before. Of those cases,

@@ -93,9 +93,9 @@ the known-issues list below names them.
 the top level compiles. The mutants start once the top-level testbench is linked and run beside
 the tests, then `make coverage` follows, and the log ends with the start, run time and exit status
 of every check. The last run on a clean clone with an empty home directory, on eight cores with
-no other load, passed in 1,391 s: setup 11 s, lint 7 s, elab 5 s and formal 103 s beside
-`make test` 1,384 s, the mutants 668 s from 290 s, coverage 7 s, with 1,004 cases passed,
-0 failed and the 15 listed cases failing as listed.
+no other load, passed in 1,545 s: setup 12 s, lint 10 s, elab 7 s and formal 76 s beside
+`make test` 1,539 s, the mutants 789 s from 331 s, coverage 6 s, with 1,012 cases passed,
+0 failed and the 13 listed cases failing as listed.
 Every mutant copy finds its unchanged objects in the compiler cache, except row 17, which changes
 a parameter and compiles at -O0. Python is kept from setting `LC_CTYPE` for the copies, because
 ccache hashes the locale.
@@ -130,7 +130,7 @@ requirements.
 | 10 A to 50 A step at 100 A/us, at most 360 mV and within 1% in 30 us | 101.1 mV at 48 V, 114.5 mV at 36 V, 116.1 mV at 60 V and 119.1 mV at 40 V with the slowest Vout conversion (after a source step from 48 V, with the extrapolating Vin filter), and 102.1 mV at 48 V from two active phases (`xient_two_phases`), Vout never outside 1%. The 50 A to 10 A release, which the cases hold to the same limits: 141.4 mV and 23.3 us at 48 V, 211.0 mV and 21.6 us at 36 V, 187.1 mV and 23.4 us at 60 V, 134.0 mV and 2.8 us at 40 V. The xient cases, which do not hold the release to 30 us, saw releases outside 1% for up to 43.3 us at 48 V (`xient_handback`) and 38.3 us at 60 V (`xient_vin_high`), the reasons being given in the transient document under Release recovery | `make test` (top_trn_step, top_xient) |
 | Fault to safe state, at most 8 clocks from the pin or the sample's valid | fast overvoltage pin 65 to 80 fine steps (5.0 clocks), overcurrent pin 85 to 92 fine steps, overvoltage and undervoltage sample 80 fine steps. After a load step in soft start 84 fine steps from the pin and 92 from the faulting sample's valid, 88 from the pin in load steps 10 us apart. The overcurrent kill with the low side on when it is due: 82 to 96 fine steps from the pin on every phase (`audit_resp_ocp_*`). Trips that the plant drives in closed loop: overcurrent 111 and fast overvoltage 85 fine steps from the pin, 149 with a 4-clock strobe blanking against 192 (`audit_plant_*`) | `make test` (top_fault, top_audit) |
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 2.676 A, 1.123 times the minimum (1.055 times with dither, met). Four phases at 40 V 1.056 times, 1.108 times with dither (missed), three phases 1.003 times. Five phases 1.179 times and 1.800 times with dither (missed). On the tree of the descent and DPWM changes alone the same cases gave 1.073, 1.055, 1.072, 1.087, 1.774 and 1.367 times | `make run-top_ripple` (last `.ci/run`) |
-| Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.2% (5,156 of 5,252), branches 97.4% (9,233 of 9,479), 35 of 35 cover points hit | `make coverage` after `make test` |
+| Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.1% (5,227 of 5,327), branches 97.4% (9,268 of 9,519), 35 of 35 cover points hit | `make coverage` after `make test` |
 | Every mutant row killed or proved equal, at most two waived | 31 killed, 3 proved equal by `make mutant-equiv`, 1 waived (row 32), 0 survived of 35 rows | `make mutants` (last `.ci/run`) |
 | 480 MHz at the slow ASAP7 corner | 255,699 cells with the units kept, 38,608.7 um2 with the three bank macros; setup slack +475.7 ps at the slow corner and +1,107.9 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -18.9 ps and -30.7 ps, not meaningful before the clock tree). `qd_matrix` lies 24.3 ps below the 500 ps pipelining line of `doc/synthesis.rst` on the step path of its proportional-integral trims. Per-unit table and worst path per unit in the same document | `make synth` |
 | Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | Passes for the four units run. `qd_phase`: 11,961 cells, 1,379.3 um2, 11,710 nets routed, 0 routing violations, setup +61.5 ps (slow) and +646.0 ps (fast), hold +16.9 ps and +7.5 ps. `qd_fault`: 14,373 cells, 1,661.1 um2, 14,586 nets routed, 0 routing violations, setup +125.4 ps and +798.5 ps, hold +19.8 ps and +6.2 ps. `qd_dpwm_timebase`: 1,507 cells, 168.0 um2, 1,380 nets routed, 0 routing violations, setup +875.2 ps and +1,166.9 ps, hold +25.2 ps and +7.1 ps. `qd_seq`: 7,189 cells, 873.5 um2, 7,350 nets routed, 0 routing violations, setup +407.3 ps and +933.8 ps, hold +35.1 ps and +7.0 ps. Every unit is repaired to a hold margin of 10 ps. The other ten layout units were not laid out | `make pnr PNR_UNIT=phase`, `make pnr PNR_UNIT=fault`, `make pnr PNR_UNIT=dpwm_timebase`, `make pnr PNR_UNIT=seq` |
