@@ -6,4 +6,5 @@ rtl/dpwm/qd_dpwm_duty.sv
 rtl/dpwm/qd_dpwm_queue.sv
 rtl/dpwm/qd_dpwm_gate.sv
 rtl/dpwm/qd_dpwm_channel.sv
+rtl/dpwm/qd_dpwm_core.sv
 rtl/dpwm/qd_dpwm.sv

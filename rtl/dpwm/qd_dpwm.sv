@@ -29,71 +29,39 @@ module qd_dpwm
     output phase_mask_t                   armed_o
 );
 
-  // Timebase and planner links
+  // Shared timebase, planner and duty path
   qd_time_t                                 now_next;
-  logic                                     wrap;
-  logic                                     plan;
-  logic                                     plan_ready;
-  period_t                                  plan_period;
-  period_t                                  plan_period_cur;
-  qd_time_t                                 plan_master;
   phase_mask_t                              update;
   phase_mask_t                              period_start;
   qd_time_t    [NumPhases-1:0]              boundary;
   period_t     [NumPhases-1:0]              period;
   logic        [NumPhases-1:0][PeriodW+1:0] length;
-  logic                                     plan_setting_changed;
 
-  qd_dpwm_timebase u_timebase (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .period_i              (cfg_i.period),
-      .dither_en_i           (cfg_i.dither_en),
-      .dither_amp_i          (cfg_i.dither_amp),
-      .dither_step_i         (cfg_i.dither_step),
-      .timebase_o            (timebase_o),
-      .now_next_o            (now_next),
-      .wrap_o                (wrap),
-      .plan_o                (plan),
-      .plan_ready_o          (plan_ready),
-      .plan_period_o         (plan_period),
-      .plan_period_cur_o     (plan_period_cur),
-      .plan_setting_changed_o(plan_setting_changed),
-      .plan_master_o         (plan_master)
-  );
-
-  qd_dpwm_planner u_planner (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .update_lead_i         (cfg_i.update_lead),
-      .offset_i              (offset_i),
-      .now_next_i            (now_next),
-      .wrap_i                (wrap),
-      .plan_i                (plan),
-      .plan_ready_i          (plan_ready),
-      .plan_period_i         (plan_period),
-      .plan_period_cur_i     (plan_period_cur),
-      .plan_setting_changed_i(plan_setting_changed),
-      .plan_master_i         (plan_master),
-      .update_o              (update),
-      .period_start_o        (period_start),
-      .boundary_o            (boundary),
-      .period_o              (period),
-      .length_o              (length)
-  );
-
-  qd_dpwm_duty u_duty (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .duty_min_i  (cfg_i.duty_min),
-      .duty_max_i  (cfg_i.duty_max),
-      .trim_limit_i(cfg_i.trim_limit),
-      .duty_i      (duty_i),
-      .trim_i      (trim_i),
-      .kill_i      (gate_i.kill),
-      .next_duty_o (next_duty_o),
-      .next_tag_o  (next_tag_o),
-      .next_write_o(next_write_o)
+  qd_dpwm_core u_core (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .period_i      (cfg_i.period),
+      .dither_en_i   (cfg_i.dither_en),
+      .dither_amp_i  (cfg_i.dither_amp),
+      .dither_step_i (cfg_i.dither_step),
+      .update_lead_i (cfg_i.update_lead),
+      .duty_min_i    (cfg_i.duty_min),
+      .duty_max_i    (cfg_i.duty_max),
+      .trim_limit_i  (cfg_i.trim_limit),
+      .duty_i        (duty_i),
+      .trim_i        (trim_i),
+      .offset_i      (offset_i),
+      .kill_i        (gate_i.kill),
+      .timebase_o    (timebase_o),
+      .now_next_o    (now_next),
+      .update_o      (update),
+      .period_start_o(period_start),
+      .boundary_o    (boundary),
+      .period_o      (period),
+      .length_o      (length),
+      .next_duty_o   (next_duty_o),
+      .next_tag_o    (next_tag_o),
+      .next_write_o  (next_write_o)
   );
 
   for (genvar k = 0; k < NumPhases; k++) begin : gen_channel
