@@ -55,4 +55,10 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export HOLD_SLACK_MARGIN   = 10
 
 export CORE_UTILIZATION    = 40
+
+# The matrix store macro of qd_regs is 166.6 um tall, more than the side of a
+# square core at this utilization, so that unit gets a tall core of the same area.
+ifeq ($(DESIGN_NAME),qd_regs)
+export CORE_ASPECT_RATIO   = 2
+endif
 export PLACE_DENSITY       = 0.55
