@@ -505,38 +505,59 @@ synth:
 	  | tee $(BUILD)/flow/synth_summary.txt; exit $${PIPESTATUS[0]}
 
 # Layout unit by unit from the one configuration and SDC
-PNR_UNITS := sample regs matrix telem transient fault comp seq phase \
-  dpwm_channel dpwm_planner dpwm_duty dpwm_timebase offset
+PNR_UNITS := sample regs matrix telem transient fault comp seq phase phase_duty \
+  dpwm_channel dpwm_core offset
 PNR_UNIT ?= $(PNR_UNITS)
 PNR_CELL_LIMIT := 40000
+# Layout units run side by side, each on its share of the cores. Detailed routing of a
+# unit of 20,000 cells takes about 5 GB, so more than three at once can run out of memory.
+PNR_JOBS ?= 3
+PNR_CORES ?= $(shell n=$$(( $$(nproc) / $(PNR_JOBS) )); echo $$(( n > 0 ? n : 1 )))
 
 pnr:
 	@mkdir -p $(BUILD)/pnr
-	@for unit in $(PNR_UNIT); do \
-	  design=qd_$$unit; \
-	  flow="$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$$design \
-	    DESIGN_NICKNAME=$$design WORK_HOME=$(abspath $(BUILD)/pnr) NUM_CORES=$(FLOW_CORES)"; \
-	  results=$(BUILD)/pnr/results/asap7/$$design/base; \
-	  log=$(BUILD)/pnr/$$design.log; \
-	  echo "pnr: $$design synthesis"; \
-	  $$flow synth > $$log 2>&1 || { tail -20 $$log; echo "FAIL pnr $$design (synthesis)"; exit 1; }; \
-	  cells=$$(awk '$$NF == "cells" { n = $$1 } END { print n }' \
-	    $(BUILD)/pnr/reports/asap7/$$design/base/synth_stat.txt); \
-	  echo "pnr: $$design has $$cells cells"; \
-	  if [ -z "$$cells" ] || [ "$$cells" -gt $(PNR_CELL_LIMIT) ]; then \
-	    echo "FAIL pnr $$design (cell count '$$cells', limit $(PNR_CELL_LIMIT))"; exit 1; \
-	  fi; \
-	  echo "pnr: $$design floorplan to final"; \
-	  $$flow finish >> $$log 2>&1 || { tail -20 $$log; echo "FAIL pnr $$design (flow)"; exit 1; }; \
-	  for corner in SS FF; do \
-	    echo "pnr: $$design OpenSTA at corner $$corner"; \
-	    QD_CORNER=$$corner QD_DESIGN=$$design QD_SDC=syn/constraint.sdc \
-	      QD_NETLIST=$$results/6_final.v QD_SPEF=$$results/6_final.spef \
-	      sta -exit syn/sta.tcl > $(BUILD)/pnr/$${design}_sta_$$corner.log 2>&1 \
-	      || { tail -20 $(BUILD)/pnr/$${design}_sta_$$corner.log; echo "FAIL pnr $$design (timing)"; exit 1; }; \
-	  done; \
-	  $(PYTHON) syn/layout_check.py --design $$design \
-	    --logs $(BUILD)/pnr/logs/asap7/$$design/base \
-	    --sta-ss $(BUILD)/pnr/$${design}_sta_SS.log --sta-ff $(BUILD)/pnr/$${design}_sta_FF.log \
-	    || exit 1; \
-	done
+	@rm -f $(foreach unit,$(PNR_UNIT),$(BUILD)/pnr/qd_$(unit).result)
+	@echo "pnr: $(words $(PNR_UNIT)) layout units, $(PNR_JOBS) at a time on $(PNR_CORES) cores each"
+	-@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNIT))
+	@echo "pnr: results"; \
+	failed=0; \
+	for unit in $(PNR_UNIT); do \
+	  result=$(BUILD)/pnr/qd_$$unit.result; \
+	  if [ -s $$result ]; then tail -1 $$result; else echo "FAIL pnr qd_$$unit (no result)"; fi; \
+	  grep -q '^PASS' $$result 2>/dev/null || failed=$$((failed + 1)); \
+	done; \
+	echo "pnr: $$(( $(words $(PNR_UNIT)) - failed )) passed, $$failed failed"; \
+	test $$failed -eq 0
+
+pnr-%:
+	@design=qd_$*; \
+	flow="$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$$design \
+	  DESIGN_NICKNAME=$$design WORK_HOME=$(abspath $(BUILD)/pnr) NUM_CORES=$(PNR_CORES)"; \
+	results=$(BUILD)/pnr/results/asap7/$$design/base; \
+	log=$(BUILD)/pnr/$$design.log; \
+	result=$(BUILD)/pnr/$$design.result; \
+	fail() { tail -20 $$2; echo "FAIL pnr $$design ($$1)" | tee $$result; exit 1; }; \
+	rm -rf $(BUILD)/pnr/results/asap7/$$design $(BUILD)/pnr/logs/asap7/$$design \
+	  $(BUILD)/pnr/reports/asap7/$$design $(BUILD)/pnr/objects/asap7/$$design; \
+	echo "pnr: $$design synthesis"; \
+	MAKEFLAGS= $$flow synth > $$log 2>&1 || fail synthesis $$log; \
+	cells=$$(awk '$$NF == "cells" { n = $$1 } END { print n }' \
+	  $(BUILD)/pnr/reports/asap7/$$design/base/synth_stat.txt); \
+	echo "pnr: $$design has $$cells cells"; \
+	if [ -z "$$cells" ] || [ "$$cells" -gt $(PNR_CELL_LIMIT) ]; then \
+	  echo "FAIL pnr $$design (cell count '$$cells', limit $(PNR_CELL_LIMIT))" | tee $$result; exit 1; \
+	fi; \
+	echo "pnr: $$design floorplan to final"; \
+	MAKEFLAGS= $$flow finish >> $$log 2>&1 || fail flow $$log; \
+	for corner in SS FF; do \
+	  echo "pnr: $$design OpenSTA at corner $$corner"; \
+	  sta_log=$(BUILD)/pnr/$${design}_sta_$$corner.log; \
+	  QD_CORNER=$$corner QD_DESIGN=$$design QD_SDC=syn/constraint.sdc \
+	    QD_NETLIST=$$results/6_final.v QD_SPEF=$$results/6_final.spef \
+	    sta -exit syn/sta.tcl > $$sta_log 2>&1 || fail "timing at $$corner" $$sta_log; \
+	done; \
+	$(PYTHON) syn/layout_check.py --design $$design \
+	  --logs $(BUILD)/pnr/logs/asap7/$$design/base \
+	  --sta-ss $(BUILD)/pnr/$${design}_sta_SS.log --sta-ff $(BUILD)/pnr/$${design}_sta_FF.log \
+	  | tee $$result; \
+	exit $${PIPESTATUS[0]}
