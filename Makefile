@@ -505,13 +505,13 @@ synth:
 	  | tee $(BUILD)/flow/synth_summary.txt; exit $${PIPESTATUS[0]}
 
 # Layout unit by unit from the one configuration and SDC
-PNR_UNITS := sample regs matrix telem transient fault comp seq phase phase_duty \
-  dpwm_channel dpwm_core offset
+PNR_UNITS := regs offset comp transient matrix_row telem dpwm_core sample matrix_window \
+  dpwm_channel phase_duty phase fault seq matrix_ctrl matrix_bank
 PNR_UNIT ?= $(PNR_UNITS)
 PNR_CELL_LIMIT := 40000
-# Layout units run side by side, each on its share of the cores. Detailed routing of a
-# unit of 20,000 cells takes about 5 GB, so more than three at once can run out of memory.
-PNR_JOBS ?= 3
+# Layout units run side by side, each on its share of the cores, the largest first.
+# Detailed routing of a unit of 20,000 to 25,000 cells takes 5 to 10 GB, so two run at once.
+PNR_JOBS ?= 2
 PNR_CORES ?= $(shell n=$$(( $$(nproc) / $(PNR_JOBS) )); echo $$(( n > 0 ? n : 1 )))
 
 pnr:

@@ -58,6 +58,8 @@ rtl/telem/qd_telem_count.sv
 rtl/telem/qd_telem.sv
 rtl/matrix/qd_matrix_bank.sv
 rtl/matrix/qd_matrix_row.sv
+rtl/matrix/qd_matrix_window.sv
+rtl/matrix/qd_matrix_ctrl.sv
 rtl/matrix/qd_matrix.sv
 rtl/phase/qd_phase.sv
 rtl/phase/qd_phase_load.sv

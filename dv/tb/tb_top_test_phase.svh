@@ -42,7 +42,7 @@ bind qd_matrix tb_top_obs_matrix u_obs_matrix (
     .codes_i    (codes_i),
     .trim_o     (trim_o),
     .late_o     (late_o),
-    .integ_i    (integ_q),
+    .integ_i    (integ),
     .row_write_i(row_write),
     .row_phase_i(row_done_phase),
     .row_mask_i (row_write_mask)
