@@ -54,6 +54,13 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # that holds its value through an enable select within 20 ps of its limit.
 export HOLD_SLACK_MARGIN   = 10
 
+# The hold repair of clock tree synthesis and of global routing aims 30 ps
+# further on the paths from an input port to a macro pin (see macro_hold.tcl).
+export PRE_CTS_TCL         = $(QD_ROOT)/syn/macro_hold.tcl
+export POST_CTS_TCL        = $(QD_ROOT)/syn/macro_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(QD_ROOT)/syn/macro_hold.tcl
+export POST_GLOBAL_ROUTE_TCL = $(QD_ROOT)/syn/macro_hold.tcl
+
 export CORE_UTILIZATION    = 40
 
 # The matrix store macro of qd_regs is 166.6 um tall, more than the side of a

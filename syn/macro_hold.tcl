@@ -1,0 +1,69 @@
+# Hold repair target of the paths from an input port to a bank store macro
+#
+# The flow sources this file before and after the hold repair of clock tree
+# synthesis and of global routing (PRE_ and POST_CTS_TCL, PRE_ and
+# POST_GLOBAL_ROUTE_TCL in config.mk). Before the repair it lowers the minimum
+# input delay of every input port that reaches a data, address or enable pin
+# of a macro, so that the repair leaves those paths
+# that much more hold slack (qd_extra, 30 ps). After the repair it puts the minimum delay of the
+# SDC back, so the SDC that the flow writes for the next stage and the timing
+# of make pnr are those of constraint.sdc.
+#
+# The reason: repair works on estimated parasitics. In qd_regs the paths from
+# the load ports to the pins of the store macros lost up to 20.4 ps of hold
+# slack at FF between the repair after global routing and the extracted
+# parasitics of the routed layout, against a margin of 10 ps, while paths
+# between registers lose at most about 6 ps. Raising the margin of every path
+# instead would run into the buffer limit of repair_timing.
+
+set qd_sdc [file join [file dirname [info script]] constraint.sdc]
+set qd_handle [open $qd_sdc]
+set qd_text [read $qd_handle]
+close $qd_handle
+if {![regexp {set input_hold ([0-9]+)} $qd_text match ::qd_input_hold]} {
+  error "macro_hold.tcl: no input_hold in $qd_sdc"
+}
+set qd_extra 30
+
+# Input ports that reach an input pin of a macro, other than the clock
+set qd_macros [get_cells -quiet -hierarchical -filter "ref_name =~ fakeram*"]
+set qd_ports {}
+if {[llength $qd_macros] > 0} {
+  set qd_inputs [dict create]
+  foreach port [all_inputs] {
+    set name [get_full_name $port]
+    if {$name ne "clk_i"} {
+      dict set qd_inputs $name $port
+    }
+  }
+  set qd_pins [get_pins -of_objects $qd_macros -filter "direction == input"]
+  foreach start [get_fanin -to $qd_pins -startpoints_only -flat] {
+    set name [get_full_name $start]
+    if {[dict exists $qd_inputs $name]} {
+      lappend qd_ports [dict get $qd_inputs $name]
+      dict unset qd_inputs $name
+    }
+  }
+}
+
+if {[llength $qd_ports] > 0} {
+  # The reference register of constraint.sdc
+  set qd_clock_pins {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    lappend qd_clock_pins [get_full_name $pin]
+  }
+  set qd_reference [get_pins [lindex [lsort $qd_clock_pins] 0]]
+
+  if {![info exists ::qd_macro_hold_lowered] || !$::qd_macro_hold_lowered} {
+    set qd_delay [expr {$::qd_input_hold - $qd_extra}]
+    set ::qd_macro_hold_lowered 1
+    puts "macro_hold: minimum input delay of [llength $qd_ports] macro inputs lowered to\
+      $qd_delay ps for hold repair"
+  } else {
+    set qd_delay $::qd_input_hold
+    set ::qd_macro_hold_lowered 0
+    puts "macro_hold: minimum input delay of [llength $qd_ports] macro inputs back to\
+      $qd_delay ps"
+  }
+  set_input_delay -min $qd_delay -clock clk -reference_pin $qd_reference $qd_ports
+}
