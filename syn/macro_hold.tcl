@@ -1,21 +1,12 @@
-# Hold repair target of the paths from an input port to a bank store macro
-#
-# The flow sources this file before and after the hold repair of clock tree
-# synthesis and of global routing (PRE_ and POST_CTS_TCL, PRE_ and
-# POST_GLOBAL_ROUTE_TCL in config.mk). Before the repair it lowers the minimum
-# input delay of every input port that reaches a data, address or enable pin
-# of a macro, so that the repair leaves those paths
-# that much more hold slack (qd_extra, 30 ps). After the repair it puts the minimum delay of the
-# SDC back, so the SDC that the flow writes for the next stage and the timing
-# of make pnr are those of constraint.sdc.
-#
-# The reason: repair works on estimated parasitics. In qd_regs the paths from
-# the load ports to the pins of the store macros lost up to 20.4 ps of hold
-# slack at FF between the repair after global routing and the extracted
-# parasitics of the routed layout, against a margin of 10 ps, while paths
-# between registers lose at most about 6 ps. Raising the margin of every path
-# instead would run into the buffer limit of repair_timing.
+# Hold repair target of the macro inputs
 
+# Lower the minimum input delay of every input that reaches a macro pin by 30 ps before the
+# repair of clock tree synthesis and global routing, and restore it afterwards. The flow sources
+# this file as the hook before and after each of those steps. Repair works on estimated
+# parasitics, and in qd_regs the routed paths from the load ports to the store macros ended
+# up to 20.4 ps below the repair margin at FF, while paths between registers lose about 6 ps.
+
+# Read the minimum input delay of the SDC
 set qd_sdc [file join [file dirname [info script]] constraint.sdc]
 set qd_handle [open $qd_sdc]
 set qd_text [read $qd_handle]
@@ -25,7 +16,7 @@ if {![regexp {set input_hold ([0-9]+)} $qd_text match ::qd_input_hold]} {
 }
 set qd_extra 30
 
-# Input ports that reach an input pin of a macro, other than the clock
+# Find the inputs that reach an input pin of a macro, other than the clock
 set qd_macros [get_cells -quiet -hierarchical -filter "ref_name =~ fakeram*"]
 set qd_ports {}
 if {[llength $qd_macros] > 0} {
@@ -47,13 +38,14 @@ if {[llength $qd_macros] > 0} {
 }
 
 if {[llength $qd_ports] > 0} {
-  # The reference register of constraint.sdc
+  # Take the reference register of constraint.sdc
   set qd_clock_pins {}
   foreach pin [all_registers -edge_triggered -clock_pins] {
     lappend qd_clock_pins [get_full_name $pin]
   }
   set qd_reference [get_pins [lindex [lsort $qd_clock_pins] 0]]
 
+  # Lower the delay before a repair and restore it after
   if {![info exists ::qd_macro_hold_lowered] || !$::qd_macro_hold_lowered} {
     set qd_delay [expr {$::qd_input_hold - $qd_extra}]
     set ::qd_macro_hold_lowered 1

@@ -26,7 +26,7 @@ module qd_matrix
 
   localparam int unsigned SumW = IphCodeW + 1;
 
-  // Current windows and their means
+  // Average the current windows
   phase_mask_t                           fresh;
   logic        [NumPhases-1:0][SumW-1:0] sums;
 
@@ -41,7 +41,7 @@ module qd_matrix
       .sums_o   (sums)
   );
 
-  // Row issue, integrators and trims
+  // Issue rows and keep the trims
   phase_mask_t                                  keep;
   logic                                         issue;
   logic          [PhaseIdxW-1:0]                issue_phase;
@@ -145,7 +145,7 @@ module qd_matrix
       .write_row_o  (row_result)
   );
 
-  // Bank and trims
+  // Check the bank and trims
   `QD_ASSERT(BankStillWhileRead_A, !(bank_read && bank_write))
   `QD_ASSERT_KNOWN(TrimKnown_A, {trim_o, late_o, ready_o})
 

@@ -46,6 +46,7 @@ module qd_matrix_ctrl
   typedef logic [NumPhases-1:0][SumW-1:0] sums_t;
   typedef logic [PhaseIdxW-1:0] phase_idx_t;
 
+  // Leave the edge timing unused
   logic unused_timing;
   always_comb begin
     unused_timing = 1'b0;
@@ -147,7 +148,7 @@ module qd_matrix_ctrl
     end
   end
 
-  // Register the gain, because the configuration word is far from the step multiplier
+  // Register the gain, so that its route from the configuration register gets a clock of its own
   logic [15:0] gain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,6 +234,7 @@ module qd_matrix_ctrl
     end
   end
 
+  // Drive the outputs
   assign keep_o        = keep;
   assign issue_o       = issue;
   assign issue_phase_o = issue_phase;
@@ -246,7 +248,7 @@ module qd_matrix_ctrl
   assign trim_o        = trim_q;
   assign late_o        = late_q;
 
-  // Rows and trims
+  // Check the rows and trims
   `QD_ASSERT(IssueSpacing_A, !issue || gap_q >= GapW'(IssueSpacing))
   `QD_ASSERT(IssueNotInFlight_A, (issue_onehot & in_flight_q) == '0)
   `QD_ASSERT(IssueNoLoad_A, !issue || !bank_busy_i)

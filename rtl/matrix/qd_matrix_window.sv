@@ -141,7 +141,7 @@ module qd_matrix_window
     end
   end
 
-  // Latest window means, with a mean that arrives this clock already in place
+  // Keep the latest window means, passing a mean that arrives this clock
   sums_t sums_d;
   sums_t sums_q;
 
