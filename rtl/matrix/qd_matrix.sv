@@ -42,28 +42,28 @@ module qd_matrix
   );
 
   // Issue rows and keep the trims
-  phase_mask_t                                  keep;
-  logic                                         issue;
-  logic          [PhaseIdxW-1:0]                issue_phase;
-  logic          [NumPhases-1:0][     SumW-1:0] issue_sums;
-  phase_mask_t                                  issue_mask;
-  logic                                         issue_good;
-  logic                                         rows_quiet;
-  logic          [         15:0]                gain;
-  matrix_integ_t [NumPhases-1:0]                integ;
-  matrix_row_t   [NumPhases-1:0]                last;
-  matrix_coef_t  [NumPhases-1:0][NumPhases-1:0] bank;
-  logic                                         bank_valid;
-  phase_mask_t                                  bank_mask;
-  logic                                         bank_busy;
-  logic                                         bank_write;
-  logic                                         bank_read;
-  logic                                         row_done;
-  logic          [PhaseIdxW-1:0]                row_done_phase;
-  logic                                         row_write;
-  phase_mask_t                                  row_write_mask;
-  matrix_integ_t [NumPhases-1:0]                row_value;
-  matrix_row_t                                  row_result;
+  phase_mask_t                                   keep;
+  logic                                          issue;
+  logic           [PhaseIdxW-1:0]                issue_phase;
+  logic           [NumPhases-1:0][     SumW-1:0] issue_sums;
+  phase_mask_t                                   issue_mask;
+  logic                                          issue_good;
+  logic                                          rows_quiet;
+  logic           [         15:0]                gain;
+  matrix_integ_t  [NumPhases-1:0]                integ;
+  matrix_row_t    [NumPhases-1:0]                last;
+  matrix_coef_t   [NumPhases-1:0][NumPhases-1:0] bank;
+  logic                                          bank_valid;
+  phase_mask_t                                   bank_mask;
+  logic                                          bank_busy;
+  logic                                          bank_write;
+  logic                                          bank_read;
+  logic                                          row_done;
+  logic           [PhaseIdxW-1:0]                row_done_phase;
+  logic                                          row_write;
+  phase_mask_t                                   row_write_mask;
+  matrix_update_t [NumPhases-1:0]                row_update;
+  matrix_row_t                                   row_result;
 
   qd_matrix_ctrl #(
       .SumW(SumW)
@@ -84,7 +84,8 @@ module qd_matrix
       .row_done_phase_i(row_done_phase),
       .row_write_i     (row_write),
       .row_write_mask_i(row_write_mask),
-      .row_value_i     (row_value),
+      .row_update_i    (row_update),
+      .limit_i         (trim_limit_i),
       .row_result_i    (row_result),
       .keep_o          (keep),
       .issue_o         (issue),
@@ -122,27 +123,26 @@ module qd_matrix
   qd_matrix_row #(
       .SumW(SumW)
   ) u_row (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .issue_i      (issue),
-      .issue_phase_i(issue_phase),
-      .issue_sums_i (issue_sums),
-      .issue_mask_i (issue_mask),
-      .issue_good_i (issue_good),
-      .keep_i       (keep),
-      .bank_i       (bank),
-      .gain_i       (gain),
-      .shift_i      (cfg_i.gain_shift),
-      .limit_i      (trim_limit_i),
-      .integ_i      (integ),
-      .last_i       (last),
-      .bank_read_o  (bank_read),
-      .done_o       (row_done),
-      .done_phase_o (row_done_phase),
-      .write_o      (row_write),
-      .write_mask_o (row_write_mask),
-      .write_value_o(row_value),
-      .write_row_o  (row_result)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .issue_i       (issue),
+      .issue_phase_i (issue_phase),
+      .issue_sums_i  (issue_sums),
+      .issue_mask_i  (issue_mask),
+      .issue_good_i  (issue_good),
+      .keep_i        (keep),
+      .bank_i        (bank),
+      .gain_i        (gain),
+      .shift_i       (cfg_i.gain_shift),
+      .integ_i       (integ),
+      .last_i        (last),
+      .bank_read_o   (bank_read),
+      .done_o        (row_done),
+      .done_phase_o  (row_done_phase),
+      .write_o       (row_write),
+      .write_mask_o  (row_write_mask),
+      .write_update_o(row_update),
+      .write_row_o   (row_result)
   );
 
   // Check the bank and trims

@@ -7,36 +7,37 @@ module qd_matrix_ctrl
 #(
     parameter int unsigned SumW = IphCodeW + 1
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic                                    enable_i,
-    input  logic          [         15:0]           gain_i,
-    input  phase_timing_t [NumPhases-1:0]           timing_i,
-    input  phase_mask_t                             active_i,
-    input  logic                                    pause_i,
-    input  phase_mask_t                             fresh_i,
-    input  logic          [NumPhases-1:0][SumW-1:0] sums_i,
-    input  logic                                    bank_valid_i,
-    input  phase_mask_t                             bank_mask_i,
-    input  logic                                    bank_busy_i,
-    input  logic                                    row_done_i,
-    input  logic          [PhaseIdxW-1:0]           row_done_phase_i,
-    input  logic                                    row_write_i,
-    input  phase_mask_t                             row_write_mask_i,
-    input  matrix_integ_t [NumPhases-1:0]           row_value_i,
-    input  matrix_row_t                             row_result_i,
-    output phase_mask_t                             keep_o,
-    output logic                                    issue_o,
-    output logic          [PhaseIdxW-1:0]           issue_phase_o,
-    output logic          [NumPhases-1:0][SumW-1:0] issue_sums_o,
-    output phase_mask_t                             issue_mask_o,
-    output logic                                    issue_good_o,
-    output logic                                    rows_quiet_o,
-    output logic          [         15:0]           gain_o,
-    output matrix_integ_t [NumPhases-1:0]           integ_o,
-    output matrix_row_t   [NumPhases-1:0]           last_o,
-    output trim_t         [NumPhases-1:0]           trim_o,
-    output phase_mask_t                             late_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     enable_i,
+    input  logic           [         15:0]           gain_i,
+    input  phase_timing_t  [NumPhases-1:0]           timing_i,
+    input  phase_mask_t                              active_i,
+    input  logic                                     pause_i,
+    input  phase_mask_t                              fresh_i,
+    input  logic           [NumPhases-1:0][SumW-1:0] sums_i,
+    input  logic                                     bank_valid_i,
+    input  phase_mask_t                              bank_mask_i,
+    input  logic                                     bank_busy_i,
+    input  logic                                     row_done_i,
+    input  logic           [PhaseIdxW-1:0]           row_done_phase_i,
+    input  logic                                     row_write_i,
+    input  phase_mask_t                              row_write_mask_i,
+    input  matrix_update_t [NumPhases-1:0]           row_update_i,
+    input  logic           [    TrimW-2:0]           limit_i,
+    input  matrix_row_t                              row_result_i,
+    output phase_mask_t                              keep_o,
+    output logic                                     issue_o,
+    output logic           [PhaseIdxW-1:0]           issue_phase_o,
+    output logic           [NumPhases-1:0][SumW-1:0] issue_sums_o,
+    output phase_mask_t                              issue_mask_o,
+    output logic                                     issue_good_o,
+    output logic                                     rows_quiet_o,
+    output logic           [         15:0]           gain_o,
+    output matrix_integ_t  [NumPhases-1:0]           integ_o,
+    output matrix_row_t    [NumPhases-1:0]           last_o,
+    output trim_t          [NumPhases-1:0]           trim_o,
+    output phase_mask_t                              late_o
 );
 
   localparam int unsigned GapW = 4;
@@ -159,6 +160,28 @@ module qd_matrix_ctrl
     end
   end
 
+  // Clamp the row's updates to the trim limit
+  matrix_update_t                 limit_high;
+  matrix_update_t                 limit_low;
+  matrix_integ_t  [NumPhases-1:0] row_value;
+
+  assign limit_high = $signed(
+      {{(MatrixUpdateW - TrimW + 1 - TrimFracW) {1'b0}}, limit_i, TrimFracW'(0)}
+  );
+  assign limit_low = -limit_high;
+
+  always_comb begin
+    for (int j = 0; j < NumPhases; j++) begin
+      if ($signed(row_update_i[j]) > limit_high) begin
+        row_value[j] = matrix_integ_t'(limit_high);
+      end else if ($signed(row_update_i[j]) < limit_low) begin
+        row_value[j] = matrix_integ_t'(limit_low);
+      end else begin
+        row_value[j] = matrix_integ_t'(row_update_i[j]);
+      end
+    end
+  end
+
   // Integrators, every one of the row's set written together, and the row result of each
   // phase's last written row
   matrix_integ_t [NumPhases-1:0] integ_q;
@@ -174,7 +197,7 @@ module qd_matrix_ctrl
           integ_q[k] <= '0;
           last_q[k]  <= '0;
         end else if (row_write_i && row_write_mask_i[k]) begin
-          integ_q[k] <= row_value_i[k];
+          integ_q[k] <= row_value[k];
           if (row_done_phase_i == phase_idx_t'(k)) begin
             last_q[k] <= row_result_i;
           end

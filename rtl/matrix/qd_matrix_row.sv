@@ -7,27 +7,26 @@ module qd_matrix_row
 #(
     parameter int unsigned SumW = IphCodeW + 1
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                                         issue_i,
-    input  logic          [PhaseIdxW-1:0]                issue_phase_i,
-    input  logic          [NumPhases-1:0][     SumW-1:0] issue_sums_i,
-    input  phase_mask_t                                  issue_mask_i,
-    input  logic                                         issue_good_i,
-    input  phase_mask_t                                  keep_i,
-    input  matrix_coef_t  [NumPhases-1:0][NumPhases-1:0] bank_i,
-    input  logic          [         15:0]                gain_i,
-    input  logic          [          3:0]                shift_i,
-    input  logic          [    TrimW-2:0]                limit_i,
-    input  matrix_integ_t [NumPhases-1:0]                integ_i,
-    input  matrix_row_t   [NumPhases-1:0]                last_i,
-    output logic                                         bank_read_o,
-    output logic                                         done_o,
-    output logic          [PhaseIdxW-1:0]                done_phase_o,
-    output logic                                         write_o,
-    output phase_mask_t                                  write_mask_o,
-    output matrix_integ_t [NumPhases-1:0]                write_value_o,
-    output matrix_row_t                                  write_row_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          issue_i,
+    input  logic           [PhaseIdxW-1:0]                issue_phase_i,
+    input  logic           [NumPhases-1:0][     SumW-1:0] issue_sums_i,
+    input  phase_mask_t                                   issue_mask_i,
+    input  logic                                          issue_good_i,
+    input  phase_mask_t                                   keep_i,
+    input  matrix_coef_t   [NumPhases-1:0][NumPhases-1:0] bank_i,
+    input  logic           [         15:0]                gain_i,
+    input  logic           [          3:0]                shift_i,
+    input  matrix_integ_t  [NumPhases-1:0]                integ_i,
+    input  matrix_row_t    [NumPhases-1:0]                last_i,
+    output logic                                          bank_read_o,
+    output logic                                          done_o,
+    output logic           [PhaseIdxW-1:0]                done_phase_o,
+    output logic                                          write_o,
+    output phase_mask_t                                   write_mask_o,
+    output matrix_update_t [NumPhases-1:0]                write_update_o,
+    output matrix_row_t                                   write_row_o
 );
 
   localparam int unsigned CountW = 3;
@@ -573,24 +572,14 @@ module qd_matrix_row
     end
   end
 
-  // Clamp and write back
-  logic signed [NewTrimW-1:0] limit_high;
-  logic signed [NewTrimW-1:0] limit_low;
-
-  assign limit_high = $signed(
-      {{(NewTrimW - TrimW + 1 - TrimFracW) {1'b0}}, limit_i, TrimFracW'(0)}
-  );
-  assign limit_low = -limit_high;
+  // Write back, clamped where the integrators are kept
+  if (NewTrimW != MatrixUpdateW) begin : gen_update_width
+    $error("row update is %0d bits, the package gives %0d", NewTrimW, MatrixUpdateW);
+  end
 
   always_comb begin
     for (int j = 0; j < NumPhases; j++) begin
-      if ($signed(new_trim_q[j]) > limit_high) begin
-        write_value_o[j] = matrix_integ_t'(limit_high);
-      end else if ($signed(new_trim_q[j]) < limit_low) begin
-        write_value_o[j] = matrix_integ_t'(limit_low);
-      end else begin
-        write_value_o[j] = matrix_integ_t'(new_trim_q[j]);
-      end
+      write_update_o[j] = matrix_update_t'(new_trim_q[j]);
     end
   end
 

@@ -41,6 +41,7 @@ package qd_pkg;
   localparam int unsigned MatrixRowW = 16;
   localparam int unsigned TrimFracW = 8;
   localparam int unsigned MatrixIntegW = TrimW + TrimFracW;
+  localparam int unsigned MatrixUpdateW = 31;
 
   // Balancing weighs the change of a row result 2^6 times the result itself
   localparam int unsigned MatrixPropShift = 6;
@@ -142,6 +143,7 @@ package qd_pkg;
   typedef logic signed [MatrixCoefW-1:0] matrix_coef_t;
   typedef logic signed [MatrixRowW-1:0] matrix_row_t;
   typedef logic signed [MatrixIntegW-1:0] matrix_integ_t;
+  typedef logic signed [MatrixUpdateW-1:0] matrix_update_t;
   typedef logic [15:0] slope_t;
   typedef logic [VinRatioW-1:0] vin_ratio_t;
   typedef logic [VinGainW-1:0] vin_gain_t;
