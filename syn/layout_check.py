@@ -8,6 +8,9 @@ import re
 import sys
 
 
+NO_PATH = 1e29
+
+
 class CheckError(Exception):
     pass
 
@@ -26,6 +29,7 @@ def corner_slack(path, corner):
     """Read the whole-design and routing lines that syn/sta.tcl prints."""
     design = None
     unextracted = None
+    checks = None
     ended = False
     with open(path) as handle:
         for line in handle:
@@ -35,11 +39,14 @@ def corner_slack(path, corner):
             match = re.match(r"qd-routing unextracted (\d+)", line)
             if match:
                 unextracted = int(match.group(1))
+            match = re.match(r"qd-checks (\d+)", line)
+            if match:
+                checks = int(match.group(1))
             if line.strip() == f"qd-end {corner}":
                 ended = True
-    if design is None or unextracted is None or not ended:
+    if design is None or unextracted is None or checks is None or not ended:
         raise CheckError(f"{path}: timing run of corner {corner} missing or unfinished")
-    return design, unextracted
+    return design, unextracted, checks
 
 
 def main():
@@ -63,9 +70,11 @@ def main():
         raise CheckError(f"{route_log}: detailed routing did not complete")
     corners = {}
     unextracted = 0
+    checks = 0
     for corner, path in (("SS", args.sta_ss), ("FF", args.sta_ff)):
-        corners[corner], count = corner_slack(path, corner)
+        corners[corner], count, warnings = corner_slack(path, corner)
         unextracted = max(unextracted, count)
+        checks = max(checks, warnings)
 
     # Judge them
     # The repair after global routing inserts and removes buffers, so the
@@ -74,11 +83,14 @@ def main():
     failures = []
     print(f"pnr: {args.design} {cells} standard cells, {area:.1f} um2, {drc} DRC violations, "
           f"{detail_nets} nets routed in detail ({global_nets} at global routing), "
-          f"{unextracted} loaded nets without parasitics")
+          f"{unextracted} loaded nets without parasitics, "
+          f"{checks} unconstrained or unclocked timing checks")
     if drc != 0:
         failures.append("DRC violations")
     if unextracted != 0:
         failures.append("nets left unrouted")
+    if checks != 0:
+        failures.append("unconstrained or unclocked logic")
     for corner, (setup, hold) in corners.items():
         print(f"pnr: {args.design} corner {corner} setup slack {setup:.1f} ps, "
               f"hold slack {hold:.1f} ps")
@@ -86,6 +98,9 @@ def main():
             failures.append(f"setup at {corner}")
         if hold < 0:
             failures.append(f"hold at {corner}")
+        # OpenSTA reports about 1e30 when no path is timed at all
+        if setup >= NO_PATH or hold >= NO_PATH:
+            failures.append(f"no timed path at {corner}")
     if failures:
         print(f"FAIL pnr {args.design} ({', '.join(failures)})")
         return 1

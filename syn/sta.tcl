@@ -5,12 +5,14 @@ set corner $::env(QD_CORNER)
 set units {sample comp dpwm regs telem fault seq transient phase matrix offset}
 
 # Read the corner's libraries and the netlist
-set libs [glob -nocomplain $libdir/*RVT_${corner}*]
-if {[llength $libs] == 0} {
-  error "no liberty files for corner $corner"
-}
-foreach lib $libs {
-  read_liberty $lib
+# Take the same library versions as the platform settings of the flow. The folder also holds a
+# newer SIMPLE library and placeholder flop libraries, which time differently.
+foreach {group version} {AO 211120 INVBUF 220122 OA 211120 SIMPLE 211120 SEQ 220123} {
+  set libs [glob -nocomplain $libdir/asap7sc7p5t_${group}_RVT_${corner}_nldm_${version}.lib*]
+  if {[llength $libs] != 1} {
+    error "expected one $group library for corner $corner, found [llength $libs]"
+  }
+  read_liberty [lindex $libs 0]
 }
 read_liberty $libdir/fakeram7_2048x39.lib
 read_liberty $libdir/fakeram7_256x32.lib
@@ -19,7 +21,15 @@ if {[info exists ::env(QD_DESIGN)]} {
   set design $::env(QD_DESIGN)
 }
 read_verilog $::env(QD_NETLIST)
+
+# Link the netlist, failing on any cell that no library defines
+sta::redirect_string_begin
 link_design $design
+set link_text [sta::redirect_string_end]
+puts -nonewline $link_text
+if {[string match -nocase "*black box*" $link_text]} {
+  error "cells without a library model in $design"
+}
 set ::env(DESIGN_NAME) $design
 read_sdc $::env(QD_SDC)
 
@@ -35,18 +45,28 @@ if {[info exists ::env(QD_SPEF)]} {
   report_parasitic_annotation -report_unannotated
   set listing [sta::redirect_string_end]
   set unextracted 0
+  set found 0
+  set listed 0
   foreach line [split $listing "\n"] {
     set name [string trim $line]
-    if {$name eq "" || [string match "Found *" $name]} {
+    if {$name eq ""} {
       continue
     }
+    if {[regexp {^Found ([0-9]+) } $name match count]} {
+      incr found $count
+      continue
+    }
+    incr listed
     set driver [get_pins -quiet $name]
     if {[llength $driver] > 0} {
       set net [get_nets -quiet -of_objects $driver]
     } else {
       set net [get_nets -quiet $name]
+      if {[llength $net] == 0} {
+        error "unannotated driver $name is neither a pin nor a net"
+      }
     }
-    if {[llength $net] == 0} {
+    if {[llength $net] == 0 || $net eq "NULL"} {
       continue
     }
     set loads [concat [get_pins -quiet -of_objects $net -filter "direction == input"] \
@@ -56,7 +76,24 @@ if {[info exists ::env(QD_SPEF)]} {
       incr unextracted
     }
   }
+  if {$listed != $found} {
+    error "unannotated listing names $listed drivers, its counts give $found"
+  }
   puts "qd-routing unextracted $unextracted"
+
+  # Count the timing checks that find unconstrained or unclocked logic
+  sta::redirect_string_begin
+  check_setup -verbose -unconstrained_endpoints -no_clock -no_input_delay -loops \
+    -generated_clocks -multiple_clock
+  set check_text [sta::redirect_string_end]
+  set check_warnings 0
+  foreach line [split $check_text "\n"] {
+    if {[string match "Warning:*" $line] || [string match "Error:*" $line]} {
+      puts "qd-check $line"
+      incr check_warnings
+    }
+  }
+  puts "qd-checks $check_warnings"
 } else {
   # The reset net is not buffered before placement, so its recovery and
   # removal checks are left to the placed and routed flow.
