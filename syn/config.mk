@@ -55,7 +55,7 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export HOLD_SLACK_MARGIN   = 10
 
 # The hold repair of clock tree synthesis and of global routing aims 30 ps
-# further on the paths from an input port to a macro pin (see macro_hold.tcl).
+# further on the paths into a macro (see macro_hold.tcl).
 export PRE_CTS_TCL         = $(QD_ROOT)/syn/macro_hold.tcl
 export POST_CTS_TCL        = $(QD_ROOT)/syn/macro_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(QD_ROOT)/syn/macro_hold.tcl

@@ -1,61 +1,42 @@
 # Hold repair target of the macro inputs
 
-# Lower the minimum input delay of every input that reaches a macro pin by 30 ps before the
-# repair of clock tree synthesis and global routing, and restore it afterwards. The flow sources
-# this file as the hook before and after each of those steps. Repair works on estimated
-# parasitics, and in qd_regs the routed paths from the load ports to the store macros ended
-# up to 20.4 ps below the repair margin at FF, while paths between registers lose about 6 ps.
+# Raise the hold uncertainty at the clock pins of the macros by 30 ps before the repair of clock
+# tree synthesis and global routing, and remove it afterwards. The flow sources this file as the
+# hook before and after each of those steps. Repair works on estimated parasitics, and in
+# qd_regs the routed paths into the store macros ended up to 20.4 ps below the repair margin at
+# FF, from the load ports and from registers alike, while paths between registers lose about 6 ps.
 
-# Read the minimum input delay of the SDC
+# Read the clock uncertainty of the SDC
 set qd_sdc [file join [file dirname [info script]] constraint.sdc]
 set qd_handle [open $qd_sdc]
 set qd_text [read $qd_handle]
 close $qd_handle
-if {![regexp {set input_hold ([0-9]+)} $qd_text match ::qd_input_hold]} {
-  error "macro_hold.tcl: no input_hold in $qd_sdc"
+if {![regexp {set clk_uncertainty ([0-9]+)} $qd_text match qd_uncertainty]} {
+  error "macro_hold.tcl: no clk_uncertainty in $qd_sdc"
 }
 set qd_extra 30
 
-# Find the inputs that reach an input pin of a macro, other than the clock
+# Find the clock pins of the macros
 set qd_macros [get_cells -quiet -hierarchical -filter "ref_name =~ fakeram*"]
-set qd_ports {}
+set qd_pins {}
 if {[llength $qd_macros] > 0} {
-  set qd_inputs [dict create]
-  foreach port [all_inputs] {
-    set name [get_full_name $port]
-    if {$name ne "clk_i"} {
-      dict set qd_inputs $name $port
-    }
-  }
-  set qd_pins [get_pins -of_objects $qd_macros -filter "direction == input"]
-  foreach start [get_fanin -to $qd_pins -startpoints_only -flat] {
-    set name [get_full_name $start]
-    if {[dict exists $qd_inputs $name]} {
-      lappend qd_ports [dict get $qd_inputs $name]
-      dict unset qd_inputs $name
-    }
+  set qd_pins [get_pins -of_objects $qd_macros -filter "direction == input && is_clock"]
+  if {[llength $qd_pins] != [llength $qd_macros]} {
+    error "macro_hold.tcl: [llength $qd_macros] macros but [llength $qd_pins] clock pins"
   }
 }
 
-if {[llength $qd_ports] > 0} {
-  # Take the reference register of constraint.sdc
-  set qd_clock_pins {}
-  foreach pin [all_registers -edge_triggered -clock_pins] {
-    lappend qd_clock_pins [get_full_name $pin]
-  }
-  set qd_reference [get_pins [lindex [lsort $qd_clock_pins] 0]]
-
-  # Lower the delay before a repair and restore it after
-  if {![info exists ::qd_macro_hold_lowered] || !$::qd_macro_hold_lowered} {
-    set qd_delay [expr {$::qd_input_hold - $qd_extra}]
-    set ::qd_macro_hold_lowered 1
-    puts "macro_hold: minimum input delay of [llength $qd_ports] macro inputs lowered to\
-      $qd_delay ps for hold repair"
+# Raise the uncertainty before a repair and remove it after
+if {[llength $qd_pins] > 0} {
+  if {![info exists ::qd_macro_hold_raised] || !$::qd_macro_hold_raised} {
+    set_clock_uncertainty -hold [expr {$qd_uncertainty + $qd_extra}] $qd_pins
+    set ::qd_macro_hold_raised 1
+    puts "macro_hold: hold uncertainty at [llength $qd_pins] macro clock pins raised to\
+      [expr {$qd_uncertainty + $qd_extra}] ps for hold repair"
   } else {
-    set qd_delay $::qd_input_hold
-    set ::qd_macro_hold_lowered 0
-    puts "macro_hold: minimum input delay of [llength $qd_ports] macro inputs back to\
-      $qd_delay ps"
+    unset_clock_uncertainty -hold $qd_pins
+    set ::qd_macro_hold_raised 0
+    puts "macro_hold: hold uncertainty at [llength $qd_pins] macro clock pins back to the\
+      clock's $qd_uncertainty ps"
   }
-  set_input_delay -min $qd_delay -clock clk -reference_pin $qd_reference $qd_ports
 }
