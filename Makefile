@@ -527,7 +527,7 @@ pnr:
 	  grep -q '^PASS' $$result 2>/dev/null || failed=$$((failed + 1)); \
 	done; \
 	echo "pnr: $$(( $(words $(PNR_UNIT)) - failed )) passed, $$failed failed"; \
-	$(if $(filter-out $(PNR_UNIT),$(PNR_UNITS)),echo "pnr: partial run, not laid out: $(filter-out $(PNR_UNIT),$(PNR_UNITS))";) \
+	$(if $(filter-out $(PNR_UNIT),$(PNR_UNITS)),echo "pnr: not laid out in this run: $(filter-out $(PNR_UNIT),$(PNR_UNITS))";) \
 	test $$failed -eq 0
 
 pnr-%:
