@@ -20,7 +20,10 @@ Command                        Result
                                ``build/flow/synth_summary.txt``
 ``make pnr``                   Layout of each layout unit in turn, in ``build/pnr``
 ``make pnr PNR_UNIT=phase``    Layout of one layout unit (the name without ``qd_``)
-``FLOW_CORES=2``               Threads given to the flow (default: every core)
+``FLOW_CORES=2``               Threads given to ``make synth`` (default: every core)
+``PNR_JOBS=1``                 Layout units run at once by ``make pnr`` (default: 2)
+``PNR_CORES=4``                Threads given to each layout unit (default: the cores over
+                               ``PNR_JOBS``)
 =============================  ===================================================================
 
 ``make synth`` takes 20 to 30 minutes and 1.2 GB, so it is not part of CI. Nearly all of it is
@@ -55,6 +58,10 @@ Setting                                      Reason
                                              on estimated parasitics and the extracted ones
                                              after routing can take a few picoseconds off
                                              (see `Hold after the clock tree`_)
+``*_CTS_TCL``, ``*_GLOBAL_ROUTE_TCL``        ``syn/macro_hold.tcl`` repairs the paths into a
+                                             macro 30 ps further (see `Layout`_)
+``CORE_ASPECT_RATIO = 2``                    For ``qd_regs`` only, whose matrix store macro
+                                             does not fit a square core (see `Layout`_)
 ===========================================  ==========================================================
 
 The flow's own hierarchical option (``SYNTH_HIERARCHICAL``) keeps every module above a size,
@@ -114,19 +121,19 @@ not meaningful until the clock tree is built.
 =================  =======  ======  =========  =========  ==============
 Unit               Cells    Flops   Area um2   Flop um2   Worst setup ps
 =================  =======  ======  =========  =========  ==============
-``qd_sample``       26,482   4,481    3,916.0    1,698.7           794.5
-``qd_comp``         21,001   1,775    2,744.4      672.5           576.4
-``qd_dpwm``         52,357   7,113    7,375.9    2,696.4           636.8
-``qd_regs``         21,636   3,583    2,982.7    1,348.4           760.7
+``qd_sample``       26,482   4,481    3,916.0    1,698.7           810.4
+``qd_comp``         21,001   1,775    2,744.4      672.5           587.8
+``qd_dpwm``         52,986   7,112    7,406.6    2,696.0           730.8
+``qd_regs``         21,816   3,583    2,977.7    1,348.4           626.3
 ``qd_telem``        14,541   1,125    1,803.4      426.5           808.9
-``qd_fault``        11,242   1,090    1,474.0      413.2           752.5
-``qd_seq``           5,118     684      733.2      259.3           819.3
-``qd_transient``    20,253   1,688    2,649.8      639.9           592.5
-``qd_phase``         9,589     805    1,234.4      305.2           596.2
-``qd_matrix``       41,560   3,431    5,277.5    1,300.6           475.7
-``qd_offset``       24,165   3,292    3,366.2    1,247.9           642.0
-``qd_top`` glue      7,755     683    1,009.4      258.9           619.7
-Total              255,699  29,750   34,566.9   11,267.5
+``qd_fault``        11,242   1,090    1,474.0      413.2           762.4
+``qd_seq``           5,118     684      733.2      259.3           809.9
+``qd_transient``    20,412   1,688    2,665.4      639.9           608.5
+``qd_phase``         9,589     805    1,234.4      305.2           597.0
+``qd_matrix``       41,752   3,431    5,300.5    1,300.6           372.5
+``qd_offset``       24,334   3,292    3,377.1    1,247.9           605.2
+``qd_top`` glue      7,716     683    1,004.5      258.9           625.5
+Total              256,989  29,749   34,637.2   11,267.1
 =================  =======  ======  =========  =========  ==============
 
 The table counts standard cells only. The worst setup path of a unit is the worst path that
@@ -145,13 +152,13 @@ Macro                  Count  Unit         Area um2
 ``fakeram7_256x32``    2      ``qd_regs``     688.0
 =====================  =====  ===========  ========
 
-With the macros, the design has 255,702 cells and 38,608.7 um2.
+With the macros, the design has 256,992 cells and 38,679.0 um2.
 
 ======  ===============  ==============  ========  ===============
 Corner  Worst setup ps   Setup TNS ps    Failing   Worst hold ps
 ======  ===============  ==============  ========  ===============
-SS      475.7            0.0             0         -18.9
-FF      1,107.9          0.0             0         -30.7
+SS      372.5            0.0             0         -18.9
+FF      1,041.5          0.0             0         -30.6
 ======  ===============  ==============  ========  ===============
 
 No endpoint has less than 10% of the period (208.3 ps) of setup slack, so no path is named for
@@ -164,21 +171,22 @@ Worst path per unit
 =================  ========  ======================================  ======================================
 Unit               Slack ps  Start                                   End
 =================  ========  ======================================  ======================================
-``qd_matrix``      475.7     row ``halved_q``                        row ``step_sat_q``
-``qd_comp``        576.4     ``qd_transient`` ``state_q``            first stage of the duty word
+``qd_matrix``      372.5     row mean multiplier                     row integrator update
+                                                                     (``write_update_o``)
+``qd_comp``        587.8     ``qd_transient`` ``state_q``            first stage of the duty word
                                                                      multiplier (``u_scale``)
-``qd_transient``   592.5     ``duty_ref_q``                          first stage of the balance
-                                                                     multiplier (``u_balance``)
-``qd_phase``       596.2     ``qd_regs`` active configuration        ``total_o``
-``qd_top`` glue    619.7     ``qd_seq`` ramp ``vref_o``              reference multiplier of
+``qd_phase``       597.0     ``qd_regs`` active configuration        ``total_o``
+``qd_offset``      605.2     check ``place_phase_q``                 check ``start_1q``
+``qd_transient``   608.5     load ``dead_avg_q``                     first stage of the dead-time
+                                                                     multiplier (``u_dead_mul``)
+``qd_top`` glue    625.5     ``qd_seq`` ramp ``vref_o``              reference multiplier of
                                                                      ``qd_phase_duty``
-``qd_dpwm``        636.8     channel ``s1_length_q``                 channel ``s2_product_q``
-``qd_offset``      642.0     check ``place_phase_q``                 check ``start_1q``
-``qd_fault``       752.5     ``qd_regs`` active configuration        saturation ``limit_q``
-``qd_regs``        760.7     ``penable_i``                           fault log ``entry_q``
-``qd_sample``      794.5     ``qd_dpwm`` timebase ``now_q``          ``u_sched.extra_q``
+``qd_regs``        626.3     ``psel_i``                              fault log ``entry_q``
+``qd_dpwm``        730.8     planner ``seq_index_q``                 planner ``product_q``
+``qd_fault``       762.4     ``qd_regs`` active configuration        saturation ``limit_q``
 ``qd_telem``       808.9     ``low_part_q``                          ``lower_q``
-``qd_seq``         819.3     ``qd_sample`` Vout filter               window ``sum12_o``
+``qd_seq``         809.9     ``qd_sample`` Vout filter               window ``sum12_o``
+``qd_sample``      810.4     ``qd_regs`` active configuration        ``u_sched.extra_q``
 =================  ========  ======================================  ======================================
 
 The worst path of ``qd_comp`` starts at the state register of ``qd_transient``, which drives
@@ -189,8 +197,13 @@ Pipelining
 
 A unit with less than 500 ps of setup slack at SS before placement is pipelined, because
 ``qd_phase`` lost about 470 ps between synthesis and routing. The run above leaves ``qd_matrix``
-24.3 ps below that line, on the step path of its proportional-integral trims (see below), which
-has not been pipelined yet. The table gives the earlier changes.
+127.5 ps below that line, on the path from the mean multiplier of the row into the register of
+the integrator update (``new_trim_q``, named after ``write_update_o`` in the netlist because it
+now drives that port of ``qd_matrix_row``). The previous run gave the unit 475.7 ps, on the step
+path, before the clamp of the update moved from ``qd_matrix_row`` to ``qd_matrix_ctrl``. The
+logic of the path did not change with that move, and the cause of the loss has not been found.
+The path has not been pipelined. The routed layout of ``qd_matrix_row`` passes with 36.1 ps at
+SS (see `Layout results`_). The table gives the earlier changes.
 
 =================  ================  ================  ==========================================
 Unit               Slack before ps   Slack after ps    Change
@@ -213,8 +226,8 @@ document gives the new clock of every step. The worst path is now the rounding a
 After the run above, ``qd_matrix`` gained the blend stage and the integrators of its
 proportional-integral trims (see the matrix document, Choosing the gain). The step product grows
 to 41 bits and the integrators, their mean and the step share to 24, 25 and 29 bits. The unit
-alone was synthesized with the synthesis step of ``make pnr PNR_UNIT=matrix`` (41,613 cells) and
-timed with ``syn/sta.tcl`` before placement. A 41-bit rounding add of the step left +427.7 ps
+alone was synthesized with the synthesis step of ``make pnr``, while it was one layout unit
+(41,613 cells), and timed with ``syn/sta.tcl`` before placement. A 41-bit rounding add of the step left +427.7 ps
 at SS, so the step is now shifted by ``sh - 1`` and then incremented and halved, which gives the
 same result. With that change the worst register-to-register path at SS has +496.9 ps, from the
 reciprocal of the set into the first stage of the share multiplier, followed by the mean
@@ -222,9 +235,8 @@ multiplier (+507.4 ps) and the sum of the new integrators (+509.0 ps). The worst
 alone starts at the ``trim_limit_i`` port with its input delay and ends in the clamp of the
 write-back (+336.9 ps at SS, +906.6 ps at FF, hold -18.9 ps and -19.2 ps before the clock
 tree). In ``qd_top`` that input comes from a configuration register. The share multiplier lies
-3.1 ps below the 500 ps line above when the unit was synthesized alone. In the whole design the
-worst path of the unit ends in the saturated step ``step_sat_q`` of the row with 475.7 ps, and
-neither path has been pipelined.
+3.1 ps below the 500 ps line above when the unit was synthesized alone. Neither path has been
+pipelined.
 
 The worst path of ``qd_transient`` started at the gain register of ``qd_comp``, which feeds the
 output, limit and dead-time multipliers, and about 300 ps of the path were spent in its buffer
@@ -235,7 +247,7 @@ unit is now inside the current balance, at 734.0 ps.
 Between the first two runs only ``qd_matrix`` changed, yet the cells of ``qd_sample``,
 ``qd_telem`` and ``qd_transient`` moved by up to 2.4% and the slack of ``qd_transient`` fell from
 560.9 ps to 487.5 ps. A unit that is less than about 100 ps above the line can therefore fall below it in
-the next run. ``qd_comp``, ``qd_dpwm``, ``qd_matrix`` and ``qd_phase`` are between 580 and
+the next run. ``qd_comp``, ``qd_offset``, ``qd_phase`` and ``qd_transient`` are between 580 and
 610 ps.
 
 Area
@@ -254,8 +266,8 @@ kept, so they give shares, not ASAP7 cells.
 * The clean Vout code is kept three times in a window of the last twelve samples with its own
   running sum: ``qd_comp_window`` (132 flops), ``qd_seq_window`` (192 flops, 16 samples) and
   ``qd_transient_error`` (144 flops). One window with the two sums would serve all three.
-* ``qd_matrix`` keeps a snapshot of all six current sums for each phase (``snap_sums_q``, 396
-  flops). One row is computed at a time, so a single snapshot is enough if a row always ends
+* ``qd_matrix_ctrl`` keeps a snapshot of all six current sums for each phase (``snap_sums_q``,
+  396 flops). One row is computed at a time, so a single snapshot is enough if a row always ends
   before the next phase's peak sample.
 * The on-times and expected slopes of the six phases are registered again in ``qd_fault``
   (``u_sat.on_q``, ``u_sat.slope_q``, 96 flops each) and in ``qd_offset_check``
@@ -268,107 +280,163 @@ Layout
 ------
 
 The requirements allow a layout of the whole block only up to 40,000 cells. Past that, the
-block is taken at reduced sizes or unit by unit, from one configuration and one SDC. At 255,702
-cells ``qd_top`` is more than five times the limit, and a reduced size would change the phase
-count that every unit is built around, so the layout is run unit by unit. ``make pnr`` runs the stock flow
-on each layout unit in turn with ``syn/config.mk`` and ``syn/constraint.sdc``, setting only
-``DESIGN_NAME``.
+block is taken at reduced sizes or unit by unit, from one configuration and one SDC. At
+256,992 cells ``qd_top`` is more than six times the limit, and a reduced size would change the
+phase count that every unit is built around, so the layout is run unit by unit. ``make pnr`` runs
+the stock flow on each of the 16 layout units below with ``syn/config.mk`` and
+``syn/constraint.sdc``, setting only ``DESIGN_NAME``.
 
-``qd_dpwm`` (52,357 cells) is above the limit and is laid out by its submodules. ``qd_offset``
-fell from 41,094 to 24,035 cells when its candidate check moved to shared subtractors, so it is
-laid out whole. ``qd_matrix`` grew past the limit (41,560 cells) with its proportional-integral
-trims, so ``make pnr`` stops at its cell count until it is split into layout units.
+Two units of ``qd_top`` are over the limit (``qd_dpwm`` 52,986 cells and ``qd_matrix`` 41,752 in
+``make synth``) and are laid out by their submodules, which hold all of their logic. ``qd_dpwm`` is
+``qd_dpwm_core`` (timebase, edge planner and duty path) and six copies of ``qd_dpwm_channel``.
+``qd_matrix`` is ``qd_matrix_window`` (window sums of the phase currents and their mean
+multipliers), ``qd_matrix_ctrl`` (row issue, snapshots, clamp, integrators, trims and late flags),
+``qd_matrix_bank`` (working bank and load engine) and ``qd_matrix_row`` (row pipeline).
+``qd_phase_duty``, which ``qd_top`` instantiates beside ``qd_phase``, is a layout unit of its own.
 
-======================  ======================================  ========  ================
-Layout unit             Covers                                  Cells     Synthesized
-======================  ======================================  ========  ================
-``qd_sample``           The whole unit                          26,482    in ``qd_top``
-``qd_matrix``           The whole unit                          41,560    in ``qd_top``
-``qd_offset``           The whole unit                          24,165    in ``qd_top``
-``qd_regs``             The whole unit with its three macros    21,636    in ``qd_top``
-``qd_transient``        The whole unit                          20,253    in ``qd_top``
-``qd_comp``             The whole unit                          21,001    in ``qd_top``
-``qd_telem``            The whole unit                          14,541    in ``qd_top``
-``qd_fault``            The whole unit                          10,752    alone
-``qd_seq``              The whole unit                          5,351     alone
-``qd_phase``            The whole unit                          9,640     alone
-``qd_dpwm_channel``     One of the six identical channels       6,904     alone
-``qd_dpwm_planner``     Edge planner of ``qd_dpwm``             5,881     alone
-``qd_dpwm_duty``        Duty path of ``qd_dpwm``                3,771     alone
-``qd_dpwm_timebase``    Master timebase and dither              1,015     alone
-======================  ======================================  ========  ================
+====================  ========================================================  ========
+Layout unit           Covers                                                       Cells
+====================  ========================================================  ========
+``qd_regs``           The whole unit with its three macros                        21,801
+``qd_offset``         The whole unit                                              24,390
+``qd_comp``           The whole unit                                              20,959
+``qd_transient``      The whole unit                                              20,229
+``qd_matrix_row``     Row pipeline of ``qd_matrix``                               25,065
+``qd_telem``          The whole unit                                              15,049
+``qd_dpwm_core``      Timebase, edge planner and duty path of ``qd_dpwm``         11,853
+``qd_sample``         The whole unit                                              26,047
+``qd_matrix_window``  Window sums and means of ``qd_matrix``                      11,750
+``qd_dpwm_channel``   One of the six channels of ``qd_dpwm``                       7,119
+``qd_phase_duty``     Diode-emulation duty unit                                    7,347
+``qd_phase``          The whole unit                                               9,640
+``qd_fault``          The whole unit                                              10,752
+``qd_seq``            The whole unit                                               5,351
+``qd_matrix_ctrl``    Row issue, clamp, integrators and trims of ``qd_matrix``     4,800
+``qd_matrix_bank``    Working bank and load engine of ``qd_matrix``                2,840
+====================  ========================================================  ========
 
-A unit synthesized alone was counted by the flow's synthesis of that unit, the first step of
-``make pnr``. For ``qd_phase``, ``qd_seq``, ``qd_fault`` and ``qd_dpwm_timebase`` that is the
-layout run below. A unit can count more cells alone than inside ``qd_top``
-(``qd_seq`` 5,351 against 5,118), because inside ``qd_top`` constants and unused ports cross the
-kept boundaries. For the other ``qd_dpwm`` submodules the run was
-made before the volt-second neutral change of ``qd_dpwm``. The others are counted inside ``qd_top`` by the last ``make synth``.
+The cells are those of the flow's synthesis of the unit alone, the first step of ``make pnr``. A
+unit can count more cells alone than inside ``qd_top`` (``qd_matrix_bank`` 2,840 against about
+1,100), because inside ``qd_top`` constants and unused ports cross the kept boundaries.
 
-``qd_dpwm`` holds no logic of its own, so its submodules cover all of it.
+The glue of ``qd_top`` is in no layout unit: the reset synchronizer, the five input
+synchronizers, the kill register of the fault release and the gates that combine the control
+words of the units. It is timed only by ``make synth``, before placement, and the reset tree
+that it drives into every unit is never built.
 
-For each layout unit, ``make pnr`` synthesizes the unit alone and stops if it has more than
+For each layout unit, ``make pnr`` synthesizes the unit alone and fails it if it has more than
 40,000 cells. It then runs the flow to the final stage and times the routed netlist with its
-extracted parasitics and propagated clock at SS and FF. The unit passes when detailed routing
-completes with no violation, every net with a load has extracted parasitics, and the setup and
-hold slack are not negative at either corner. A net that is left open has no parasitics, and
-``syn/sta.tcl`` counts such nets when it reads the SPEF file. The net counts of the global and
-detailed router are printed but not compared, because the repair after global routing inserts
-and removes buffers. ``make pnr`` stops at the first unit that fails.
+extracted parasitics and propagated clock at SS and FF in ``syn/sta.tcl``, and
+``syn/layout_check.py`` judges the figures. A unit passes when every check below holds.
+
+* Detailed routing completes with no violation.
+* Every net with a load has extracted parasitics. A net that is left open has none, and
+  ``syn/sta.tcl`` counts such nets when it reads the SPEF file.
+* Every cell links to a library cell, and ``check_setup`` finds no unconstrained endpoint, no
+  unclocked register, no input without a delay, no combinational loop and no extra clock.
+* Each corner has timed paths, and the setup and hold slack are not negative at either corner.
+
+The net counts of the global and detailed router are printed but not compared, because the
+repair after global routing inserts and removes buffers. ``make pnr`` runs every unit even when
+one fails, prints the result line of each unit and the count of passed and failed units, and
+fails if any unit failed or left no result. ``make pnr PNR_UNIT=<unit>`` runs one unit (the
+name without ``qd_``), and the summary then names the units that the run left out.
+
+The units run ``PNR_JOBS`` at a time (2 by default), the largest first, on an equal share of the
+cores. Detailed routing is the largest step. It peaked at 11.6 GB for ``qd_regs``, 10.4 GB for
+``qd_sample`` and 9.3 GB for ``qd_offset``, so two units at once need about 22 GB. On a machine with
+less memory, set ``PNR_JOBS=1``.
+
+Two settings of ``syn/config.mk`` serve single units.
+
+* The matrix store macro of ``qd_regs`` (``fakeram7_2048x39``) is 20.3 um wide and 166.6 um tall.
+  At 40% utilization the square core of ``qd_regs`` is 133 um on a side, which the floorplan
+  refuses (``IFP-0002``). ``qd_regs`` therefore gets a core twice as tall as it is wide, with the
+  same utilization.
+* The hold repair of clock tree synthesis and of global routing aims 30 ps further on every path
+  into a macro. ``syn/macro_hold.tcl`` raises the hold uncertainty at the clock pins of the macros
+  from 50 ps to 80 ps before each repair and removes it afterwards, so the SDC that the flow writes
+  for the next step and the sign-off timing are unchanged. The hook changes nothing in a unit
+  without a macro.
+
+The first layout of ``qd_regs`` ended with about 40 paths from the two load ports to data,
+address and enable pins of the store macros below zero at FF (-10.4 ps at the worst, from
+``offset_load_i`` to ``wd_in[21]`` of an offset store macro). Repair after global routing had left
+them at its 10 ps margin, so these paths lost up to 20.4 ps between the estimated and the
+extracted parasitics, while other paths lose up to about 7 ps. A larger margin for every path
+would run into the buffer limit of ``repair_timing`` (see `Hold after the clock tree`_). With the
+extra margin on the input paths only, the second layout ended with -4.5 ps on six paths from
+registers into the offset store macros (``u_apb.wdata_o[29]`` to ``wd_in[29]`` at the worst), so
+the extra margin now covers every path into a macro.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-Every figure in this table was measured by ``make pnr PNR_UNIT=<unit>`` with the unit named in
-its column. The setup and hold slack come from the timing of the routed netlist with its
-extracted parasitics in ``syn/sta.tcl``. Every run was made on the RTL of its unit as it is
-now, except that the runs of ``qd_phase`` and of ``make synth`` came before the span reciprocal
-table of ``qd_phase_load`` was written with the package function ``reciprocal``. A Yosys
-equivalence check (``equiv_make``, ``equiv_simple`` and ``equiv_induct``) proved the module the
-same before and after that change.
+Every figure in this table was measured by ``make pnr PNR_UNIT=<unit>``, with the unit named in
+the first column. The setup and hold slack come from the timing of the routed netlist with its
+extracted parasitics in ``syn/sta.tcl``. Hold buffers are those that repair inserted after the
+clock tree. Cells are the standard cells after layout and nets those routed in detail.
 
-=================================  ===================  =======================  ===================  ===================
-Figure                             ``qd_phase``         ``qd_dpwm_timebase``     ``qd_seq``           ``qd_fault``
-=================================  ===================  =======================  ===================  ===================
-Cells after synthesis              9,640                1,015                    5,351                10,752
-Standard cells after layout        11,961               1,507                    7,189                14,373
-Standard cell area                 1,379.3 um2          168.0 um2                873.5 um2            1,661.1 um2
-Nets routed (detailed, global)     11,710, 11,697       1,380, 1,379             7,350, 7,349         14,586, 14,545
-Loaded nets without parasitics     0                    0                        0                    0
-Detailed route violations          0                    0                        0                    0
-Setup slack SS, FF                 61.5 ps, 646.0 ps    875.2 ps, 1,166.9 ps     407.3 ps, 933.8 ps   125.4 ps, 798.5 ps
-Hold slack SS, FF                  16.9 ps, 7.5 ps      25.2 ps, 7.1 ps          35.1 ps, 7.0 ps      19.8 ps, 6.2 ps
-Result                             Pass                 Pass                     Pass                 Pass
-=================================  ===================  =======================  ===================  ===================
+====================  ======  ========  ======  ===============  ==============  ============  =============
+Unit                  Cells   Area um2  Nets    Setup SS, FF ps  Hold SS, FF ps  Hold buffers  Result
+====================  ======  ========  ======  ===============  ==============  ============  =============
+``qd_regs``           31,775  3,649.2   30,415  275.9, 834.0     36.4, 6.2       4,230         Pass
+``qd_offset``         33,603  3,998.8   33,099  47.2, 512.2      21.2, 4.3       4,812         Pass
+``qd_comp``           25,204  3,010.5   24,559  61.9, 762.9      22.0, 3.7       1,495         Pass
+``qd_transient``      24,467  2,917.9   24,192  203.8, 838.5     18.9, 7.7       1,649         Pass
+``qd_matrix_row``     29,629  3,331.6   29,339  36.1, 677.1      38.4, 2.9       1,612         Pass
+``qd_telem``          17,987  2,064.5   17,399  574.2, 1,076.1   30.8, 8.7       not kept      Pass, earlier
+``qd_dpwm_core``      17,160  2,085.9   16,636  216.4, 851.4     21.2, 5.7       2,362         Pass
+``qd_sample``         37,657  4,655.0   36,998  165.9, 807.8     20.2, 5.3       5,581         Pass
+``qd_matrix_window``  12,982  1,466.4   12,501  577.1, 1,065.7   20.9, 8.9       501           Pass
+``qd_dpwm_channel``   9,099   1,099.8   8,773   148.5, 784.2     22.0, 7.7       751           Pass
+``qd_phase_duty``     9,051   1,065.6   8,670   175.6, 829.5     28.9, 8.0       761           Pass
+``qd_phase``          11,961  1,379.3   11,710  61.5, 646.0      16.9, 7.5       793           Pass
+``qd_fault``          14,373  1,661.1   14,586  125.4, 798.5     19.8, 6.2       1,515         Pass
+``qd_seq``            7,189   873.5     7,350   407.3, 933.8     35.1, 7.0       662           Pass
+``qd_matrix_ctrl``    7,459   839.3     7,739   63.5, 449.4      10.3, 7.6       986           Pass
+``qd_matrix_bank``    5,096   553.0     4,814   603.5, 724.2     33.6, 8.5       809           Pass
+====================  ======  ========  ======  ===============  ==============  ============  =============
 
-The layout of ``qd_comp`` was started and stopped during global routing, so it has no figure
-after routing and no result. After the clock tree, hold repair inserted 2,499 buffers for 1,171
-endpoints below the margin (-26.1 ps at the worst, on ``u_out.history_q[0]``) and reached the
-margin, and the worst setup slack with estimated parasitics was 43.0 ps. The other nine layout
-units have not been run, so no figure after placement exists for them.
+``qd_regs`` passed on its third layout, with the extra hold margin on every path into a macro
+(see `Layout`_). Its first two layouts failed hold at FF by 10.4 ps and 4.5 ps.
 
-The setup slack of ``qd_phase`` at SS is below 10% of the period. The worst path runs from
-``cfg_i`` to ``total_o`` of the diode-emulation duty unit through the sum of the active phase
-currents. In the unit layout it starts at the 600 ps input delay plus the clock latency of the
-reference register, while in ``make synth`` the same path starts at a register of ``qd_regs`` and
-has 596.2 ps of slack. After the clock tree, hold repair found 547 endpoints below the 10 ps margin
-and inserted 793 buffers, and the repair after global routing inserted 13 more. The worst hold
-path at FF runs between two stage registers of the cluster total (``u_load.segment_span_q`` to
-``u_load.weighted_span_q``). In ``qd_dpwm_timebase`` the worst setup path ends at ``wrap_o``.
+The layouts of ``qd_regs``, ``qd_sample``, ``qd_matrix_row``, ``qd_matrix_ctrl``, ``qd_dpwm_core``,
+``qd_dpwm_channel`` and ``qd_phase_duty`` were run on the RTL and flow settings as they are now.
+Those of ``qd_offset``, ``qd_comp``, ``qd_transient``, ``qd_matrix_window``, ``qd_matrix_bank``,
+``qd_phase``, ``qd_fault`` and ``qd_seq`` were not run again after the last changes. Their own RTL
+has not changed since, but the package has gained the width and type of the matrix update, and the
+flow has gained the macro hold hook, which does nothing in a unit without a macro. ``qd_offset``
+was laid out before ``qd_matrix`` was split, and ``qd_matrix_window`` and ``qd_matrix_bank`` before
+the clamp moved from ``qd_matrix_row`` to ``qd_matrix_ctrl``. The figures of ``qd_telem`` come from
+its layout before all of these changes, on the same RTL, with the sign-off scripts of that time,
+which did not yet run ``check_setup``. Its hold buffer count was not kept, and it has not been laid
+out again. Every other layout above was timed again with the present ``syn/sta.tcl`` and
+``syn/layout_check.py``, the commands that ``make pnr`` runs after the flow, which gave the same
+slack and found no unconstrained or unclocked check where the run had not already done so.
+``qd_phase``, ``qd_fault``, ``qd_seq``, ``qd_dpwm_channel``, ``qd_dpwm_core`` and ``qd_phase_duty``
+gave exactly the figures of their layouts before these changes, so the flow repeats a run of
+unchanged input.
 
-In ``qd_seq`` the worst setup path at SS runs from ``duty_i`` into the ramp register
-``vref_moved_q``. The worst hold path at FF runs between two bits of ``fill_q`` in the Vout
-window. After the clock tree, hold repair found 386 endpoints below the margin and inserted 662
-buffers. Most endpoints that the repair log names are samples of the Vout window
-(``u_window.code_q``).
+The thinnest setup slack at SS is that of ``qd_matrix_row`` (36.1 ps), ``qd_offset`` (47.2 ps),
+``qd_phase`` (61.5 ps), ``qd_comp`` (61.9 ps) and ``qd_matrix_ctrl`` (63.5 ps). Each of these
+paths starts at an input port with its 600 ps input delay (``integ_i``, ``cfg_i``,
+``duty_min_i``, ``enable_i``), which in ``qd_top`` is driven by a register of ``qd_regs`` or, for
+``integ_i``, of ``qd_matrix_ctrl``. In ``qd_matrix_ctrl`` the path runs through the row issue from
+``enable_i`` to ``issue_sums_o``, so it is timed against both port budgets. The worst hold slack
+at FF lies between 2.9 ps and 8.9 ps on every unit, so routing took up to 7.1 ps from the 10 ps
+that repair left.
 
-In ``qd_fault`` the worst setup path at SS runs from ``cfg_i`` into the saturation limit
-``u_sat.limit_q`` through the product of the expected rise and ``FLT_OT_HYST.SAT_FACTOR``. After
-the clock tree, hold repair found 974 endpoints below the margin and inserted 1,515 buffers, and
-the repair after global routing inserted 14 more. The worst hold path at FF runs between two
-stages of ``u_sat.late_rise_q``, the rise that the saturation check carries alongside its
-multipliers. With a margin of 20 ps the same unit had stopped in clock tree synthesis at the
-buffer limit of ``repair_timing`` (see `Hold after the clock tree`_).
+Before the clamp of the row update moved to ``qd_matrix_ctrl``, ``qd_matrix_row`` failed setup
+at SS by 261.9 ps, on the path from ``limit_i`` through the clamp to the update output. The clamp
+compared a registered update with the trim limit and fed the integrators of ``qd_matrix_ctrl``,
+so in the unit layout it ran from an input to an output against both port budgets. The row now
+hands the unclamped update to ``qd_matrix_ctrl``, which clamps it ahead of its integrators with
+the same clocks. A Yosys equivalence check of ``qd_matrix`` before the split against the present
+units, with ``qd_mul_2s`` and ``qd_matrix_bank`` kept as black boxes on both sides
+(``equiv_make``, ``equiv_struct``, ``equiv_simple``, ``equiv_induct``), proved all 4,425
+``$equiv`` cells, and four deliberate faults in copies of the new units each made it fail. The
+check was run by hand, and its script is not part of the repository.
 
 Hold after the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~

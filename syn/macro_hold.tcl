@@ -4,7 +4,7 @@
 # tree synthesis and global routing, and remove it afterwards. The flow sources this file as the
 # hook before and after each of those steps. Repair works on estimated parasitics, and in
 # qd_regs the routed paths into the store macros ended up to 20.4 ps below the repair margin at
-# FF, from the load ports and from registers alike, while paths between registers lose about 6 ps.
+# FF, from the load ports and from registers alike, while other paths lose up to about 7 ps.
 
 # Read the clock uncertainty of the SDC
 set qd_sdc [file join [file dirname [info script]] constraint.sdc]

@@ -86,7 +86,7 @@ the known-issues list below names them.
 | `make ripple-check` | Ripple-estimate check against the plant's brute-force minimum |
 | `make coverage` | Line, branch and cover-point coverage of the RTL over the runs of the last `make test` |
 | `make synth` | Synthesis in the OpenROAD flow with the units kept, per-unit figures and timing at both corners |
-| `make pnr` | Layout unit by unit (`PNR_UNIT=<name>` for one), with routing and two-corner slack checks |
+| `make pnr` | Layout of the 16 layout units, two at a time (`PNR_JOBS`), each checked for routing, constraints and slack at both corners (`PNR_UNIT=<name>` for one) |
 
 `bash .ci/run` installs what the checks need and starts `make test` beside lint, elab and formal.
 `make test` runs the builds and the tests in one pool of job slots, so the unit benches run while
@@ -100,6 +100,16 @@ Every mutant copy finds its unchanged objects in the compiler cache, except row 
 a parameter and compiles at -O0. Python is kept from setting `LC_CTYPE` for the copies, because
 ccache hashes the locale.
 NumPy and SciPy come from PyPI into `build/venv`.
+
+`qd_top` has about 257,000 cells, past the 40,000 cells that one layout may hold, so `make pnr`
+lays it out unit by unit from one configuration and one SDC. Each unit of `qd_top` is a layout
+unit, except `qd_dpwm` and `qd_matrix`, which are over the limit and are laid out by their
+submodules (`qd_dpwm_core` and `qd_dpwm_channel`, and `qd_matrix_window`, `qd_matrix_ctrl`,
+`qd_matrix_bank` and `qd_matrix_row`). The glue logic of `qd_top` itself (reset and input
+synchronizers, the kill register of the fault release and the gates between the units) is in no
+layout unit. `make synth` times the whole design before placement. Detailed routing of the
+largest units takes up to 11.6 GB, so with two units at once the layout needs about 22 GB of
+memory (`PNR_JOBS=1` halves that). `doc/synthesis.rst` lists the units and their results.
 
 ## Documents
 
@@ -132,8 +142,8 @@ requirements.
 | Shed to four phases at 25% duty, ripple within 10% of the brute-force minimum within 300 periods | missed: 2.676 A, 1.123 times the minimum (1.055 times with dither, met). Four phases at 40 V 1.056 times, 1.108 times with dither (missed), three phases 1.003 times. Five phases 1.179 times and 1.800 times with dither (missed). On the tree of the descent and DPWM changes alone the same cases gave 1.073, 1.055, 1.072, 1.087, 1.774 and 1.367 times | `make run-top_ripple` (last `.ci/run`) |
 | Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.1% (5,227 of 5,327), branches 97.4% (9,268 of 9,519), 35 of 35 cover points hit | `make coverage` after `make test` |
 | Every mutant row killed or proved equal, at most two waived | 31 killed, 3 proved equal by `make mutant-equiv`, 1 waived (row 32), 0 survived of 35 rows | `make mutants` (last `.ci/run`) |
-| 480 MHz at the slow ASAP7 corner | 255,699 cells with the units kept, 38,608.7 um2 with the three bank macros; setup slack +475.7 ps at the slow corner and +1,107.9 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -18.9 ps and -30.7 ps, not meaningful before the clock tree). `qd_matrix` lies 24.3 ps below the 500 ps pipelining line of `doc/synthesis.rst` on the step path of its proportional-integral trims. Per-unit table and worst path per unit in the same document | `make synth` |
-| Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | Passes for the four units run. `qd_phase`: 11,961 cells, 1,379.3 um2, 11,710 nets routed, 0 routing violations, setup +61.5 ps (slow) and +646.0 ps (fast), hold +16.9 ps and +7.5 ps. `qd_fault`: 14,373 cells, 1,661.1 um2, 14,586 nets routed, 0 routing violations, setup +125.4 ps and +798.5 ps, hold +19.8 ps and +6.2 ps. `qd_dpwm_timebase`: 1,507 cells, 168.0 um2, 1,380 nets routed, 0 routing violations, setup +875.2 ps and +1,166.9 ps, hold +25.2 ps and +7.1 ps. `qd_seq`: 7,189 cells, 873.5 um2, 7,350 nets routed, 0 routing violations, setup +407.3 ps and +933.8 ps, hold +35.1 ps and +7.0 ps. Every unit is repaired to a hold margin of 10 ps. The other ten layout units were not laid out | `make pnr PNR_UNIT=phase`, `make pnr PNR_UNIT=fault`, `make pnr PNR_UNIT=dpwm_timebase`, `make pnr PNR_UNIT=seq` |
+| 480 MHz at the slow ASAP7 corner | 256,989 cells with the units kept, 38,679.0 um2 with the three bank macros; setup slack +372.5 ps at the slow corner and +1,041.5 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -18.9 ps and -30.6 ps, not meaningful before the clock tree). `qd_matrix` lies 127.5 ps below the 500 ps pipelining line of `doc/synthesis.rst`, on the path from the mean multiplier of its row into the integrator update. Per-unit table and worst path per unit in the same document | `make synth` |
+| Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | All 16 layout units pass, with 0 routing violations, no open net and no unconstrained or unclocked timing check. Worst setup slack +36.1 ps at the slow corner and worst hold slack +2.9 ps at the fast corner, both in `qd_matrix_row`. `qd_regs` passed on its third layout (4,230 hold buffers, hold +6.2 ps at the fast corner). The layout of `qd_telem` predates the last changes of the flow and sign-off scripts, on unchanged RTL, and eight more units were not laid out again after the last changes, as the synthesis document lists with the figures of every unit | `make pnr PNR_UNIT=<unit>` for each unit |
 
 ## Known issues
 
@@ -159,10 +169,10 @@ Missed targets:
   before it is made up. The largest change of a phase's mean current over the ten periods after a
   1/64-period step fell from 0.900 A to 0.384 A (`offset_step_current`, see the DPWM document).
 
-- `qd_matrix` has 24.3 ps less than the 500 ps of setup slack at the slow corner before
-  placement that the synthesis document asks of a unit (+475.7 ps, `make synth`), on the step
-  path of its proportional-integral trims, and with 41,560 cells it is past the 40,000-cell limit
-  of one layout, so `make pnr` stops at its cell count. It has not been pipelined or split.
+- `qd_matrix` has 127.5 ps less than the 500 ps of setup slack at the slow corner before
+  placement that the synthesis document asks of a unit (+372.5 ps, `make synth`), on the path
+  from the mean multiplier of its row into the integrator update. It has not been pipelined. Its
+  routed row unit passes with +36.1 ps at the slow corner (`make pnr PNR_UNIT=matrix_row`).
 
 Open cases, all kept in `dv/known_issues.txt`:
 
@@ -231,11 +241,13 @@ Open cases, all kept in `dv/known_issues.txt`:
 
 Not done:
 
-- The layout of every unit but `qd_phase`, `qd_seq`, `qd_fault` and `qd_dpwm_timebase` has not been run (`make pnr`).
-  The run of `qd_comp` was stopped during global routing, and `qd_matrix` is past the cell limit.
-  `qd_dpwm` is past the 40,000-cell limit and is laid out by its submodules; `qd_offset` is now
-  laid out whole. The netlist has not been simulated (one top-level test and the Icarus start
-  from X).
+- The glue logic of `qd_top` is in no layout unit, so the reset tree from its synchronizer into
+  the units is never built, and the paths between units are timed whole only before placement
+  (`make synth`). Each unit sees its neighbours through the SDC's 600 ps port delays with no
+  driving cell or output load. The flow's own final report gives 0.6 to 4.1 ps less hold slack at
+  the fast corner than the sign-off timing of `make pnr` on the same layouts, for a reason not
+  yet found (`dv/known_issues.txt`).
+- The netlist has not been simulated (one top-level test and the Icarus start from X).
 - Row 32 of the mutant table is waived: it changes the sequencer's preload error only at the one
   value -131071, which no case reaches, and `qd_seq` has no unit bench. Every other row of the
   35 is killed (31) or proved equal to the design by `make mutant-equiv` (rows 11, 16 and 30) in
