@@ -377,15 +377,15 @@ the first column. The setup and hold slack come from the timing of the routed ne
 extracted parasitics in ``syn/sta.tcl``. Hold buffers are those that repair inserted after the
 clock tree. Cells are the standard cells after layout and nets those routed in detail.
 
-====================  ======  ========  ======  ===============  ==============  ============  =============
+====================  ======  ========  ======  ===============  ==============  ============  ======
 Unit                  Cells   Area um2  Nets    Setup SS, FF ps  Hold SS, FF ps  Hold buffers  Result
-====================  ======  ========  ======  ===============  ==============  ============  =============
+====================  ======  ========  ======  ===============  ==============  ============  ======
 ``qd_regs``           31,775  3,649.2   30,415  275.9, 834.0     36.4, 6.2       4,230         Pass
 ``qd_offset``         33,603  3,998.8   33,099  47.2, 512.2      21.2, 4.3       4,812         Pass
 ``qd_comp``           25,204  3,010.5   24,559  61.9, 762.9      22.0, 3.7       1,495         Pass
 ``qd_transient``      24,467  2,917.9   24,192  203.8, 838.5     18.9, 7.7       1,649         Pass
 ``qd_matrix_row``     29,629  3,331.6   29,339  36.1, 677.1      38.4, 2.9       1,612         Pass
-``qd_telem``          17,987  2,064.5   17,399  574.2, 1,076.1   30.8, 8.7       not kept      Pass, earlier
+``qd_telem``          17,987  2,064.5   17,399  574.2, 1,076.1   30.8, 8.7       870           Pass
 ``qd_dpwm_core``      17,160  2,085.9   16,636  216.4, 851.4     21.2, 5.7       2,362         Pass
 ``qd_sample``         37,657  4,655.0   36,998  165.9, 807.8     20.2, 5.3       5,581         Pass
 ``qd_matrix_window``  12,982  1,466.4   12,501  577.1, 1,065.7   20.9, 8.9       501           Pass
@@ -396,25 +396,23 @@ Unit                  Cells   Area um2  Nets    Setup SS, FF ps  Hold SS, FF ps 
 ``qd_seq``            7,189   873.5     7,350   407.3, 933.8     35.1, 7.0       662           Pass
 ``qd_matrix_ctrl``    7,459   839.3     7,739   63.5, 449.4      10.3, 7.6       986           Pass
 ``qd_matrix_bank``    5,096   553.0     4,814   603.5, 724.2     33.6, 8.5       809           Pass
-====================  ======  ========  ======  ===============  ==============  ============  =============
+====================  ======  ========  ======  ===============  ==============  ============  ======
 
 ``qd_regs`` passed on its third layout, with the extra hold margin on every path into a macro
 (see `Layout`_). Its first two layouts failed hold at FF by 10.4 ps and 4.5 ps.
 
-The layouts of ``qd_regs``, ``qd_sample``, ``qd_matrix_row``, ``qd_matrix_ctrl``, ``qd_dpwm_core``,
-``qd_dpwm_channel`` and ``qd_phase_duty`` were run on the RTL and flow settings as they are now.
-Those of ``qd_offset``, ``qd_comp``, ``qd_transient``, ``qd_matrix_window``, ``qd_matrix_bank``,
-``qd_phase``, ``qd_fault`` and ``qd_seq`` were not run again after the last changes. Their own RTL
-has not changed since, but the package has gained the width and type of the matrix update, and the
-flow has gained the macro hold hook, which does nothing in a unit without a macro. ``qd_offset``
-was laid out before ``qd_matrix`` was split, and ``qd_matrix_window`` and ``qd_matrix_bank`` before
-the clamp moved from ``qd_matrix_row`` to ``qd_matrix_ctrl``. The figures of ``qd_telem`` come from
-its layout before all of these changes, on the same RTL, with the sign-off scripts of that time,
-which did not yet run ``check_setup``. Its hold buffer count was not kept, and it has not been laid
-out again. Every other layout above was timed again with the present ``syn/sta.tcl`` and
-``syn/layout_check.py``, the commands that ``make pnr`` runs after the flow, which gave the same
-slack and found no unconstrained or unclocked check where the run had not already done so.
-``qd_phase``, ``qd_fault``, ``qd_seq``, ``qd_dpwm_channel``, ``qd_dpwm_core`` and ``qd_phase_duty``
+The layouts of ``qd_regs``, ``qd_sample``, ``qd_matrix_row``, ``qd_matrix_ctrl``, ``qd_telem``,
+``qd_dpwm_core``, ``qd_dpwm_channel`` and ``qd_phase_duty`` were run on the RTL and flow settings
+as they are now. Those of ``qd_offset``, ``qd_comp``, ``qd_transient``, ``qd_matrix_window``,
+``qd_matrix_bank``, ``qd_phase``, ``qd_fault`` and ``qd_seq`` were not run again after the last
+changes. Their own RTL has not changed since, but the package has gained the width and type of the
+matrix update, and the flow has gained the macro hold hook, which does nothing in a unit without a
+macro. ``qd_offset`` was laid out before ``qd_matrix`` was split, and ``qd_matrix_window`` and
+``qd_matrix_bank`` before the clamp moved from ``qd_matrix_row`` to ``qd_matrix_ctrl``. Every
+layout that ran before the present sign-off scripts was timed again with the present
+``syn/sta.tcl`` and ``syn/layout_check.py``, the commands that ``make pnr`` runs after the flow,
+which gave the same slack and found no unconstrained or unclocked check. ``qd_phase``,
+``qd_fault``, ``qd_seq``, ``qd_dpwm_channel``, ``qd_dpwm_core``, ``qd_phase_duty`` and ``qd_telem``
 gave exactly the figures of their layouts before these changes, so the flow repeats a run of
 unchanged input.
 

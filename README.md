@@ -143,7 +143,7 @@ requirements.
 | Coverage: 90% of the RTL's lines and branches, every cover point | lines 98.1% (5,227 of 5,327), branches 97.4% (9,268 of 9,519), 35 of 35 cover points hit | `make coverage` after `make test` |
 | Every mutant row killed or proved equal, at most two waived | 31 killed, 3 proved equal by `make mutant-equiv`, 1 waived (row 32), 0 survived of 35 rows | `make mutants` (last `.ci/run`) |
 | 480 MHz at the slow ASAP7 corner | 256,989 cells with the units kept, 38,679.0 um2 with the three bank macros; setup slack +372.5 ps at the slow corner and +1,041.5 ps at the fast corner before placement with an ideal clock, no endpoint below 208 ps (hold -18.9 ps and -30.6 ps, not meaningful before the clock tree). `qd_matrix` lies 127.5 ps below the 500 ps pipelining line of `doc/synthesis.rst`, on the path from the mean multiplier of its row into the integrator update. Per-unit table and worst path per unit in the same document | `make synth` |
-| Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | All 16 layout units pass, with 0 routing violations, no open net and no unconstrained or unclocked timing check. Worst setup slack +36.1 ps at the slow corner and worst hold slack +2.9 ps at the fast corner, both in `qd_matrix_row`. `qd_regs` passed on its third layout (4,230 hold buffers, hold +6.2 ps at the fast corner). The layout of `qd_telem` predates the last changes of the flow and sign-off scripts, on unchanged RTL, and eight more units were not laid out again after the last changes, as the synthesis document lists with the figures of every unit | `make pnr PNR_UNIT=<unit>` for each unit |
+| Layout, unit by unit below 40,000 cells, routed with no DRC violation and no negative slack at both corners | All 16 layout units pass, with 0 routing violations, no open net and no unconstrained or unclocked timing check. Worst setup slack +36.1 ps at the slow corner and worst hold slack +2.9 ps at the fast corner, both in `qd_matrix_row`. `qd_regs` passed on its third layout (4,230 hold buffers, hold +6.2 ps at the fast corner). Eight units were not laid out again after the last changes, on unchanged RTL, as the synthesis document lists with the figures of every unit | `make pnr PNR_UNIT=<unit>` for each unit |
 
 ## Known issues
 
